@@ -1,0 +1,69 @@
+// Register map: unit blocks, system registers, commit groups and flags
+
+// unit blocks (64 words each: config words 0..31, status words 32..63)
+localparam integer RBX_BLOCK_AW = 8;
+localparam integer RBX_STAT_OFFSET = 32;
+localparam [3:0] RBX_BLK_SYS = 4'h0;
+localparam [3:0] RBX_BLK_DDC = 4'h1;
+localparam [3:0] RBX_BLK_AGC = 4'h2;
+localparam [3:0] RBX_BLK_ACQ = 4'h3;
+localparam [3:0] RBX_BLK_CPLL = 4'h4;
+localparam [3:0] RBX_BLK_XNCO = 4'h5;
+localparam [3:0] RBX_BLK_TCD = 4'h6;
+localparam [3:0] RBX_BLK_RACQ = 4'h7;
+localparam [3:0] RBX_BLK_RDLL = 4'h8;
+localparam [3:0] RBX_BLK_RGEN = 4'h9;
+localparam [3:0] RBX_BLK_DLMOD = 4'hA;
+localparam [3:0] RBX_BLK_MEAS = 4'hB;
+
+// system registers (byte addresses)
+localparam [11:0] RBX_SYS_ID = 12'h000;
+localparam [11:0] RBX_SYS_COMMIT = 12'h004;
+localparam [11:0] RBX_SYS_FLAGS = 12'h008;
+localparam [11:0] RBX_SYS_IRQ_EN = 12'h00C;
+localparam [11:0] RBX_SYS_IRQ_STATUS = 12'h010;
+localparam [11:0] RBX_SYS_SCRATCH = 12'h014;
+
+// ID register fields
+localparam integer RBX_ID_BUILD_LSB = 0;
+localparam integer RBX_ID_BUILD_W = 2;
+localparam integer RBX_ID_VERSION_LSB = 8;
+localparam integer RBX_ID_MAGIC_LSB = 16;
+
+// commit groups (bit positions in COMMIT)
+localparam integer RBX_GRP_N = 12;
+localparam integer RBX_GRP_DDC = 0;
+localparam integer RBX_GRP_AGC = 1;
+localparam integer RBX_GRP_ACQ = 2;
+localparam integer RBX_GRP_CPLL = 3;
+localparam integer RBX_GRP_XNCO = 4;
+localparam integer RBX_GRP_TCD = 5;
+localparam integer RBX_GRP_RACQ = 6;
+localparam integer RBX_GRP_RDLL = 7;
+localparam integer RBX_GRP_RGEN = 8;
+localparam integer RBX_GRP_DLMOD = 9;
+localparam integer RBX_GRP_MEAS = 10;
+
+// sticky event flags (bit positions in FLAGS and IRQ_EN)
+localparam integer RBX_FLAG_N = 21;
+localparam integer RBX_FLAG_AGC_FULLSCALE = 0;
+localparam integer RBX_FLAG_AGC_SAT = 1;
+localparam integer RBX_FLAG_ACQ_DONE = 2;
+localparam integer RBX_FLAG_ACQ_FAIL = 3;
+localparam integer RBX_FLAG_CPLL_LOCK = 4;
+localparam integer RBX_FLAG_CPLL_LOSS = 5;
+localparam integer RBX_FLAG_CPLL_TIMEOUT = 6;
+localparam integer RBX_FLAG_CPLL_FALSE_LOCK = 7;
+localparam integer RBX_FLAG_CPLL_SAT = 8;
+localparam integer RBX_FLAG_DDC_SAT = 9;
+localparam integer RBX_FLAG_TCD_LOCK = 10;
+localparam integer RBX_FLAG_TCD_LOSS = 11;
+localparam integer RBX_FLAG_TCD_FIFO_OVF = 12;
+localparam integer RBX_FLAG_TCD_SAT = 13;
+localparam integer RBX_FLAG_RACQ_DONE = 14;
+localparam integer RBX_FLAG_RACQ_FAIL = 15;
+localparam integer RBX_FLAG_RDLL_LOCK = 16;
+localparam integer RBX_FLAG_RDLL_LOSS = 17;
+localparam integer RBX_FLAG_RDLL_SAT = 18;
+localparam integer RBX_FLAG_MEAS_LATCH = 19;
+localparam integer RBX_FLAG_MEAS_OVERRUN = 20;
