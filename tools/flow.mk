@@ -1,0 +1,32 @@
+# Tool command lines, included by the top Makefile
+
+# tools that must be on PATH
+FLOW_TOOLS := poppy gatesyn laypnr eqcheck
+OPEN_TOOLS := verilator slang verible-verilog-format sby
+
+# lint: $(1) file list, $(2) top, $(3) BUILD value
+LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include -f $(1) --top-module $(2) -GBUILD=$(3)
+LINT_SLANG = slang -q -Wextra -Werror -Irtl/include -f $(1) --top $(2) -G BUILD=$(3)
+
+# synthesis lint: refuses latches, loops, undriven and multiply driven nets
+ELAB_BLACKBOX ?= $(shell grep -rhoE '^\s*module\s+RM_IHPSG13_[A-Za-z0-9_]+' rtl 2>/dev/null | awk '{print $$2}' | sort -u)
+ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches \
+  $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -f $(1)
+
+# Per-test commands for dv/tests/run.sh. They are shell text that the runner
+# evaluates after setting filelist, top, dut, seed, plusargs, cache and obj.
+SIM_RUN = poppy sim --cache "$$cache" -f "$$filelist" --top "$$top" --seed "$$seed" \
+  --two-state=random:$$seed --two-state-module "$$dut" $$plusargs
+SIM_ELAB = poppy elab -f "$$filelist" --top "$$top"
+VLT_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -j $(VLT_BUILD_JOBS) -f "$$filelist" --top-module "$$top" -Mdir "$$obj" -o Vtb
+VLT_RUN = "$$obj/Vtb" +verilator+seed+$$seed +verilator+rand+reset+2 $$plusargs
+VLT_BUILD_JOBS ?= 2
+export SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN
+
+# versions, one line each
+tool-versions:
+	@for t in $(FLOW_TOOLS) verilator slang sby; do \
+	  printf '%-24s %s\n' $$t "$$($$t --version 2>&1 | head -n 1)"; \
+	done
+	@printf '%-24s %s\n' verible-verilog-format "$$(verible-verilog-format --version 2>&1 | sed -n 's/^Commit-Timestamp\t//p')"
