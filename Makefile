@@ -1,0 +1,98 @@
+# Ratchaburi-XPDR checks: lint, elaboration, tests and mutants
+
+BUILDS ?= regen
+TOP := rbx_top
+BUILD_DIR ?= build
+RESULTS := $(BUILD_DIR)/results
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+UNITS ?=
+
+# value of the BUILD parameter of each build
+build_code.regen := 0
+build_code.transp := 1
+build_code.cmdrx := 2
+
+include tools/flow.mk
+
+export JOBS TEST_TIMEOUT
+
+.PHONY: help ci check-tools lint elab test mutants mutants-draw tool-versions clean
+.DEFAULT_GOAL := help
+
+help:
+	@echo "make ci            check-tools, lint, elab, test and mutants with one summary"
+	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS))"
+	@echo "make elab          synthesis lint of each build"
+	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
+	@echo "make mutants       dv/mutants/mutants.tsv against the catching tests"
+	@echo "make mutants-draw  UNITS='ddc agc' adds rows for units not drawn yet"
+	@echo "make tool-versions versions of the tools"
+	@echo "make clean         remove $(BUILD_DIR)/"
+
+# Run one check: $(1) result file, $(2) label, $(3) log, $(4) command.
+# The last log lines are shown on failure.
+define check
+mkdir -p $(RESULTS) $(dir $(3)); \
+if ( $(4) ) >$(3) 2>&1 </dev/null; then result=PASS; else result=FAIL; fi; \
+printf '%-6s %s (%s)\n' $$result "$(2)" $(3) | tee -a $(RESULTS)/$(1).txt; \
+if [ $$result = FAIL ]; then tail -n 30 $(3); false; fi
+endef
+
+check-tools:
+	@missing=""; \
+	for t in $(FLOW_TOOLS) $(OPEN_TOOLS) g++ shuf timeout; do \
+	  command -v $$t >/dev/null 2>&1 || missing="$$missing $$t"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@rm -f $(RESULTS)/lint-$*.txt; status=0; \
+	{ $(call check,lint-$*,lint Verilator $*,$(BUILD_DIR)/lint/$*.verilator.log,\
+	  $(call LINT_VERILATOR,rtl/rbx_$*.f,$(TOP),$(build_code.$*))); } || status=1; \
+	{ $(call check,lint-$*,lint slang $*,$(BUILD_DIR)/lint/$*.slang.log,\
+	  $(call LINT_SLANG,rtl/rbx_$*.f,$(TOP),$(build_code.$*))); } || status=1; \
+	exit $$status
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@rm -f $(RESULTS)/elab-$*.txt
+	@$(call check,elab-$*,elab $*,$(BUILD_DIR)/elab/$*.log,\
+	  $(call ELAB_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*)))
+
+test:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test.txt
+	@TEST_OUT=$(BUILD_DIR)/test RESULTS=$(RESULTS)/test.txt dv/tests/run.sh $(TESTS)
+
+mutants:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/mutants.txt
+	@MUTANT_OUT=$(BUILD_DIR)/mutants RESULTS=$(RESULTS)/mutants.txt dv/mutants/run.sh
+
+mutants-draw:
+	@test -n "$(UNITS)" || { echo "give UNITS='unit ...'"; exit 1; }
+	dv/mutants/draw.sh $(UNITS)
+
+# Every check runs even when an earlier one fails. Each writes PASS, FAIL or
+# KNOWN lines to $(RESULTS), and the last line counts them.
+ci:
+	@rm -rf $(RESULTS) $(BUILD_DIR)/ci-summary.txt; mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory check-tools || \
+	  { echo "FAIL   tools missing" >>$(RESULTS)/tools.txt; }
+	@$(MAKE) --no-print-directory -k lint elab test mutants; status=$$?; \
+	echo; echo "== summary"; \
+	cat $(RESULTS)/*.txt 2>/dev/null | grep -E '^(FAIL|KNOWN)'; \
+	passed=$$(cat $(RESULTS)/*.txt 2>/dev/null | grep -c '^PASS'); \
+	failed=$$(cat $(RESULTS)/*.txt 2>/dev/null | grep -c '^FAIL'); \
+	if [ $$status != 0 ] && [ $$failed = 0 ]; then \
+	  echo "FAIL   make ended with status $$status"; failed=1; \
+	fi; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD_DIR)/ci-summary.txt; \
+	test $$failed = 0
+
+clean:
+	rm -rf $(BUILD_DIR)
