@@ -1,0 +1,203 @@
+// rbx_divu against integer division on random operands, three shapes
+module tb_divu_random;
+
+  localparam integer TRIALS = 2000;
+  localparam integer WATCHDOG = 3 * TRIALS * 40 + 1000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  integer cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("TEST FAILED: divu_random: watchdog after %0d clocks", WATCHDOG);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // shape A: the turnaround divider, 51 / 12 bits, 4 bits a clock
+  reg         a_start = 1'b0;
+  reg  [50:0] a_num = '0;
+  reg  [11:0] a_den = '0;
+  wire        a_busy;
+  wire        a_done;
+  wire [50:0] a_quo;
+  wire [11:0] a_rem;
+
+  rbx_divu #(
+      .NUM_W(51),
+      .DEN_W(12),
+      .BITS_PER_CLK(4)
+  ) dut_a (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(a_start),
+      .num  (a_num),
+      .den  (a_den),
+      .busy (a_busy),
+      .done (a_done),
+      .quo  (a_quo),
+      .rem  (a_rem)
+  );
+
+  // shape B: reciprocal style, 32 / 16 bits, one bit a clock
+  reg         b_start = 1'b0;
+  reg  [31:0] b_num = '0;
+  reg  [15:0] b_den = '0;
+  wire        b_busy;
+  wire        b_done;
+  wire [31:0] b_quo;
+  wire [15:0] b_rem;
+
+  rbx_divu #(
+      .NUM_W(32),
+      .DEN_W(16),
+      .BITS_PER_CLK(1)
+  ) dut_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(b_start),
+      .num  (b_num),
+      .den  (b_den),
+      .busy (b_busy),
+      .done (b_done),
+      .quo  (b_quo),
+      .rem  (b_rem)
+  );
+
+  // shape C: widths that do not divide evenly, 17 / 9 bits, 3 bits a clock
+  reg         c_start = 1'b0;
+  reg  [16:0] c_num = '0;
+  reg  [ 8:0] c_den = '0;
+  wire        c_busy;
+  wire        c_done;
+  wire [16:0] c_quo;
+  wire [ 8:0] c_rem;
+
+  rbx_divu #(
+      .NUM_W(17),
+      .DEN_W(9),
+      .BITS_PER_CLK(3)
+  ) dut_c (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(c_start),
+      .num  (c_num),
+      .den  (c_den),
+      .busy (c_busy),
+      .done (c_done),
+      .quo  (c_quo),
+      .rem  (c_rem)
+  );
+
+  integer errors = 0;
+  integer trial;
+  integer wait_clocks;
+  reg [63:0] num64;
+  reg [63:0] den64;
+  reg [63:0] quo64;
+  reg [63:0] rem64;
+
+  task automatic fail(input [8*40-1:0] what);
+    begin
+      $display("TEST FAILED: divu_random: %0s", what);
+      $fatal(1, "divu");
+    end
+  endtask
+
+  // zero divisor gives all-ones quotient and the low numerator bits as remainder
+  function automatic [63:0] ref_quo(input [63:0] n, input [63:0] d, input integer nw);
+    ref_quo = (d == 0) ? ((64'd1 << nw) - 1) : n / d;
+  endfunction
+  function automatic [63:0] ref_rem(input [63:0] n, input [63:0] d, input integer dw);
+    ref_rem = (d == 0) ? (n & ((64'd1 << dw) - 1)) : n % d;
+  endfunction
+
+  initial begin
+    repeat (3) @(posedge clk) #1;
+    rst_n <= 1'b1;
+    @(posedge clk) #1;
+
+    for (trial = 0; trial < TRIALS; trial = trial + 1) begin
+      // shape A
+      num64 = {$urandom, $urandom} & ((64'd1 << 51) - 1);
+      if (trial % 7 == 0) num64 = num64 >> ($urandom % 51);
+      den64 = (trial == 3) ? 0 : ($urandom % 4096);
+      if (trial % 5 == 0) den64 = 1 + ($urandom % 16);
+      a_num   <= num64[50:0];
+      a_den   <= den64[11:0];
+      a_start <= 1'b1;
+      @(posedge clk) #1;
+      a_start <= 1'b0;
+      wait_clocks = 0;
+      while (!a_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 13) fail("shape A done timing");
+      quo64 = ref_quo(num64, den64, 51);
+      rem64 = ref_rem(num64, den64, 12);
+      if (a_quo !== quo64[50:0] || a_rem !== rem64[11:0]) begin
+        $display("A: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, a_quo, a_rem, quo64,
+                 rem64);
+        fail("shape A result");
+      end
+
+      // shape B
+      num64 = {32'd0, $urandom};
+      den64 = (trial == 4) ? 0 : {48'd0, 16'($urandom)};
+      b_num   <= num64[31:0];
+      b_den   <= den64[15:0];
+      b_start <= 1'b1;
+      @(posedge clk) #1;
+      b_start <= 1'b0;
+      wait_clocks = 0;
+      while (!b_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 32) fail("shape B done timing");
+      quo64 = ref_quo(num64, den64, 32);
+      rem64 = ref_rem(num64, den64, 16);
+      if (b_quo !== quo64[31:0] || b_rem !== rem64[15:0]) begin
+        $display("B: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, b_quo, b_rem, quo64,
+                 rem64);
+        fail("shape B result");
+      end
+
+      // shape C, with a restart one clock in on some trials
+      num64 = {47'd0, 17'($urandom)};
+      den64 = (trial == 5) ? 0 : {55'd0, 9'($urandom)};
+      c_num   <= (trial % 3 == 0) ? ~num64[16:0] : num64[16:0];
+      c_den   <= den64[8:0];
+      c_start <= 1'b1;
+      @(posedge clk) #1;
+      if (trial % 3 == 0) begin
+        c_num <= num64[16:0];
+        @(posedge clk) #1;
+      end
+      c_start <= 1'b0;
+      wait_clocks = 0;
+      while (!c_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 6) fail("shape C done timing");
+      if (c_busy) fail("shape C busy with done");
+      quo64 = ref_quo(num64, den64, 17);
+      rem64 = ref_rem(num64, den64, 9);
+      if (c_quo !== quo64[16:0] || c_rem !== rem64[8:0]) begin
+        $display("C: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, c_quo, c_rem, quo64,
+                 rem64);
+        fail("shape C result");
+      end
+    end
+
+    $display("divu: %0d trials of each shape in %0d clocks", TRIALS, cycles);
+    $display("TEST PASSED: divu_random");
+    $finish;
+  end
+
+endmodule
