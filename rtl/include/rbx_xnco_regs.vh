@@ -32,3 +32,14 @@ localparam integer RBX_XNCO_S_STATE = 0;
 localparam integer RBX_XNCO_S_Q_LO = 1;
 localparam integer RBX_XNCO_S_Q_HI = 2;
 localparam integer RBX_XNCO_S_REM = 3;
+
+// state word bits
+localparam integer RBX_XNCO_STATE_EN = 0;
+localparam integer RBX_XNCO_STATE_COHERENT = 1;
+localparam integer RBX_XNCO_STATE_EXACT = 2;
+localparam integer RBX_XNCO_STATE_BUSY = 3;
+localparam integer RBX_XNCO_STATE_READY = 4;
+
+// remainder word: accumulator R and per-clock remainder r, 12 bits each
+localparam integer RBX_XNCO_REM_ACC_LSB = 0;
+localparam integer RBX_XNCO_REM_STEP_LSB = 16;

@@ -1,0 +1,133 @@
+Turnaround NCO numerics
+=======================
+
+The downlink NCO has a 40-bit phase that advances every clock. In coherent mode it runs at exactly
+M/N times the uplink NCO, with M and N from 1 to 4095, and in non-coherent mode at a register word.
+The uplink and downlink words use the same units (2^40 per 64 MHz, 58.2 uHz per LSB).
+
+Coherent mode
+-------------
+
+For every uplink word F (signed 40 bits) we split the product M x F into
+
+.. code-block:: text
+
+   M x F = N x q + r,    0 <= r < N            (floor division)
+
+and every clock the downlink NCO does
+
+.. code-block:: text
+
+   s     = R + r
+   carry = (s >= N)
+   R     = s - N x carry
+   phase = phase + q + carry
+
+Over one clock N x dphase + dR = N q + r = M F, so the relation
+
+.. code-block:: text
+
+   N x (phase(t+1) - phase(t)) + (R(t+1) - R(t)) = M x (uplink(t+1) - uplink(t))   mod N x 2^40
+
+holds exactly, with the uplink step taken as the signed word F. Nothing is rounded: the
+remainder carries the fraction that q cannot hold, and q is kept modulo 2^40, which changes only
+whole cycles of N x phase.
+
+The uplink NCO adds F from the clock after its apply edge. The downlink loads q and r on the same
+edge and adds them from the same clock, so the relation also holds over the apply edge itself.
+
+Computing q and r
+~~~~~~~~~~~~~~~~~
+
+``rbx_xnco_ratio`` starts on each ``cpll_freq_new``. The product P = M x F is 53 bits signed and
+its magnitude fits 51 bits. For a negative P we divide the one's complement U = ~P = -P - 1,
+because then
+
+.. code-block:: text
+
+   q = ~floor(U / N)
+   r = N - 1 - (U mod N)
+
+gives the floor quotient and a remainder in 0 .. N-1 with no correction step. The divider is
+``rbx_divu`` with 51 / 12 bits at 4 bits a clock. From the start to a ready result takes 19
+clocks (3 in the multiplier, 1 to form U, 14 in the divider, 1 for the result), which leaves 29
+clocks of the 48-clock apply latency unused.
+
+For example, M/N = 240/221 and F = 2^30 give q = 1,166,054,469 and r = 111, and F = -2^30 gives
+q = -1,166,054,470 and r = 110.
+
+Exact flag
+~~~~~~~~~~
+
+``xnco_exact`` rises on the first apply that loads q and r after entering coherent mode, after an
+M/N commit or after reset, and falls on the clock after any of these. It also falls on an apply
+that finds no result ready. While it is high the relation above holds on every clock.
+
+A commit of coherent mode or of a new M/N reruns the divider with the newest uplink word: the one
+waiting for its apply if there is one, else the word in use. A commit that lands less than 20
+clocks before an apply leaves that apply without a result, so ``xnco_exact`` rises one apply
+later.
+
+Switching
+---------
+
+Commits change increments only, never the phase, so every switch is phase continuous.
+
+.. list-table::
+   :header-rows: 1
+
+   * - commit
+     - increment q
+     - remainder step r
+     - accumulator R
+   * - into coherent mode, or a new M/N
+     - kept until the next apply
+     - 0
+     - kept
+   * - into non-coherent mode, or a new word while non-coherent
+     - register word
+     - 0
+     - kept
+   * - EN cleared
+     - 0 (phase holds)
+     - 0
+     - kept
+
+A new N can be below the current R. R is then cleared on the next clock without a carry, so
+0 <= R < N holds again one clock after such a commit. This costs less than one phase LSB and
+happens while ``xnco_exact`` is low.
+
+Widths
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - range
+   * - phase
+     - 40 bits unsigned
+     - wraps
+   * - q
+     - 40 bits, signed as a frequency word
+     - modulo 2^40
+   * - r, R
+     - 12 bits
+     - 0 .. N-1
+   * - M x F
+     - 53 bits signed
+     - magnitude below 2^51
+
+The phase and R wrap by design, so nothing in this unit saturates and it has no events.
+
+Verification
+------------
+
+The ``xnco_exact`` test in ``dv/unit/xnco`` drives a stand-in of the carrier loop with random
+words, including both extremes, zero and -1, at random spacing of 64 to 202 clocks. It checks the
+relation in 64-bit integers on every clock while the flag is high, q and r against floor division
+after every apply, that the phase only ever steps by the increment in force (plus the carry), and
+the non-coherent increment. It also checks the exact flag after commits, after a ratio commit
+seven clocks before an apply (exact one apply later) and after a core reset. The ratios are
+240/221, 880/749, 3599/3344, 1/1, 4095/1 and 1/4095, and the test runs about 14,000 clocks.

@@ -1,0 +1,95 @@
+Turnaround NCO registers
+========================
+
+The turnaround NCO block sits at block 5 of the register map. Configuration words 0 to 4 belong to
+commit group 4 and are written to the shadow copy, then committed. The NCO takes a commit on the
+next clock. Status words are read live.
+
+After reset M and N read 240 and 221 and the NCO is disabled, with its phase at zero.
+
+Configuration words
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 68
+
+   * - word
+     - name
+     - bits
+     - meaning
+   * - 0
+     - CTRL
+     - 0
+     - EN. Enables the NCO. While it is clear the phase holds.
+   * -
+     -
+     - 1
+     - COHERENT. Run at M/N times the uplink NCO. When clear, the increment is FREQ.
+   * - 1
+     - M
+     - 11:0
+     - Turnaround numerator, 1 to 4095. Zero is taken as 1.
+   * - 2
+     - N
+     - 11:0
+     - Turnaround denominator, 1 to 4095. Zero is taken as 1.
+   * - 3
+     - FREQ_LO
+     - 31:0
+     - Non-coherent frequency word, bits 31:0.
+   * - 4
+     - FREQ_HI
+     - 7:0
+     - Non-coherent frequency word, bits 39:32 (signed, 2^40 per 64 MHz).
+
+A commit that enters coherent mode or changes M or N clears EXACT. The new ratio is used from the
+next apply of the carrier loop.
+
+Status words
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 68
+
+   * - word
+     - name
+     - bits
+     - meaning
+   * - 32
+     - STATE
+     - 0
+     - EN in force.
+   * -
+     -
+     - 1
+     - COHERENT in force.
+   * -
+     -
+     - 2
+     - EXACT. The downlink phase is exactly M/N times the uplink phase.
+   * -
+     -
+     - 3
+     - BUSY. The divider is computing q and r.
+   * -
+     -
+     - 4
+     - READY. q and r for the newest uplink word are waiting for the apply.
+   * - 33
+     - Q_LO
+     - 31:0
+     - Phase increment in force (q in coherent mode), bits 31:0.
+   * - 34
+     - Q_HI
+     - 31:0
+     - Phase increment, bits 39:32 sign-extended.
+   * - 35
+     - REM
+     - 11:0
+     - Remainder accumulator R.
+   * -
+     -
+     - 27:16
+     - Remainder step r in force.

@@ -1,0 +1,244 @@
+// Downlink carrier NCO with exact M/N turnaround
+//
+// In coherent mode each new uplink word F is turned into M*F = N*q + r while rbx_cpll waits out its apply
+// latency, and q and r are loaded on the same apply edge as the uplink NCO loads F. Each clock the phase
+// advances by q plus a carry from the remainder accumulator R, so N*dPhase + dR equals M times the uplink
+// phase step exactly. In non-coherent mode the increment is the register word. Commits only ever change
+// increments, never the phase, so every switch is phase continuous.
+module rbx_xnco #(
+    parameter integer NCFG  = 5,
+    parameter integer NSTAT = 4
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [ 32*NCFG-1:0] cfg_shadow,
+    input  wire [ 32*NCFG-1:0] cfg_committed,
+    input  wire                cfg_reload,
+    input  wire                cfg_pending,
+    output wire                cfg_ack,
+    output wire [32*NSTAT-1:0] stat_data,
+    input  wire [        39:0] cpll_freq_next,
+    input  wire                cpll_freq_new,
+    input  wire                cpll_apply,
+    output wire [        39:0] xnco_phase,
+    output wire [        11:0] xnco_rem,
+    output wire [        11:0] xnco_m,
+    output wire [        11:0] xnco_n,
+    output wire                xnco_exact
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the include files define more names than this module uses
+  `include "rbx_defs.vh"
+  `include "rbx_xnco_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer NW = RBX_NCO_W;
+  localparam integer MW = RBX_MN_W;
+  localparam [MW-1:0] MN_ONE = {{(MW - 1) {1'b0}}, 1'b1};
+
+  // running after reset
+  reg xnco_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_run_q <= 1'b0;
+    end else begin
+      xnco_run_q <= 1'b1;
+    end
+  end
+
+  // Every clock is a boundary, so a pending commit is taken at once.
+  assign cfg_ack = cfg_pending & ~cfg_reload & xnco_run_q;
+
+  // incoming configuration
+  wire cfg_load = cfg_reload | cfg_ack;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of the config words are ignored
+  wire [32*NCFG-1:0] cfg_src = cfg_reload ? cfg_committed : cfg_shadow;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [31:0] xnco_src_ctrl = cfg_src[32*RBX_XNCO_W_CTRL+:32];
+  wire [MW-1:0] xnco_src_m_raw = cfg_src[32*RBX_XNCO_W_M+RBX_XNCO_MN_LSB+:MW];
+  wire [MW-1:0] xnco_src_n_raw = cfg_src[32*RBX_XNCO_W_N+RBX_XNCO_MN_LSB+:MW];
+  // verilator lint_off UNUSEDSIGNAL
+  // the frequency word has 40 bits
+  wire [63:0] xnco_src_freq_pair = {
+    cfg_src[32*RBX_XNCO_W_FREQ_HI+:32], cfg_src[32*RBX_XNCO_W_FREQ_LO+:32]
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire xnco_src_en = xnco_src_ctrl[RBX_XNCO_CTRL_EN];
+  wire xnco_src_coherent = xnco_src_en & xnco_src_ctrl[RBX_XNCO_CTRL_COHERENT];
+
+  // A zero M or N would divide by zero, so it is read as one.
+  wire [MW-1:0] xnco_src_m = (xnco_src_m_raw == {MW{1'b0}}) ? MN_ONE : xnco_src_m_raw;
+  wire [MW-1:0] xnco_src_n = (xnco_src_n_raw == {MW{1'b0}}) ? MN_ONE : xnco_src_n_raw;
+  wire [NW-1:0] xnco_src_freq = xnco_src_freq_pair[NW-1:0];
+
+  // active configuration
+  reg xnco_en_q;
+  reg xnco_coherent_q;
+  reg [MW-1:0] xnco_m_q;
+  reg [MW-1:0] xnco_n_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_en_q       <= 1'b0;
+      xnco_coherent_q <= 1'b0;
+      xnco_m_q        <= RBX_XNCO_M_RESET[MW-1:0];
+      xnco_n_q        <= RBX_XNCO_N_RESET[MW-1:0];
+    end else if (cfg_load) begin
+      xnco_en_q       <= xnco_src_en;
+      xnco_coherent_q <= xnco_src_coherent;
+      xnco_m_q        <= xnco_src_m;
+      xnco_n_q        <= xnco_src_n;
+    end
+  end
+
+  // what a load changes
+  wire xnco_ratio_changed = (xnco_src_m != xnco_m_q) | (xnco_src_n != xnco_n_q);
+  wire xnco_enter_coherent = cfg_load & xnco_src_coherent & (cfg_reload | ~xnco_coherent_q | xnco_ratio_changed);
+  wire xnco_leave_coherent = cfg_load & ~xnco_src_coherent;
+
+  // uplink word tracking
+  reg [NW-1:0] xnco_up_word_q;
+  reg [NW-1:0] xnco_req_word_q;
+  reg xnco_req_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_up_word_q     <= {NW{1'b0}};
+      xnco_req_word_q    <= {NW{1'b0}};
+      xnco_req_pending_q <= 1'b0;
+    end else begin
+      if (cpll_freq_new) begin
+        xnco_req_word_q    <= cpll_freq_next;
+        xnco_req_pending_q <= 1'b1;
+      end else if (cpll_apply) begin
+        xnco_req_pending_q <= 1'b0;
+      end
+      if (cpll_apply) begin
+        xnco_up_word_q <= cpll_freq_next;
+      end
+    end
+  end
+
+  // q and r for the newest uplink word, rerun on entering coherent mode or a new ratio
+  wire xnco_ratio_start = cpll_freq_new | xnco_enter_coherent;
+  wire [NW-1:0] xnco_ratio_word = cpll_freq_new ? cpll_freq_next : xnco_req_pending_q ? xnco_req_word_q : xnco_up_word_q;
+  wire [MW-1:0] xnco_ratio_m = cfg_load ? xnco_src_m : xnco_m_q;
+  wire [MW-1:0] xnco_ratio_n = cfg_load ? xnco_src_n : xnco_n_q;
+  wire xnco_ratio_busy;
+  wire xnco_ratio_ready;
+  wire [NW-1:0] xnco_ratio_q;
+  wire [MW-1:0] xnco_ratio_r;
+
+  rbx_xnco_ratio u_ratio (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(xnco_ratio_start),
+      .word(xnco_ratio_word),
+      .m(xnco_ratio_m),
+      .n(xnco_ratio_n),
+      .busy(xnco_ratio_busy),
+      .ready(xnco_ratio_ready),
+      .q(xnco_ratio_q),
+      .r(xnco_ratio_r)
+  );
+
+  // increments and exact flag
+  reg [NW-1:0] xnco_inc_q;
+  reg [MW-1:0] xnco_frac_q;
+  reg [MW-1:0] xnco_rem_q;
+  reg xnco_exact_q;
+
+  wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_ratio_ready;
+
+  // remainder accumulator
+  // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a
+  // carry, which is harmless because xnco_exact is low until the next apply anyway.
+  wire xnco_acc_over = (xnco_rem_q >= xnco_n_q);
+  wire [MW:0] xnco_acc_sum = {1'b0, xnco_rem_q} + {1'b0, xnco_frac_q};
+  wire xnco_carry = ~xnco_acc_over & (xnco_acc_sum >= {1'b0, xnco_n_q});
+  // verilator lint_off UNUSEDSIGNAL
+  // after the wrap the remainder is below N and fits MW bits
+  wire [MW:0] xnco_acc_wrapped = xnco_acc_sum - {1'b0, xnco_n_q};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [MW-1:0] xnco_acc_next = xnco_acc_over ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped[MW-1:0] : xnco_acc_sum[MW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_inc_q   <= {NW{1'b0}};
+      xnco_frac_q  <= {MW{1'b0}};
+      xnco_rem_q   <= {MW{1'b0}};
+      xnco_exact_q <= 1'b0;
+    end else begin
+      xnco_rem_q <= xnco_acc_next;
+
+      if (xnco_coherent_load) begin
+        xnco_inc_q   <= xnco_ratio_q;
+        xnco_frac_q  <= xnco_ratio_r;
+        xnco_exact_q <= 1'b1;
+      end else if (cpll_apply) begin
+        xnco_exact_q <= 1'b0;
+      end
+
+      // The step on the switching edge still uses the old increments, so the relation holds across it.
+      if (xnco_leave_coherent) begin
+        xnco_inc_q   <= xnco_src_en ? xnco_src_freq : {NW{1'b0}};
+        xnco_frac_q  <= {MW{1'b0}};
+        xnco_exact_q <= 1'b0;
+      end else if (xnco_enter_coherent) begin
+        xnco_frac_q  <= {MW{1'b0}};
+        xnco_exact_q <= 1'b0;
+      end
+    end
+  end
+
+  // phase accumulator
+  reg [NW-1:0] xnco_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_phase_q <= {NW{1'b0}};
+    end else begin
+      xnco_phase_q <= xnco_phase_q + xnco_inc_q + {{(NW - 1) {1'b0}}, xnco_carry};
+    end
+  end
+
+  assign xnco_phase = xnco_phase_q;
+  assign xnco_rem   = xnco_rem_q;
+  assign xnco_m     = xnco_m_q;
+  assign xnco_n     = xnco_n_q;
+  assign xnco_exact = xnco_exact_q;
+
+  // status words
+  reg  [31:0] xnco_stat_state;
+  reg  [31:0] xnco_stat_rem;
+  wire [63:0] xnco_stat_q = {{(64 - NW) {xnco_inc_q[NW-1]}}, xnco_inc_q};
+
+  always @(*) begin
+    xnco_stat_state = 32'd0;
+    xnco_stat_state[RBX_XNCO_STATE_EN] = xnco_en_q;
+    xnco_stat_state[RBX_XNCO_STATE_COHERENT] = xnco_coherent_q;
+    xnco_stat_state[RBX_XNCO_STATE_EXACT] = xnco_exact_q;
+    xnco_stat_state[RBX_XNCO_STATE_BUSY] = xnco_ratio_busy;
+    xnco_stat_state[RBX_XNCO_STATE_READY] = xnco_ratio_ready;
+    xnco_stat_rem = 32'd0;
+    xnco_stat_rem[RBX_XNCO_REM_ACC_LSB+:MW] = xnco_rem_q;
+    xnco_stat_rem[RBX_XNCO_REM_STEP_LSB+:MW] = xnco_frac_q;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // only the low 32*NSTAT bits are status
+  wire [32*RBX_XNCO_NSTAT-1:0] xnco_stat_words;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign xnco_stat_words[32*RBX_XNCO_S_STATE+:32] = xnco_stat_state;
+  assign xnco_stat_words[32*RBX_XNCO_S_Q_LO+:32] = xnco_stat_q[31:0];
+  assign xnco_stat_words[32*RBX_XNCO_S_Q_HI+:32] = xnco_stat_q[63:32];
+  assign xnco_stat_words[32*RBX_XNCO_S_REM+:32] = xnco_stat_rem;
+  assign stat_data = xnco_stat_words[32*NSTAT-1:0];
+
+endmodule
