@@ -1,0 +1,182 @@
+// Acquisition peak and noise-floor finder
+//
+// Bins arrive in order -412..412 during the last power pass. A five-bin window follows the stream, so
+// each bin from -410 to 410 is judged as a peak candidate once its two right-hand neighbours have
+// arrived, and the best candidate keeps the sum of its neighbourhood. The noise total is the sum of
+// all 825 bins less that neighbourhood (820 bins). Detection then tests
+// peak * 820 * 256 > threshold * noise total with a 16-step shift-and-add multiply, so no divide is needed.
+module rbx_acq_peak (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        clear,
+    input  wire        bin_valid,
+    input  wire [ 9:0] bin_index,
+    input  wire [31:0] bin_power,
+    input  wire        stream_end,
+    input  wire [15:0] threshold,
+    output wire        decide_done,
+    output wire        found,
+    output wire [ 9:0] peak_bin,
+    output wire [31:0] peak_power,
+    output wire [41:0] noise_total
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the include files define more names than this module uses
+  `include "rbx_acq_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer POWER_W = 32;
+  localparam integer TOTAL_W = 42;
+  localparam integer NEIGH_W = 35;
+  localparam integer LHS_W = 50;
+  localparam integer PROD_W = TOTAL_W + RBX_ACQ_THRESH_W;
+
+  localparam [2:0] ST_COLLECT = 3'd0;
+  localparam [2:0] ST_DRAIN = 3'd1;
+  localparam [2:0] ST_SETTLE = 3'd2;
+  localparam [2:0] ST_MULTIPLY = 3'd3;
+  localparam [2:0] ST_COMPARE = 3'd4;
+
+  // window, newest in slot 0
+  reg     [POWER_W-1:0] win_q      [0:4];
+  reg     [        9:0] win_bin_q;
+  reg     [        2:0] win_fill_q;
+  reg                   win_new_q;
+  reg     [TOTAL_W-1:0] total_q;
+  integer               i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 5; i = i + 1) win_q[i] <= {POWER_W{1'b0}};
+      win_bin_q  <= 10'd0;
+      win_fill_q <= 3'd0;
+      win_new_q  <= 1'b0;
+      total_q    <= {TOTAL_W{1'b0}};
+    end else if (clear) begin
+      for (i = 0; i < 5; i = i + 1) win_q[i] <= {POWER_W{1'b0}};
+      win_bin_q  <= 10'd0;
+      win_fill_q <= 3'd0;
+      win_new_q  <= 1'b0;
+      total_q    <= {TOTAL_W{1'b0}};
+    end else begin
+      win_new_q <= bin_valid;
+      if (bin_valid) begin
+        win_q[0] <= bin_power;
+        for (i = 1; i < 5; i = i + 1) win_q[i] <= win_q[i-1];
+        win_bin_q <= bin_index;
+        if (win_fill_q != 3'd5) begin
+          win_fill_q <= win_fill_q + 3'd1;
+        end
+        total_q <= total_q + {{(TOTAL_W - POWER_W) {1'b0}}, bin_power};
+      end
+    end
+  end
+
+  // candidate is the window centre, two bins behind the newest
+  wire cand_valid = win_new_q && (win_fill_q == 3'd5);
+  wire [9:0] cand_bin = win_bin_q - 10'd2;
+  wire [NEIGH_W-1:0] cand_neigh = {3'd0, win_q[0]} + {3'd0, win_q[1]} + {3'd0, win_q[2]} +
+      {3'd0, win_q[3]} + {3'd0, win_q[4]};
+
+  reg best_have_q;
+  reg [POWER_W-1:0] best_power_q;
+  reg [9:0] best_bin_q;
+  reg [NEIGH_W-1:0] best_neigh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_have_q  <= 1'b0;
+      best_power_q <= {POWER_W{1'b0}};
+      best_bin_q   <= 10'd0;
+      best_neigh_q <= {NEIGH_W{1'b0}};
+    end else if (clear) begin
+      best_have_q  <= 1'b0;
+      best_power_q <= {POWER_W{1'b0}};
+      best_bin_q   <= 10'd0;
+      best_neigh_q <= {NEIGH_W{1'b0}};
+    end else if (cand_valid && (!best_have_q || (win_q[2] > best_power_q))) begin
+      best_have_q  <= 1'b1;
+      best_power_q <= win_q[2];
+      best_bin_q   <= cand_bin;
+      best_neigh_q <= cand_neigh;
+    end
+  end
+
+  // decision sequence
+  reg [2:0] dec_state_q;
+  reg [3:0] dec_step_q;
+  reg [TOTAL_W-1:0] dec_noise_q;
+  reg [PROD_W-1:0] dec_prod_q;
+  reg dec_done_q;
+  reg dec_found_q;
+  reg [LHS_W-1:0] dec_lhs_q;
+
+  wire [PROD_W-1:0] dec_noise_ext = {{(PROD_W - TOTAL_W) {1'b0}}, dec_noise_q};
+  wire [ PROD_W-1:0] dec_prod_next = {dec_prod_q[PROD_W-2:0], 1'b0} +
+      (threshold[4'd15-dec_step_q] ? dec_noise_ext : {PROD_W{1'b0}});
+
+  // peak * 820 * 256, with 820 = 512 + 256 + 32 + 16 + 4
+  wire [LHS_W-1:0] dec_peak_ext = {{(LHS_W - POWER_W) {1'b0}}, best_power_q};
+  wire [   LHS_W-1:0] dec_lhs = (dec_peak_ext << 17) + (dec_peak_ext << 16) + (dec_peak_ext << 13) +
+      (dec_peak_ext << 12) + (dec_peak_ext << 10);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_state_q <= ST_COLLECT;
+      dec_step_q  <= 4'd0;
+      dec_noise_q <= {TOTAL_W{1'b0}};
+      dec_prod_q  <= {PROD_W{1'b0}};
+      dec_done_q  <= 1'b0;
+      dec_found_q <= 1'b0;
+      dec_lhs_q   <= {LHS_W{1'b0}};
+    end else begin
+      dec_done_q <= 1'b0;
+      if (clear) begin
+        dec_state_q <= ST_COLLECT;
+        dec_step_q  <= 4'd0;
+      end else begin
+        case (dec_state_q)
+          ST_COLLECT: begin
+            if (stream_end) begin
+              dec_state_q <= ST_DRAIN;
+            end
+          end
+          ST_DRAIN: begin
+            // the last candidate lands in the best registers on this edge
+            dec_state_q <= ST_SETTLE;
+          end
+          ST_SETTLE: begin
+            dec_noise_q <= total_q - {{(TOTAL_W - NEIGH_W) {1'b0}}, best_neigh_q};
+            dec_lhs_q   <= dec_lhs;
+            dec_prod_q  <= {PROD_W{1'b0}};
+            dec_step_q  <= 4'd0;
+            dec_state_q <= ST_MULTIPLY;
+          end
+          ST_MULTIPLY: begin
+            dec_prod_q <= dec_prod_next;
+            dec_step_q <= dec_step_q + 4'd1;
+            if (dec_step_q == 4'd15) begin
+              dec_state_q <= ST_COMPARE;
+            end
+          end
+          ST_COMPARE: begin
+            dec_found_q <= {{(PROD_W - LHS_W) {1'b0}}, dec_lhs_q} > dec_prod_q;
+            dec_done_q  <= 1'b1;
+            dec_state_q <= ST_COLLECT;
+          end
+          default: begin
+            dec_state_q <= ST_COLLECT;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign decide_done = dec_done_q;
+  assign found = dec_found_q;
+  assign peak_bin = best_bin_q;
+  assign peak_power = best_power_q;
+  assign noise_total = dec_noise_q;
+
+endmodule
