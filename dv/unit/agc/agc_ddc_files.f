@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/common/rbx_mul.v
+rtl/units/rbx_ddc_hb_rom.v
+rtl/units/rbx_ddc_hb.v
+rtl/units/rbx_ddc_cic.v
+rtl/units/rbx_ddc.v
+rtl/units/rbx_agc_log2_rom.v
+rtl/units/rbx_agc_exp2_rom.v
+rtl/units/rbx_agc_detector.v
+rtl/units/rbx_agc_loop.v
+rtl/units/rbx_agc.v
+dv/unit/ddc/rbx_ddc_chk.sv
+dv/unit/agc/rbx_agc_chk.sv
+dv/unit/agc/tb_agc_ddc.sv
