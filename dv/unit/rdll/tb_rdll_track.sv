@@ -1,0 +1,430 @@
+// rbx_rdll: clean band-limited code at several chip rates, spacings and arrival phases, tracking bias (3.7 M clocks)
+module tb_rdll_track;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "rbx_rdll_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer NCFG = RBX_RDLL_NCFG;
+  localparam integer NSTAT = RBX_RDLL_NSTAT;
+  localparam integer CASES = 9;
+  localparam integer SETTLE = 90000;
+  localparam integer MEASURE = 24000;
+  localparam integer CASE_LIMIT = 400000;
+  localparam integer WATCHDOG = 9000000;
+  localparam real AMPLITUDE = 8000.0;
+  localparam real BIAS_LIMIT_NS = 0.5;
+  localparam real CODE_PERIOD = 154.0;
+  localparam integer MIN_PERIODS = 12;
+
+  `include "rdll_signal.svh"
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint tick = 0;
+  always @(posedge clk) begin
+    tick <= tick + 1;
+    if (tick > WATCHDOG) begin
+      $display("TEST FAILED: rdll_track: watchdog after %0d clocks", WATCHDOG);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // register file stand-in: every configuration is loaded by a reload pulse
+  reg [32*NCFG-1:0] cfg_committed = '0;
+  reg [32*NCFG-1:0] cfg_shadow = '0;
+  reg cfg_pending = 1'b0;
+  reg cfg_reload = 1'b0;
+  wire cfg_ack;
+  wire [32*NSTAT-1:0] stat_data;
+
+  // stream and carrier stand-ins
+  reg wo_valid = 1'b0;
+  reg [15:0] wo_q = '0;
+  reg [39:0] cpll_freq = '0;
+  reg racq_load = 1'b0;
+  reg [35:0] racq_phase = '0;
+
+  wire [39:0] rdll_code_phase;
+  wire [39:0] rdll_code_freq;
+  wire rdll_chip_end;
+  wire rdll_chip;
+  wire rdll_chip_next;
+  wire [35:0] rdll_comp_phase;
+  wire [47:0] rdll_chip_count;
+  wire rdll_fold_valid;
+  wire [23:0] rdll_fold_q;
+  wire [35:0] rdll_fold_phase;
+  wire [41:0] rdll_comp_len;
+  wire [383:0] rdll_comp_seq;
+  wire [2:0] rdll_rclk_sel;
+  wire rdll_code_lock;
+  wire [1:0] rdll_state;
+  wire evt_lock;
+  wire evt_loss;
+  wire evt_sat;
+
+  rbx_rdll #(
+      .NCFG (NCFG),
+      .NSTAT(NSTAT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_shadow(cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(cfg_pending),
+      .cfg_ack(cfg_ack),
+      .stat_data(stat_data),
+      .wo_valid(wo_valid),
+      .wo_i(16'd0),
+      .wo_q(wo_q),
+      .cpll_freq(cpll_freq),
+      .cpll_lock(1'b1),
+      .racq_load(racq_load),
+      .racq_phase(racq_phase),
+      .racq_done(1'b0),
+      .racq_ok(1'b0),
+      .rdll_code_phase(rdll_code_phase),
+      .rdll_code_freq(rdll_code_freq),
+      .rdll_chip_end(rdll_chip_end),
+      .rdll_chip(rdll_chip),
+      .rdll_chip_next(rdll_chip_next),
+      .rdll_comp_phase(rdll_comp_phase),
+      .rdll_chip_count(rdll_chip_count),
+      .rdll_fold_valid(rdll_fold_valid),
+      .rdll_fold_q(rdll_fold_q),
+      .rdll_fold_phase(rdll_fold_phase),
+      .rdll_comp_len(rdll_comp_len),
+      .rdll_comp_seq(rdll_comp_seq),
+      .rdll_rclk_sel(rdll_rclk_sel),
+      .rdll_code_lock(rdll_code_lock),
+      .rdll_state(rdll_state),
+      .evt_lock(evt_lock),
+      .evt_loss(evt_loss),
+      .evt_sat(evt_sat)
+  );
+
+  // uplink model state
+  real rc = 1.0e6;
+  real theta0 = 0.0;
+  bit composite = 1'b0;
+  longint start_tick = 0;
+  bit signal_on = 1'b0;
+
+  function automatic real theta_at(input longint t);
+    theta_at = theta0 + rc * (t - start_tick) / SIG_CLOCK;
+  endfunction
+
+  function automatic real replica_at(input longint count, input reg [39:0] phase);
+    replica_at = count + phase / 1099511627776.0;
+  endfunction
+
+  bit debug = 1'b0;
+  integer only = -1;
+  integer case_index = -1;
+
+  // measurement
+  real err_sum = 0.0;
+  integer err_count = 0;
+  bit measuring = 1'b0;
+  integer failures = 0;
+  bit chip_end_seen = 1'b0;
+  bit load_sent = 1'b0;
+  longint load_delta = 0;
+  real sample_theta = 0.0;
+  real diff;
+
+  // One process drives the strobe and samples and reads the DUT before its outputs move.
+  always @(posedge clk) begin
+    racq_load <= 1'b0;
+    if (wo_valid && signal_on) begin
+      diff = sample_theta - replica_at(rdll_chip_count, rdll_code_phase);
+      if (measuring) begin
+        err_sum   = err_sum + (diff - $floor(diff + 0.5));
+        err_count = err_count + 1;
+      end
+    end
+
+    // acquisition stand-in: the right phases for the chip after the next chip end
+    if (chip_end_seen && rdll_state == RBX_RDLL_ST_ACQ && !load_sent) begin
+      diff = theta_at(tick - 1) - replica_at(rdll_chip_count, rdll_code_phase);
+      load_delta = longint'($floor(diff + 0.5));
+      for (int k = 0; k < 6; k = k + 1) begin
+        racq_phase[6*k+:6] <= (sig_len[k] >= 2) ?
+            6'(sig_comp_phase(rdll_chip_count + 1 + load_delta, k)) : 6'd0;
+      end
+      racq_load <= 1'b1;
+      load_sent = 1'b1;
+    end
+    chip_end_seen = rdll_chip_end;
+
+    if (signal_on && ((tick + 1 - start_tick) % 8 == 0)) begin
+      wo_valid <= 1'b1;
+      sample_theta = theta_at(tick + 1);
+      wo_q <= 16'($rtoi($floor(AMPLITUDE * sig_value(sample_theta, rc, composite) + 0.5)));
+    end else begin
+      wo_valid <= 1'b0;
+    end
+  end
+
+  // commit handshake as the register file does it
+  integer ack_at_dump = 0;
+  integer ack_count = 0;
+  always @(posedge clk) begin
+    if (cfg_ack) begin
+      cfg_committed <= cfg_shadow;
+      cfg_pending <= 1'b0;
+      ack_count <= ack_count + 1;
+      if (dut.rdll_dump_valid) ack_at_dump <= ack_at_dump + 1;
+    end
+  end
+
+  // A coefficient commit while tracking lands on a dump and keeps lock. A commit that clears EN
+  // lands on the next clock and quiets the unit.
+  task automatic commit_checks;
+    integer waited;
+    cfg_shadow = cfg_committed;
+    cfg_shadow[32*RBX_RDLL_W_K1+:16] = cfg_committed[32*RBX_RDLL_W_K1+:16] + 16'd100;
+    @(posedge clk);
+    cfg_pending <= 1'b1;
+    waited = 0;
+    @(posedge clk);
+    while (cfg_pending && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (2000) @(posedge clk);
+    if (ack_count != 1 || ack_at_dump != 1 || !rdll_code_lock ||
+        cfg_committed[32*RBX_RDLL_W_K1+:16] != cfg_shadow[32*RBX_RDLL_W_K1+:16]) begin
+      $display("commit in tracking: %0d acks, %0d on a dump, code lock %b", ack_count, ack_at_dump,
+               rdll_code_lock);
+      failures++;
+    end
+    cfg_shadow[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_EN] = 1'b0;
+    @(posedge clk);
+    cfg_pending <= 1'b1;
+    @(negedge clk);
+    if (!cfg_ack) begin
+      $display("commit clearing EN not taken on the first clock");
+      failures++;
+    end
+    repeat (3) @(posedge clk);
+    if (rdll_code_lock || rdll_state != RBX_RDLL_ST_CLOCK || rdll_code_phase != 40'd0 || cfg_pending) begin
+      $display("unit not quiet after EN was cleared");
+      failures++;
+    end
+    $display("commits: coefficients taken on a dump in tracking, EN cleared on the next clock");
+  endtask
+
+  // configuration
+  task automatic set_word(input integer index, input [31:0] value);
+    cfg_committed[32*index+:32] = value;
+  endtask
+
+  task automatic reload;
+    @(posedge clk);
+    cfg_reload <= 1'b1;
+    @(posedge clk);
+    cfg_reload <= 1'b0;
+  endtask
+
+  task automatic setup_code;
+    integer k;
+    for (k = 0; k < 6; k = k + 1) begin
+      sig_len[k] = 0;
+      sig_weight[k] = 0;
+      sig_offset[k] = 0;
+      sig_seq[k] = 64'd0;
+    end
+    sig_len[0] = 2;
+    sig_weight[0] = 1;
+    sig_seq[0] = 64'b01;
+    sig_offset[0] = 1;
+    sig_len[1] = 7;
+    sig_weight[1] = 1;
+    sig_seq[1] = 64'b0100111;
+    sig_offset[1] = 3;
+    sig_len[2] = 11;
+    sig_weight[2] = 1;
+    sig_seq[2] = 64'b01000111011;
+    sig_offset[2] = 5;
+    sig_rclk = 0;
+  endtask
+
+  // Loop of natural frequency omega and damping 1, updated every 2^d samples. One chip of error gives about
+  // 2.4 * 2^16 error LSBs, and one chip/s is 2^40 / 64e6 words.
+  task automatic configure(input real rate, input real omega, input integer d, input bit quarter,
+                           input bit aid, input [23:0] ratio);
+    reg [39:0] word;
+    integer k;
+    real per_lsb;
+    real k2;
+    integer k2_shift;
+    word = 40'(longint'(rate / SIG_CLOCK * 1099511627776.0));
+    cfg_committed = '0;
+    set_word(RBX_RDLL_W_CTRL,
+             32'd1 | (32'(quarter) << RBX_RDLL_CTRL_QUARTER) |
+             (32'(aid) << RBX_RDLL_CTRL_AID_EN) | (32'(d) << RBX_RDLL_CTRL_D_LSB) |
+             (32'(11 - d) << RBX_RDLL_CTRL_AMP_SHIFT_LSB) | (32'((d >= 7) ? 4 : 50) << RBX_RDLL_CTRL_LOCK_CNT_LSB) |
+             (32'((d >= 7) ? 4 : 50) << RBX_RDLL_CTRL_LOSS_CNT_LSB));
+    set_word(RBX_RDLL_W_FREQ_LO, word[31:0]);
+    set_word(RBX_RDLL_W_FREQ_HI, {24'd0, word[39:32]});
+    per_lsb = 1099511627776.0 / SIG_CLOCK / (2.4 * 65536.0);
+    set_word(RBX_RDLL_W_K1, {10'd0, 6'd0, 16'($rtoi(2.0 * omega * per_lsb + 0.5))});
+    k2 = omega * omega * (2.0 ** d) / 8.0e6 * per_lsb;
+    k2_shift = 0;
+    while (k2 < 32768.0) begin
+      k2 = k2 * 2.0;
+      k2_shift++;
+    end
+    set_word(RBX_RDLL_W_K2, {10'd0, 6'(k2_shift), 16'($rtoi(k2 + 0.5))});
+    set_word(RBX_RDLL_W_AID, {8'd0, ratio});
+    set_word(RBX_RDLL_W_AMP_FLOOR, 32'd8000);
+    set_word(RBX_RDLL_W_LOCK_THR, 32'd12000);
+    for (k = 0; k < 6; k = k + 1) begin
+      set_word(RBX_RDLL_W_COMP0 + k, {16'd0, 8'(sig_weight[k]), 1'b0, 7'(sig_len[k])});
+      set_word(RBX_RDLL_W_SEQ0 + 2 * k, sig_seq[k][31:0]);
+      set_word(RBX_RDLL_W_SEQ0 + 2 * k + 1, sig_seq[k][63:32]);
+    end
+  endtask
+
+  task automatic run_case(input string label, input real rate, input real omega, input integer d,
+                          input real phase0, input bit quarter, input real doppler_word,
+                          input bit aid, input [23:0] ratio);
+    real bias_ns;
+    real int_word;
+    integer waited;
+    integer periods;
+    begin
+      case_index++;
+      if (only >= 0 && only != case_index) return;
+      // quiet unit, then a fresh start with the signal at phase0 when the NCO starts
+      signal_on = 1'b0;
+      cfg_committed = '0;
+      reload();
+      repeat (20) @(posedge clk);
+      cpll_freq = 40'(longint'(doppler_word));
+      rc = rate;
+      if (aid)
+        rc = rate + doppler_word * $itor(
+            $signed(ratio)
+        ) / 4294967296.0 * SIG_CLOCK / 1099511627776.0;
+      theta0 = phase0;
+      composite = 1'b0;
+      load_sent = 1'b0;
+      configure(rate, omega, d, quarter, aid, ratio);
+      @(posedge clk);
+      start_tick = tick + 1;
+      signal_on  = 1'b1;
+      reload();
+
+      // clock tracking, acquisition stand-in, code tracking
+      waited = 0;
+      while (rdll_state != RBX_RDLL_ST_ACQ && waited < CASE_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      composite = 1'b1;
+      while (!rdll_code_lock && waited < CASE_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!rdll_code_lock) begin
+        $display("%s: no code lock after %0d clocks (state %0d)", label, waited, rdll_state);
+        failures++;
+      end else begin
+        repeat ($rtoi(SETTLE * 6000.0 / omega)) @(posedge clk);
+        err_sum   = 0.0;
+        err_count = 0;
+        measuring = 1'b1;
+        // whole code periods, because the pattern of edges moves the loop with the code period
+        periods   = $rtoi($ceil(MEASURE * rc / (CODE_PERIOD * SIG_CLOCK)));
+        if (periods < MIN_PERIODS) periods = MIN_PERIODS;
+        if (debug) begin
+          for (int p = 0; p < 12; p++) begin
+            err_sum   = 0.0;
+            err_count = 0;
+            repeat ($rtoi(CODE_PERIOD / rc * SIG_CLOCK)) @(posedge clk);
+            $display("period %0d: mean %0.4f ns", p, err_sum / err_count / rc * 1.0e9);
+          end
+        end
+        repeat ($rtoi(periods * CODE_PERIOD / rc * SIG_CLOCK)) @(posedge clk);
+        measuring = 1'b0;
+        bias_ns   = err_sum / err_count / rc * 1.0e9;
+        int_word  = $itor($signed(stat_data[32*RBX_RDLL_S_INT_HI+:32])) * 256.0;
+        $display(
+            "%s: rate %0.1f chip/s spacing %s arrival %0.4f chip bias %0.4f ns over %0d samples, integrator %0.0f words",
+            label, rc, quarter ? "1/4" : "1/2", phase0, bias_ns, err_count, int_word);
+        if (bias_ns > BIAS_LIMIT_NS || bias_ns < -BIAS_LIMIT_NS) begin
+          $display("%s: bias beyond %0.2f ns", label, BIAS_LIMIT_NS);
+          failures++;
+        end
+        if (!rdll_code_lock) begin
+          $display("%s: code lock lost during the measurement", label);
+          failures++;
+        end
+        // aiding carries the Doppler, so the integrator stays near zero
+        if (aid && (int_word > 0.02 * doppler_word * $itor(
+                $signed(ratio)
+            ) / 4294967296.0 || int_word < -0.02 * doppler_word * $itor(
+                $signed(ratio)
+            ) / 4294967296.0)) begin
+          $display("%s: integrator %0.0f words took part of the aided Doppler of %0.0f words",
+                   label, int_word, doppler_word * $itor($signed(ratio)) / 4294967296.0);
+          failures++;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (evt_sat && measuring) begin
+      $display("saturation event while tracking a clean code");
+      failures++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (debug && signal_on && dut.rdll_update && ((tick - start_tick) % 4096) < 64) begin
+      diff = theta_at(tick) - replica_at(rdll_chip_count, rdll_code_phase);
+      $display("%0d: state %0d amp %0d err %0d freq %0d E %0d P %0d L %0d diff %0.4f",
+               tick - start_tick, rdll_state, $signed(dut.rdll_amp), $signed(dut.rdll_err),
+               dut.rdll_freq, $signed(dut.rdll_early), $signed(dut.rdll_prompt),
+               $signed(dut.rdll_late), diff);
+    end
+  end
+
+  initial begin
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("only=%d", only)) only = -1;
+    sig_init();
+    setup_code();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    run_case("q2m_a0", 2.0e6, 6000.0, 3, 0.03, 1'b1, 0.0, 1'b0, 24'd0);
+    run_case("q2m_a1", 2.0e6, 6000.0, 3, 0.03 + 0.0625, 1'b1, 0.0, 1'b0, 24'd0);
+    run_case("q2m_a2", 2.0e6, 6000.0, 3, 0.03 + 0.125, 1'b1, 0.0, 1'b0, 24'd0);
+    run_case("q2m_a3", 2.0e6, 6000.0, 3, 0.03 + 0.1875, 1'b1, 0.0, 1'b0, 24'd0);
+    run_case("h2m_a0", 2.0e6, 6000.0, 3, -0.2, 1'b0, 0.0, 1'b0, 24'd0);
+    run_case("h2m_a2", 2.0e6, 6000.0, 3, -0.2 + 0.125, 1'b0, 0.0, 1'b0, 24'd0);
+    run_case("q1m", 1.0e6, 6000.0, 3, 0.31, 1'b1, 0.0, 1'b0, 24'd0);
+    run_case("h1m_aid", 1.2345e6, 6000.0, 3, 0.1, 1'b0, 3.4e9, 1'b1, 24'd2528000);
+    run_case("h100k", 1.0e5, 500.0, 10, 0.27, 1'b0, 0.0, 1'b0, 24'd0);
+
+    if (only < 0) commit_checks();
+
+    if (failures == 0) begin
+      $display("TEST PASSED: rdll_track");
+      $finish;
+    end else begin
+      $display("TEST FAILED: rdll_track: %0d checks failed", failures);
+      $fatal(1, "rdll_track");
+    end
+  end
+
+endmodule
