@@ -1,0 +1,105 @@
+Ranging code acquisition numerics
+=================================
+
+rbx_racq finds the phase of every component of the composite code while the DLL tracks the range
+clock. For each chip the DLL hands over the sum of the Q samples of that chip, without the replica
+sign, and the generator phase of every component for that chip. Folding the prompt instead would
+not work, because during clock tracking it carries the range-clock sign, which cancels every
+odd-length component. The unit adds each chip's integral into one fold bin per component, at the
+generator's phase of that component. Since every component wraps at its own length, the
+composite may wrap during the window and nothing changes.
+
+The fold gives the same sums as a bank of correlators for every phase, because the correlation at
+offset p is the sum over j of fold[j] c[(j + p) mod L]. After WINDOW chips the bins of one component
+are read out one a clock, and 64 accumulators add or subtract each bin according to the component's
+sequence register, which rotates by one chip per bin. The correlations then stream out of the first
+accumulator while the best and runner-up values are kept. One component after another is handled
+this way, so a window costs about 2 L + 8 clocks per component after its last chip.
+
+For example, with the bins of a length-7 component holding fold[0..6], the seven accumulators end
+with corr[p] = sum fold[j] c[(j + p) mod 7], and a best corr at p = 3 means the uplink chip with
+generator phase j carries c[(j + 3) mod 7].
+
+Tests and phases
+----------------
+
+A component other than the range clock passes when its best correlation is positive and
+best x 256 > RATIO x runner-up. The test uses a multiplication only. The range clock (length 2)
+has two correlations that are exact negatives, so a ratio test would always fail. Its best phase
+is taken from the sign and it passes when the best correlation reaches CLK_THR, which software
+sets from the noise (about ten times the noise deviation of the clock correlation).
+
+In code acquisition a window in which every component passes is followed by a load. After the next
+chip end the unit computes, for each component, (generator phase + 1 + best offset) mod L, which is
+the right phase for the chip after that, and pulses racq_load. The DLL takes the phases at the next
+chip end, at least 30 clocks later, and switches to the composite. The first chip integral after
+the load still belongs to the old phases and is dropped. Because the fold index is the generator's
+own phase, the phases handed over already include every chip counted since the window ended.
+
+In code tracking the unit keeps folding and checks every window. racq_ok is high only when every
+component passes with a best offset of zero. Any other result ends code lock in the DLL, which
+returns to clock tracking. A window that fails on noise alone therefore also drops lock, so WINDOW
+must be long enough for the weakest component at the lowest expected C/N0.
+
+Widths and rounding
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 26 28
+
+   * - quantity
+     - format
+     - rounding
+     - range
+   * - per-chip integral in
+     - signed 24 bits
+     - scaled by 2^-SHIFT, half even, 0.29 LSB rms
+     - below 2^22 at 100 kchip/s before the shift
+   * - fold bin
+     - signed 24 bits
+     - exact, saturating (evt_sat and a sticky status bit)
+     - WINDOW / L chips per bin
+   * - correlation accumulator
+     - signed 30 bits
+     - exact
+     - 64 bins of 24 bits, cannot overflow
+   * - runner-up product
+     - 31 x 17 bits in one rbx_mul
+     - exact
+     - compared with best x 2^8
+
+SHIFT should bring one chip integral to about 2^11, for example SHIFT = 4 at 2 Mchip/s with a ranging
+amplitude of 8000 on Q. A bin of the range clock holds WINDOW / 2 chips, so windows below 2^13 chips
+then stay clear of the bin limit.
+
+The fold RAM is 384 words of 24 bits (6 components x 64 bins) behind rbx_ram_sp. At 9216 bits it maps
+to one IHP SG13G2 single-port macro RM_IHPSG13_1P_512x32, the smallest that holds it, with 128 words
+and 8 bits a word unused. Each chip needs six read-modify-writes of two clocks, 12 clocks against at
+least 24 clocks between chip integrals at 2 Mchip/s.
+
+Measured
+--------
+
+The testbench tb_racq runs rbx_racq with rbx_rdll at 2 Mchip/s on a noise-free uplink through the
+same 2 MHz filter as the DLL bench, with RATIO = 2.0, SHIFT = 4 and CLK_THR = 400000 unless the table says otherwise. With a clock weight
+of 4 the composite follows the range clock in 31 chips of 32, and every other component correlates
+with it at 1/16 only, so the window is eight times longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - six components, lengths 2, 7, 11, 15, 19, 23, weights 2, 1, 1, 1, 1, 1, WINDOW 2048
+     - code lock after 84091 clocks, first window, every phase right, later windows confirm
+   * - one uplink component moved by four chips while tracking
+     - code lock dropped after 49345 clocks, reacquired with every phase right
+   * - the same lengths with weights 4, 1, 1, 1, 1, 1, WINDOW 16384, SHIFT 6
+     - code lock after 535935 clocks, first window, every phase right
+   * - lengths 2, 3, 5, 7 (period 210 chips), WINDOW 1000
+     - code lock on the first window, every phase right
+   * - core reset during tracking, then the committed words reloaded
+     - outputs quiet in the reset clock, code lock again after 48506 clocks, every phase right
+   * - noise alone (sigma 8000 on Q), DLL held in acquisition
+     - 7 failed windows in 500000 clocks, no load
