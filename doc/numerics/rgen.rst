@@ -1,0 +1,89 @@
+Chip regeneration numerics
+==========================
+
+In the regenerative build rbx_rgen sends the DLL's composite chip on at 64 MHz as rng_data, with
++2047 for a +1 chip and -2047 for a -1 chip. The DLL's outputs reach rng_data after a fixed delay of
+RBX_RGEN_LAT = 5 clocks, whatever the chip rate or Doppler, so the turnaround delay holds still.
+Without code lock (or with EN clear) rng_data is zero and rng_enable is low.
+
+Edge clocks
+-----------
+
+In a clock where a chip ends, the output is the mean of the old and the new chip over the clock
+interval that ends at that clock. The NCO phase just after the wrap, divided by the frequency word
+that produced the wrap, is the time since the edge in clocks,
+
+.. code-block:: text
+
+   alpha = phase / F                    (0 <= alpha < 1)
+   rng   = round(new x (2 alpha - 1) x 2047)
+
+so an edge a quarter of a clock before the sampling clock gives rng = -1024 for a rising chip.
+The mean over the interval keeps the edge time, and the box it applies is the same for every sample,
+so it only adds half a clock to the fixed delay. Without edges in the clock the output is the chip
+value.
+
+The reciprocal 2^56 / F comes from rbx_divu (2 bits a clock, 30 clocks a division), which is
+restarted as soon as it finishes, so the loop's small frequency updates reach it within about 60
+clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
+until the reciprocal catches up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 26 26
+
+   * - point
+     - mode
+     - added error
+     - range
+   * - phase to 26 bits (drop 14)
+     - truncation
+     - below 2^-12 of a clock at 100 kchip/s
+     - phase below F
+   * - reciprocal 2^56 / F
+     - floor
+     - relative 2^-21 or less
+     - 2^21 to 2^26 - 1 from 100 kchip/s to 2 Mchip/s
+   * - alpha to 2^-12 clock
+     - truncation
+     - below 3.8 ps, mean 1.9 ps fixed
+     - 0 to 4095
+   * - rng = (2 alpha - 1) x 2047 / 4096
+     - half even
+     - 0.5 LSB
+     - -2047 to 2046
+
+The truncations shorten alpha by half an LSB on average, which is a fixed 1.9 ps shift of every
+edge and cannot move with Doppler.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - step
+   * - t
+     - DLL outputs (code phase, chip, chip end, code lock)
+   * - t + 1
+     - inputs registered, previous chip kept
+   * - t + 2 to t + 4
+     - phase times reciprocal in rbx_mul (three stages)
+   * - t + 5
+     - rng_data, rng_enable and the chip count registered
+
+The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count minus the
+DLL's chip count from 5 clocks earlier stays constant in code lock. The bound checker
+rbx_rgen_chk asserts that.
+
+Measured
+--------
+
+tb_rgen drives the unit from a model NCO at 1.99, 1.23 and 0.12 Mchip/s with loop-like frequency
+steps and compares every output with the formula above, 5 clocks later. Over 77000 samples with
+about 830 edge clocks the largest edge error was 1 LSB, the delay was 5 clocks throughout, muting
+followed code lock within the same delay, and the chip-count checker never fired.
+
+The transparent build (BUILD = 1) is not built yet. With that value the unit stays disabled and
+its outputs are zero.

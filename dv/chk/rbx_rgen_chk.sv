@@ -1,0 +1,65 @@
+// No regenerated chip gained or lost: rgen_chip_count - rdll_chip_count is constant in code lock
+module rbx_rgen_chk #(
+    parameter int LAT = 5
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rgen_en,
+    input logic        rdll_code_lock,
+    input logic [47:0] rdll_chip_count,
+    input logic [47:0] rgen_chip_count
+);
+
+  // DLL side delayed by the regeneration pipeline
+  logic [47:0] count_pipe[LAT];
+  logic [LAT-1:0] lock_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_pipe <= '0;
+      for (int i = 0; i < LAT; i++) count_pipe[i] <= '0;
+    end else begin
+      lock_pipe <= {lock_pipe[LAT-2:0], rdll_code_lock & rgen_en};
+      count_pipe[0] <= rdll_chip_count;
+      for (int i = 1; i < LAT; i++) count_pipe[i] <= count_pipe[i-1];
+    end
+  end
+
+  wire locked = lock_pipe[LAT-1] & rdll_code_lock & rgen_en;
+  wire [47:0] offset_now = rgen_chip_count - count_pipe[LAT-1];
+
+  logic held;
+  logic [47:0] offset;
+  int unsigned fail_count = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held   <= 1'b0;
+      offset <= '0;
+    end else if (!locked) begin
+      held <= 1'b0;
+    end else if (!held) begin
+      held   <= 1'b1;
+      offset <= offset_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && held && locked) begin
+      assert (offset_now == offset)
+      else begin
+        fail_count <= fail_count + 1;
+        $error("rbx_rgen_chk: chip count offset moved from %0d to %0d in code lock", offset,
+               offset_now);
+      end
+    end
+  end
+
+  property p_no_chip_lost;
+    @(posedge clk) disable iff (!rst_n) (held && locked) |-> (offset_now == offset);
+  endproperty
+
+  a_no_chip_lost :
+  assert property (p_no_chip_lost);
+
+endmodule

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/common/rbx_mul.v
+rtl/common/rbx_divu.v
+rtl/units/rbx_rgen.v
+dv/chk/rbx_rgen_chk.sv
+dv/unit/rgen/tb_rgen.sv

@@ -1,0 +1,240 @@
+// Regenerated ranging chips at 64 MHz
+//
+// The DLL's composite chip is sent on at the full clock rate with a fixed delay of RBX_RGEN_LAT
+// clocks. In a clock where a chip ends the output is the mean of the old and new chips over that
+// clock, weighted by the time since the edge (code phase over frequency word, through a reciprocal
+// refreshed continuously). The output is muted without code lock, and only the regenerative build
+// is implemented.
+module rbx_rgen #(
+    parameter integer BUILD = 0,
+    parameter integer NCFG  = 1,
+    parameter integer NSTAT = 3
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [ 32*NCFG-1:0] cfg_shadow,
+    input  wire [ 32*NCFG-1:0] cfg_committed,
+    input  wire                cfg_reload,
+    input  wire                cfg_pending,
+    output wire                cfg_ack,
+    output wire [32*NSTAT-1:0] stat_data,
+    input  wire [        39:0] rdll_code_phase,
+    input  wire [        39:0] rdll_code_freq,
+    input  wire                rdll_chip,
+    input  wire                rdll_chip_next,
+    input  wire                rdll_chip_end,
+    input  wire                rdll_code_lock,
+    output wire [        11:0] rng_data,
+    output wire                rng_enable,
+    output wire [        47:0] rgen_chip_count
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the include files define more names than this module uses
+  `include "rbx_defs.vh"
+  `include "rbx_rgen_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer RW = RBX_RGEN_RECIP_W;
+  localparam integer FW = RBX_RGEN_FRAC_W;
+  localparam integer NUM_W = RBX_RGEN_RECIP_SHIFT + 1;
+  localparam integer PH_W = 40 - RBX_RGEN_PHASE_DROP;
+  localparam integer MUL_W = RW + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the next chip is not needed, because the previous chip is kept here, and phase bits below 2^14
+  // are far below the 2^-12 clock resolution of the edge
+  wire rgen_unused_next = rdll_chip_next;
+  wire [RBX_RGEN_PHASE_DROP-1:0] rgen_unused_phase = rdll_code_phase[RBX_RGEN_PHASE_DROP-1:0];
+  // verilator lint_on UNUSEDSIGNAL
+
+  // active configuration
+  reg [32*NCFG-1:0] cfg_active_q;
+  reg cfg_run_q;
+  wire rgen_en = cfg_active_q[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN] & (BUILD == RBX_BUILD_REGEN);
+  wire cfg_idle = ~rgen_en | ~cfg_shadow[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN];
+
+  assign cfg_ack = cfg_run_q & cfg_pending & ~cfg_reload & (rdll_chip_end | cfg_idle);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_run_q <= 1'b0;
+    end else begin
+      cfg_run_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_active_q <= {32 * NCFG{1'b0}};
+    end else if (cfg_reload) begin
+      cfg_active_q <= cfg_committed;
+    end else if (cfg_ack) begin
+      cfg_active_q <= cfg_shadow;
+    end
+  end
+
+  // reciprocal of the frequency word
+  reg  [     39:0] rgen_freq_q;
+  reg              rgen_div_start;
+  reg  [   RW-1:0] rgen_recip_q;
+  wire             rgen_div_busy;
+  wire             rgen_div_done;
+  wire [NUM_W-1:0] rgen_div_quo;
+
+  rbx_divu #(
+      .NUM_W(NUM_W),
+      .DEN_W(40),
+      .BITS_PER_CLK(2)
+  ) u_recip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(rgen_div_start),
+      .num  ({1'b1, {(NUM_W - 1) {1'b0}}}),
+      .den  (rgen_freq_q),
+      .busy (rgen_div_busy),
+      .done (rgen_div_done),
+      .quo  (rgen_div_quo),
+      // verilator lint_off PINCONNECTEMPTY
+      .rem  ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_freq_q    <= 40'd0;
+      rgen_div_start <= 1'b0;
+      rgen_recip_q   <= {RW{1'b0}};
+    end else begin
+      rgen_freq_q    <= rdll_code_freq;
+      rgen_div_start <= rgen_en & ~rgen_div_busy & ~rgen_div_start;
+      if (rgen_div_done) begin
+        if (|rgen_div_quo[NUM_W-1:RW]) rgen_recip_q <= {RW{1'b1}};
+        else rgen_recip_q <= rgen_div_quo[RW-1:0];
+      end
+    end
+  end
+
+  // stage 1: inputs
+  reg [PH_W-1:0] rgen_phase_s1;
+  reg rgen_chip_s1;
+  reg rgen_prev_s1;
+  reg rgen_end_s1;
+  reg rgen_lock_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_phase_s1 <= {PH_W{1'b0}};
+      rgen_chip_s1  <= 1'b0;
+      rgen_prev_s1  <= 1'b0;
+      rgen_end_s1   <= 1'b0;
+      rgen_lock_s1  <= 1'b0;
+    end else begin
+      rgen_phase_s1 <= rdll_code_phase[39:RBX_RGEN_PHASE_DROP];
+      rgen_chip_s1  <= rdll_chip;
+      rgen_prev_s1  <= rgen_chip_s1;
+      rgen_end_s1   <= rdll_chip_end & rgen_en;
+      rgen_lock_s1  <= rdll_code_lock & rgen_en;
+    end
+  end
+
+  // stages 2 to 4: fraction of the clock after the edge
+  wire signed [2*MUL_W-1:0] rgen_frac_p;
+
+  rbx_mul #(
+      .A_W(MUL_W),
+      .B_W(MUL_W),
+      .STAGES(3)
+  ) u_frac_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b0),
+      // verilator lint_off PINCONNECTEMPTY
+      .out_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .a({1'b0, rgen_phase_s1}),
+      .b({1'b0, rgen_recip_q}),
+      .p(rgen_frac_p)
+  );
+
+  reg [2:0] rgen_chip_d;
+  reg [2:0] rgen_prev_d;
+  reg [2:0] rgen_end_d;
+  reg [2:0] rgen_lock_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_chip_d <= 3'd0;
+      rgen_prev_d <= 3'd0;
+      rgen_end_d  <= 3'd0;
+      rgen_lock_d <= 3'd0;
+    end else begin
+      rgen_chip_d <= {rgen_chip_d[1:0], rgen_chip_s1};
+      rgen_prev_d <= {rgen_prev_d[1:0], rgen_prev_s1};
+      rgen_end_d  <= {rgen_end_d[1:0], rgen_end_s1};
+      rgen_lock_d <= {rgen_lock_d[1:0], rgen_lock_s1};
+    end
+  end
+
+  // alpha in 2^-12, 2 * alpha - 1 times 2047 rounded half to even
+  localparam integer FRAC_LSB = RBX_RGEN_RECIP_SHIFT - RBX_RGEN_PHASE_DROP - FW;
+  wire [2*MUL_W-1:0] rgen_alpha_full = rgen_frac_p >> FRAC_LSB;
+  wire [FW-1:0] rgen_alpha = (|rgen_alpha_full[2*MUL_W-1:FW]) ? {FW{1'b1}} : rgen_alpha_full[FW-1:0];
+  wire signed [FW+1:0] rgen_centered = $signed({1'b0, rgen_alpha, 1'b0}) - $signed(14'sd4096);
+  wire signed [FW+13:0] rgen_scaled = ($signed(
+      {{12{rgen_centered[FW+1]}}, rgen_centered}
+  ) <<< 11) - $signed(
+      {{12{rgen_centered[FW+1]}}, rgen_centered}
+  );
+  wire signed [FW+1:0] rgen_edge_trunc = rgen_scaled[FW+13:12];
+  wire [11:0] rgen_edge_rem = rgen_scaled[11:0];
+  wire rgen_edge_up = (rgen_edge_rem > 12'h800) || (rgen_edge_rem == 12'h800 && rgen_edge_trunc[0]);
+  // verilator lint_off UNUSEDSIGNAL
+  // the edge value lies in [-2047, 2046], so the top bits repeat the sign
+  wire signed [FW+1:0] rgen_edge = rgen_edge_trunc + {{(FW + 1) {1'b0}}, rgen_edge_up};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // stage 5: output
+  wire rgen_chip_4 = rgen_chip_d[2];
+  wire rgen_prev_4 = rgen_prev_d[2];
+  wire rgen_end_4 = rgen_end_d[2];
+  wire rgen_lock_4 = rgen_lock_d[2];
+  reg [11:0] rgen_data_q;
+  reg rgen_gate_q;
+  reg [47:0] rgen_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_data_q  <= 12'd0;
+      rgen_gate_q  <= 1'b0;
+      rgen_count_q <= 48'd0;
+    end else begin
+      rgen_gate_q <= rgen_lock_4;
+      if (!rgen_en) rgen_count_q <= 48'd0;
+      else if (rgen_end_4) rgen_count_q <= rgen_count_q + 48'd1;
+      if (!rgen_lock_4) rgen_data_q <= 12'd0;
+      else if (!rgen_end_4 || rgen_chip_4 == rgen_prev_4)
+        rgen_data_q <= rgen_chip_4 ? RBX_RGEN_FULL[11:0] : -RBX_RGEN_FULL[11:0];
+      else if (rgen_chip_4) rgen_data_q <= rgen_edge[11:0];
+      else rgen_data_q <= -rgen_edge[11:0];
+    end
+  end
+
+  // status
+  reg [32*NSTAT-1:0] rgen_stat;
+
+  always @(*) begin
+    rgen_stat = {32 * NSTAT{1'b0}};
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_EN] = rgen_en;
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_GATE] = rgen_gate_q;
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_BUILD_LSB+:2] = BUILD[1:0];
+    rgen_stat[32*RBX_RGEN_S_COUNT_LO+:32] = rgen_count_q[31:0];
+    rgen_stat[32*RBX_RGEN_S_COUNT_HI+:16] = rgen_count_q[47:32];
+  end
+
+  assign stat_data       = rgen_stat;
+  assign rng_data        = rgen_data_q;
+  assign rng_enable      = rgen_gate_q;
+  assign rgen_chip_count = rgen_count_q;
+
+endmodule
