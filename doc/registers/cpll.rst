@@ -1,0 +1,213 @@
+Carrier PLL registers
+=====================
+
+The carrier PLL block sits at block 4 of the register map. Configuration words 0 to 23 belong to
+commit group 3 and are written to the shadow copy, then committed. The loop takes a commit at the
+end of a dump, or on the next clock when the unit is disabled or the new CTRL word clears EN.
+Words 19 to 23 are reserved. Status words are read live, and every status word reads zero
+while the core is in reset except the dump length field of STATE.
+
+Every configuration word resets to zero, which leaves the loop disabled and quiet.
+
+Configuration words
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 66
+
+   * - word
+     - name
+     - bits
+     - meaning
+   * - 0
+     - CTRL
+     - 0
+     - EN. Enables the loop. Clearing it returns the sequencer to idle.
+   * -
+     -
+     - 1
+     - PRESET_EN. On every search the frequency integrator is preset from PRESET and
+       acquisition is not started.
+   * -
+     -
+     - 2
+     - FL_EN. Enables the sideband false-lock detector.
+   * -
+     -
+     - 3
+     - FL_STEP. On false lock, step the frequency integrator by the detecting offset toward the
+       stronger side.
+   * - 1
+     - PRESET_LO
+     - 31:0
+     - Preset frequency word, bits 31:0.
+   * - 2
+     - PRESET_HI
+     - 7:0
+     - Preset frequency word, bits 39:32 (signed, 2^40 per 64 MHz, so 17179.87 per Hz).
+   * - 3
+     - LOOP
+     - 3:0
+     - WIDE_D. Dump length exponent d of the pull-in set (2^d samples at 8 Msps).
+   * -
+     -
+     - 7:4
+     - TRACK_D. Dump length exponent of the tracking set.
+   * -
+     -
+     - 11:8
+     - AMP_SHIFT. Amplitude filter shift a, so the filter is A += (I - A) / 2^a once per dump.
+   * - 4, 5, 6
+     - WIDE_K1, WIDE_K2, WIDE_K3
+     - 15:0, 21:16
+     - Pull-in set coefficients, mantissa in 15:0 and shift in 21:16.
+   * - 7, 8, 9
+     - TRACK_K1, TRACK_K2, TRACK_K3
+     - 15:0, 21:16
+     - Tracking set coefficients, same layout.
+   * - 10
+     - AMP_FLOOR
+     - 23:0
+     - Smallest amplitude used for the reciprocal, in dump units (wipe-off LSB with 8 fraction
+       bits).
+   * - 11
+     - LOCK
+     - 4:0
+     - LOCK_WIN. Lock window exponent w, 2^w samples at 8 Msps (values outside 14 to 20 are
+       clamped).
+   * -
+     -
+     - 31:16
+     - LOCK_FRAC. Threshold c as a fraction of 2^16. A window passes when
+       I^2 - Q^2 > c (I^2 + Q^2) / 2^16.
+   * - 12
+     - LOCK_COUNT
+     - 7:0
+     - LOCK_CNT. Consecutive passing windows that declare lock (zero acts as one).
+   * -
+     -
+     - 15:8
+     - LOSS_CNT. Consecutive failing windows that declare loss of lock (zero acts as one).
+   * - 13
+     - TIMEOUT
+     - 15:0
+     - Pull-in timeout in units of 2^16 clocks (1.024 ms). Zero disables the timeout.
+   * - 14
+     - FL_CTRL
+     - 3:0
+     - FL_SEG. Coherent segment exponent s, 2^s samples at 1 Msps (clamped to 10).
+   * -
+     -
+     - 11:8
+     - FL_NSEG. Segments summed in power per decision, 2^n (clamped to 8).
+   * -
+     -
+     - 31:16
+     - FL_RATIO. Side ratio r in units of 2^-8. False lock is flagged when one side's power
+       exceeds r / 256 times the other side's power.
+   * - 15 to 18
+     - FL_OFFSET0 to FL_OFFSET3
+     - 23:0
+     - Offset frequencies, unsigned, 2^24 per 1 MHz. Zero turns that offset off.
+
+Status words
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 66
+
+   * - word
+     - name
+     - bits
+     - meaning
+   * - 0
+     - STATE
+     - 2:0
+     - Sequencer state: 0 idle, 1 search, 2 waiting for acquisition, 3 pull-in, 4 lock.
+   * -
+     -
+     - 4
+     - Carrier lock.
+   * -
+     -
+     - 5
+     - Tracking set in use.
+   * -
+     -
+     - 6
+     - False lock seen since the last search.
+   * -
+     -
+     - 11:8
+     - Dump length exponent in use, after clamping to 3 to 13 (so STATE reads 0x300 in reset).
+   * -
+     -
+     - 12
+     - Side of the last false lock (1 when the lower side was stronger).
+   * -
+     -
+     - 17:16
+     - Offset index of the last false lock.
+   * - 1, 2
+     - FREQ_LO, FREQ_HI
+     - 31:0, 7:0
+     - Frequency integrator (Doppler), signed 40-bit word, integer part.
+   * - 3, 4
+     - RATE_LO, RATE_HI
+     - 31:0, 31:0
+     - Rate integrator (Doppler rate), signed 40 bits in frequency-word units per dump with 16
+       fraction bits, sign-extended into RATE_HI. Divide by the dump period in use to get the
+       rate per second.
+   * - 5
+     - PHASE_ERR
+     - 31:0
+     - Last phase detector output, signed 24 bits sign-extended, LSB 2^-16 rad.
+   * - 6
+     - AMPLITUDE
+     - 31:0
+     - Amplitude estimate, signed 24 bits sign-extended, dump units.
+   * - 7
+     - LOCK_IQ
+     - 15:0, 31:16
+     - I and Q of the last lock window, signed wipe-off LSB.
+   * - 8
+     - LOCK_RUN
+     - 7:0, 15:8
+     - Current run of passing windows and of failing windows.
+   * - 9 to 12
+     - FL_POWER0 to FL_POWER3
+     - 15:0, 31:16
+     - Upper side (15:0) and lower side (31:16) power of each offset at the last decision. The two
+       halves are scaled together to 16 bits, so only their ratio is meaningful.
+   * - 13
+     - EVENTS
+     - 7:0, 15:8, 23:16, 31:24
+     - Wrapping counts of lock, loss, timeout and false-lock events.
+   * - 14
+     - RECIP
+     - 24:0, 29:25
+     - Reciprocal R of the clamped amplitude and its normalization n (see the numerics section).
+
+Operation
+---------
+
+When EN is set the sequencer leaves idle and searches. With PRESET_EN the frequency integrator is
+loaded from PRESET and the loop pulls in at once. Otherwise the unit pulses acq_start and waits
+for an acquisition result. A result without a peak leaves it waiting, because the acquisition
+unit retries by itself, and a found peak presets the integrator from its frequency word.
+
+Pull-in uses the wide set (WIDE_D and WIDE_K*). When LOCK_CNT windows in a row pass, evt_lock
+is raised and the tracking set (TRACK_D and TRACK_K*) takes over at the next dump boundary. If
+TIMEOUT expires first, evt_timeout is raised and the search starts again. In lock, LOSS_CNT
+failing windows in a row raise evt_loss and restart the search. With FL_EN the false-lock
+detector runs in lock. A flag raises evt_false_lock, and with FL_STEP the loop is stepped by the
+detecting offset toward the stronger side and pulls in again on the wide set. Without FL_STEP the
+loop stays in lock and the flag is raised again at every decision for as long as the sides differ.
+
+Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is
+cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. New words are at
+least 64 clocks apart.
+
+Any saturation of the frequency integrator, the rate integrator or the NCO word raises evt_sat.

@@ -1,0 +1,102 @@
+// Bound assertions for rbx_cpll
+module rbx_cpll_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_reload,
+    input logic        cfg_pending,
+    input logic        cfg_ack,
+    input logic [39:0] cpll_freq,
+    input logic [39:0] cpll_freq_next,
+    input logic        cpll_freq_new,
+    input logic        cpll_apply,
+    input logic        acq_start,
+    input logic        cpll_lock,
+    input logic        evt_lock,
+    input logic        evt_loss,
+    input logic        evt_sat
+);
+
+  localparam int APPLY_LATENCY = 48;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // apply handshake
+  apply_after_new :
+  assert property (cpll_freq_new |-> ##APPLY_LATENCY cpll_apply)
+  else $error("rbx_cpll_chk: cpll_apply did not follow cpll_freq_new by %0d clocks", APPLY_LATENCY);
+
+  apply_has_new :
+  assert property (cpll_apply |-> $past(cpll_freq_new, APPLY_LATENCY))
+  else $error("rbx_cpll_chk: cpll_apply without cpll_freq_new %0d clocks before", APPLY_LATENCY);
+
+  no_new_outstanding :
+  assert property (cpll_freq_new |=> !cpll_freq_new [* APPLY_LATENCY])
+  else $error("rbx_cpll_chk: new frequency word while one is outstanding");
+
+  next_stable :
+  assert property (cpll_freq_new |=> $stable(cpll_freq_next) [* APPLY_LATENCY])
+  else $error("rbx_cpll_chk: cpll_freq_next changed before its apply");
+
+  freq_on_apply :
+  assert property (!$stable(cpll_freq) |-> $past(cpll_apply))
+  else $error("rbx_cpll_chk: cpll_freq changed without cpll_apply");
+
+  freq_takes_next :
+  assert property (cpll_apply |=> cpll_freq == $past(cpll_freq_next))
+  else $error("rbx_cpll_chk: cpll_freq did not take cpll_freq_next on apply");
+
+  // no saturation in lock
+  no_sat_in_lock :
+  assert property (cpll_lock |-> !evt_sat)
+  else $error("rbx_cpll_chk: evt_sat while cpll_lock");
+
+  // commit handshake
+  ack_needs_pending :
+  assert property (cfg_ack |-> cfg_pending && !cfg_reload)
+  else $error("rbx_cpll_chk: cfg_ack without a pending commit or during reload");
+
+  // pulses
+  acq_start_pulse :
+  assert property (acq_start |=> !acq_start)
+  else $error("rbx_cpll_chk: acq_start longer than one clock");
+
+  lock_event_edge :
+  assert property (evt_lock |-> cpll_lock && !$past(cpll_lock))
+  else $error("rbx_cpll_chk: evt_lock without a rising cpll_lock");
+
+  loss_event_edge :
+  assert property (evt_loss |-> !cpll_lock && $past(cpll_lock))
+  else $error("rbx_cpll_chk: evt_loss without a falling cpll_lock");
+
+  // cfg_ack is low throughout reset
+  always @(posedge clk) begin
+    if (!rst_n && cfg_ack) $error("rbx_cpll_chk: cfg_ack in reset");
+  end
+
+  cover_apply :
+  cover property (cpll_apply);
+
+  cover_lock :
+  cover property (evt_lock);
+
+endmodule
+
+bind rbx_cpll rbx_cpll_chk u_rbx_cpll_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg_reload    (cfg_reload),
+    .cfg_pending   (cfg_pending),
+    .cfg_ack       (cfg_ack),
+    .cpll_freq     (cpll_freq),
+    .cpll_freq_next(cpll_freq_next),
+    .cpll_freq_new (cpll_freq_new),
+    .cpll_apply    (cpll_apply),
+    .acq_start     (acq_start),
+    .cpll_lock     (cpll_lock),
+    .evt_lock      (evt_lock),
+    .evt_loss      (evt_loss),
+    .evt_sat       (evt_sat)
+);

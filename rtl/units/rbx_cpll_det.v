@@ -1,0 +1,128 @@
+// Carrier amplitude estimate and its reciprocal
+//
+// I of every dump drives a one-pole filter whose output, clamped from below by the floor, is the
+// amplitude A. A is normalized by its leading zeros n and a free-running sequential divider forms
+// R = 2^47 / (A 2^n), so the loop filter gets Q / A as Q R 2^(n-31) with one multiply.
+module rbx_cpll_det (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        dump_valid,
+    input  wire [23:0] dump_i,
+    input  wire [ 3:0] amp_shift,
+    input  wire [23:0] amp_floor,
+    output wire [23:0] amp,
+    output wire [24:0] recip,
+    output wire [ 4:0] recip_norm
+);
+
+  localparam integer AMP_W = 24;
+  localparam integer AMP_FRAC = 16;
+  localparam integer FILT_W = AMP_W + AMP_FRAC;
+  localparam integer DIFF_W = FILT_W + 1;
+  localparam integer NUM_W = 48;
+  localparam integer RECIP_W = 25;
+  localparam [RECIP_W-1:0] RECIP_MAX = {1'b0, {(RECIP_W - 1) {1'b1}}};
+
+  // amplitude filter
+  reg signed [FILT_W-1:0] amp_filt_q;
+  wire signed [DIFF_W-1:0] amp_target = {dump_i[AMP_W-1], dump_i, {AMP_FRAC{1'b0}}};
+  wire signed [DIFF_W-1:0] amp_diff = amp_target - {amp_filt_q[FILT_W-1], amp_filt_q};
+  wire signed [DIFF_W-1:0] amp_half = ({{(DIFF_W - 1) {1'b0}}, 1'b1} << amp_shift) >> 1;
+  wire signed [DIFF_W-1:0] amp_bias = (amp_shift == 4'd0) ? {DIFF_W{1'b0}} :
+      (amp_half - {{(DIFF_W - 1) {1'b0}}, 1'b1} + {{(DIFF_W - 1) {1'b0}}, amp_diff[{2'b00, amp_shift}]});
+  // verilator lint_off UNUSEDSIGNAL
+  // the step never reaches the guard bit
+  wire signed [DIFF_W-1:0] amp_step = (amp_diff + amp_bias) >>> amp_shift;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_filt_q <= {FILT_W{1'b0}};
+    end else if (dump_valid) begin
+      amp_filt_q <= amp_filt_q + amp_step[FILT_W-1:0];
+    end
+  end
+
+  // rounded to the dump LSB, half to even
+  // verilator lint_off UNUSEDSIGNAL
+  // the fraction is dropped by the rounding
+  wire signed [FILT_W-1:0] amp_round = amp_filt_q + {{(AMP_W) {1'b0}}, 1'b0, {(AMP_FRAC - 1) {1'b1}}} +
+      {{(FILT_W - 1) {1'b0}}, amp_filt_q[AMP_FRAC]};
+  // verilator lint_on UNUSEDSIGNAL
+  wire signed [AMP_W-1:0] amp_value = amp_round[FILT_W-1:AMP_FRAC];
+
+  // clamp at the floor and at one
+  wire [AMP_W-1:0] amp_floor_min = (amp_floor == {AMP_W{1'b0}}) ? {{(AMP_W - 1) {1'b0}}, 1'b1} :
+      amp_floor;
+  wire amp_below = amp_value[AMP_W-1] | (amp_value < amp_floor_min);
+  wire [AMP_W-1:0] amp_clamped = amp_below ? amp_floor_min : amp_value;
+
+  // leading zero count
+  reg [4:0] amp_lz;
+  integer k;
+
+  always @(*) begin
+    amp_lz = 5'd0;
+    for (k = 0; k < AMP_W; k = k + 1) begin
+      if (amp_clamped[k]) begin
+        amp_lz = AMP_W[4:0] - 5'd1 - k[4:0];
+      end
+    end
+  end
+
+  wire [AMP_W-1:0] amp_norm = amp_clamped << amp_lz;
+
+  // free-running reciprocal
+  reg recip_start_q;
+  reg [4:0] recip_norm_run_q;
+  reg [4:0] recip_norm_q;
+  reg [RECIP_W-1:0] recip_q;
+  wire recip_busy;
+  wire recip_done;
+  wire [NUM_W-1:0] recip_quo;
+  // verilator lint_off UNUSEDSIGNAL
+  // the remainder of the reciprocal is not needed
+  wire [AMP_W-1:0] recip_rem;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rbx_divu #(
+      .NUM_W       (NUM_W),
+      .DEN_W       (AMP_W),
+      .BITS_PER_CLK(1)
+  ) u_recip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(recip_start_q),
+      .num  ({1'b1, {(NUM_W - 1) {1'b0}}}),
+      .den  (amp_norm),
+      .busy (recip_busy),
+      .done (recip_done),
+      .quo  (recip_quo),
+      .rem  (recip_rem)
+  );
+
+  wire recip_over = |recip_quo[NUM_W-1:RECIP_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_start_q    <= 1'b0;
+      recip_norm_run_q <= 5'd0;
+      recip_norm_q     <= 5'd0;
+      recip_q          <= {RECIP_W{1'b0}};
+    end else begin
+      recip_start_q <= ~recip_busy & ~recip_start_q;
+      if (recip_start_q) begin
+        recip_norm_run_q <= amp_lz;
+      end
+      if (recip_done) begin
+        recip_q      <= recip_over ? RECIP_MAX : recip_quo[RECIP_W-1:0];
+        recip_norm_q <= recip_norm_run_q;
+      end
+    end
+  end
+
+  assign amp = amp_value;
+  assign recip = recip_q;
+  assign recip_norm = recip_norm_q;
+
+endmodule

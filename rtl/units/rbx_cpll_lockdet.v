@@ -1,0 +1,257 @@
+// Carrier lock detector
+//
+// I and Q of the wipe-off output are summed coherently over 2^w samples (w at least 14, whatever
+// the dump length), so ranging and subcarrier sidebands average out. Each window passes when
+// I^2 - Q^2 exceeds a fraction c of I^2 + Q^2, tested on one slow multiplier of its own with no
+// divide. Runs of passing and failing windows give lock and loss.
+module rbx_cpll_lockdet (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        lock_enable,
+    input  wire        lock_restart,
+    input  wire        locked,
+    input  wire        wo_valid,
+    input  wire [15:0] wo_i,
+    input  wire [15:0] wo_q,
+    input  wire [ 4:0] lock_win_log2,
+    input  wire [15:0] lock_frac,
+    input  wire [ 7:0] lock_count,
+    input  wire [ 7:0] loss_count,
+    output wire        lock_hit,
+    output wire        loss_hit,
+    output wire [15:0] lock_i,
+    output wire [15:0] lock_q,
+    output wire [ 7:0] pass_run,
+    output wire [ 7:0] fail_run
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared include, this module uses only some of its fields
+  `include "rbx_cpll_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer IQ_W = 16;
+  localparam integer SUM_W = IQ_W + RBX_CPLL_LOCK_WIN_MAX;
+  localparam integer COUNT_W = RBX_CPLL_LOCK_WIN_MAX;
+  localparam integer MUL_A_W = 17;
+  localparam integer MUL_B_W = 34;
+  localparam integer P_W = MUL_A_W + MUL_B_W;
+  localparam integer MUL_STAGES = 3;
+  localparam signed [SUM_W-1:0] IQ_MAX = {{(SUM_W - IQ_W + 1) {1'b0}}, {(IQ_W - 1) {1'b1}}};
+  localparam signed [SUM_W-1:0] IQ_MIN = {{(SUM_W - IQ_W + 1) {1'b1}}, {(IQ_W - 1) {1'b0}}};
+
+  localparam [2:0] ST_SUM = 3'd0;
+  localparam [2:0] ST_SQ_Q = 3'd1;
+  localparam [2:0] ST_WAIT_SQ = 3'd2;
+  localparam [2:0] ST_FRAC = 3'd3;
+  localparam [2:0] ST_WAIT_FRAC = 3'd4;
+
+  // window sums
+  wire [4:0] lock_w = (lock_win_log2 < RBX_CPLL_LOCK_WIN_MIN[4:0]) ? RBX_CPLL_LOCK_WIN_MIN[4:0] :
+      (lock_win_log2 > RBX_CPLL_LOCK_WIN_MAX[4:0]) ? RBX_CPLL_LOCK_WIN_MAX[4:0] : lock_win_log2;
+  wire [COUNT_W-1:0] lock_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << lock_w) - 1'b1;
+
+  reg signed [SUM_W-1:0] lock_sum_i_q;
+  reg signed [SUM_W-1:0] lock_sum_q_q;
+  reg [COUNT_W-1:0] lock_count_q;
+  wire signed [SUM_W-1:0] lock_next_i = lock_sum_i_q + {{(SUM_W - IQ_W) {wo_i[IQ_W-1]}}, wo_i};
+  wire signed [SUM_W-1:0] lock_next_q = lock_sum_q_q + {{(SUM_W - IQ_W) {wo_q[IQ_W-1]}}, wo_q};
+  wire lock_window_end = lock_enable & wo_valid & (lock_count_q >= lock_last);
+
+  // window mean, rounded half to even and saturated
+  function [IQ_W-1:0] lock_mean;
+    input signed [SUM_W-1:0] sum;
+    input [4:0] shift;
+    reg signed [SUM_W-1:0] half;
+    reg signed [SUM_W-1:0] rounded;
+    begin
+      half = ({{(SUM_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1;
+      rounded = (sum + half + $signed({{(SUM_W - 1) {1'b0}}, sum[{1'b0, shift}]})) >>> shift;
+      if (rounded > IQ_MAX) begin
+        lock_mean = IQ_MAX[IQ_W-1:0];
+      end else if (rounded < IQ_MIN) begin
+        lock_mean = IQ_MIN[IQ_W-1:0];
+      end else begin
+        lock_mean = rounded[IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_sum_i_q <= {SUM_W{1'b0}};
+      lock_sum_q_q <= {SUM_W{1'b0}};
+      lock_count_q <= {COUNT_W{1'b0}};
+    end else if (!lock_enable || lock_restart || lock_window_end) begin
+      lock_sum_i_q <= {SUM_W{1'b0}};
+      lock_sum_q_q <= {SUM_W{1'b0}};
+      lock_count_q <= {COUNT_W{1'b0}};
+    end else if (wo_valid) begin
+      lock_sum_i_q <= lock_next_i;
+      lock_sum_q_q <= lock_next_q;
+      lock_count_q <= lock_count_q + 1'b1;
+    end
+  end
+
+  // test on one multiplier: I^2, Q^2, then c (I^2 + Q^2)
+  reg [2:0] lock_state_q;
+  reg signed [IQ_W-1:0] lock_i_q;
+  reg signed [IQ_W-1:0] lock_q_q;
+  reg [32:0] lock_i2_q;
+  reg [32:0] lock_q2_q;
+  reg lock_sq_index_q;
+  reg lock_pass_q;
+  reg lock_decide_q;
+
+  reg lock_mul_valid;
+  reg signed [MUL_A_W-1:0] lock_mul_a;
+  reg signed [MUL_B_W-1:0] lock_mul_b;
+  wire lock_prod_valid;
+  wire signed [P_W-1:0] lock_prod;
+  wire [32:0] lock_power = lock_i2_q + lock_q2_q;
+  wire signed [P_W-1:0] lock_diff = {{(P_W - 33 - 16) {1'b0}}, lock_i2_q, 16'd0} -
+      {{(P_W - 33 - 16) {1'b0}}, lock_q2_q, 16'd0};
+
+  always @(*) begin
+    lock_mul_valid = 1'b0;
+    lock_mul_a = {lock_i_q[IQ_W-1], lock_i_q};
+    lock_mul_b = {{(MUL_B_W - IQ_W) {lock_i_q[IQ_W-1]}}, lock_i_q};
+    case (lock_state_q)
+      ST_SQ_Q: begin
+        lock_mul_valid = 1'b1;
+        lock_mul_a = {lock_q_q[IQ_W-1], lock_q_q};
+        lock_mul_b = {{(MUL_B_W - IQ_W) {lock_q_q[IQ_W-1]}}, lock_q_q};
+      end
+      ST_FRAC: begin
+        lock_mul_valid = 1'b1;
+        lock_mul_a = {1'b0, lock_frac};
+        lock_mul_b = {1'b0, lock_power};
+      end
+      default: begin
+        lock_mul_valid = (lock_state_q == ST_SUM) & lock_decide_q;
+      end
+    endcase
+  end
+
+  rbx_mul #(
+      .A_W   (MUL_A_W),
+      .B_W   (MUL_B_W),
+      .STAGES(MUL_STAGES)
+  ) u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lock_mul_valid),
+      .a        (lock_mul_a),
+      .b        (lock_mul_b),
+      .out_valid(lock_prod_valid),
+      .p        (lock_prod)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_state_q    <= ST_SUM;
+      lock_i_q        <= {IQ_W{1'b0}};
+      lock_q_q        <= {IQ_W{1'b0}};
+      lock_i2_q       <= 33'd0;
+      lock_q2_q       <= 33'd0;
+      lock_sq_index_q <= 1'b0;
+      lock_pass_q     <= 1'b0;
+      lock_decide_q   <= 1'b0;
+    end else begin
+      lock_pass_q <= 1'b0;
+      if (!lock_enable || lock_restart) begin
+        lock_state_q  <= ST_SUM;
+        lock_decide_q <= 1'b0;
+      end else begin
+        case (lock_state_q)
+          ST_SUM: begin
+            if (lock_decide_q) begin
+              lock_decide_q   <= 1'b0;
+              lock_sq_index_q <= 1'b0;
+              lock_state_q    <= ST_SQ_Q;
+            end else if (lock_window_end) begin
+              lock_i_q      <= lock_mean(lock_next_i, lock_w);
+              lock_q_q      <= lock_mean(lock_next_q, lock_w);
+              lock_decide_q <= 1'b1;
+            end
+          end
+          ST_SQ_Q: lock_state_q <= ST_WAIT_SQ;
+          ST_WAIT_SQ: begin
+            if (lock_prod_valid) begin
+              lock_sq_index_q <= 1'b1;
+              if (!lock_sq_index_q) begin
+                lock_i2_q <= lock_prod[32:0];
+              end else begin
+                lock_q2_q    <= lock_prod[32:0];
+                lock_state_q <= ST_FRAC;
+              end
+            end
+          end
+          ST_FRAC: lock_state_q <= ST_WAIT_FRAC;
+          ST_WAIT_FRAC: begin
+            if (lock_prod_valid) begin
+              lock_pass_q  <= (lock_diff > lock_prod);
+              lock_state_q <= ST_SUM;
+            end
+          end
+          default: lock_state_q <= ST_SUM;
+        endcase
+      end
+    end
+  end
+
+  // decision strobe, in the clock where lock_pass_q holds the result
+  reg lock_result_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_result_q <= 1'b0;
+    end else begin
+      lock_result_q <= lock_enable & ~lock_restart & (lock_state_q == ST_WAIT_FRAC) & lock_prod_valid;
+    end
+  end
+
+  // runs of passing and failing windows
+  reg [7:0] lock_pass_run_q;
+  reg [7:0] lock_fail_run_q;
+  reg lock_hit_q;
+  reg loss_hit_q;
+  wire [7:0] lock_need = (lock_count == 8'd0) ? 8'd1 : lock_count;
+  wire [7:0] loss_need = (loss_count == 8'd0) ? 8'd1 : loss_count;
+  wire [7:0] lock_pass_next = (lock_pass_run_q == 8'hFF) ? 8'hFF : lock_pass_run_q + 8'd1;
+  wire [7:0] lock_fail_next = (lock_fail_run_q == 8'hFF) ? 8'hFF : lock_fail_run_q + 8'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_pass_run_q <= 8'd0;
+      lock_fail_run_q <= 8'd0;
+      lock_hit_q      <= 1'b0;
+      loss_hit_q      <= 1'b0;
+    end else begin
+      lock_hit_q <= 1'b0;
+      loss_hit_q <= 1'b0;
+      if (!lock_enable || lock_restart) begin
+        lock_pass_run_q <= 8'd0;
+        lock_fail_run_q <= 8'd0;
+      end else if (lock_result_q) begin
+        if (lock_pass_q) begin
+          lock_pass_run_q <= lock_pass_next;
+          lock_fail_run_q <= 8'd0;
+          lock_hit_q      <= ~locked & (lock_pass_next >= lock_need);
+        end else begin
+          lock_fail_run_q <= lock_fail_next;
+          lock_pass_run_q <= 8'd0;
+          loss_hit_q      <= locked & (lock_fail_next >= loss_need);
+        end
+      end
+    end
+  end
+
+  assign lock_hit = lock_hit_q;
+  assign loss_hit = loss_hit_q;
+  assign lock_i   = lock_i_q;
+  assign lock_q   = lock_q_q;
+  assign pass_run = lock_pass_run_q;
+  assign fail_run = lock_fail_run_q;
+
+endmodule
