@@ -71,7 +71,7 @@ test:
 
 mutants:
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/mutants.txt
-	@MUTANT_OUT=$(BUILD_DIR)/mutants RESULTS=$(RESULTS)/mutants.txt dv/mutants/run.sh
+	@MUTANT_OUT=$(BUILD_DIR)/mutants RESULTS=$(RESULTS)/mutants.txt dv/mutants/run.sh $(MUTANTS)
 
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "give UNITS='unit ...'"; exit 1; }

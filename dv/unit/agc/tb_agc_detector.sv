@@ -71,11 +71,12 @@ module tb_agc_detector;
     $fatal(1, "%s", reason);
   endtask
 
-  // stream source: a constant pair or a tone at 1/8 of the sample rate
+  // stream source: a constant pair or a tone at 1/8 of the sample rate, noise between strobes
   int  src_i = 0;
   int  src_q = 0;
   real tone_amp = 0.0;
   int  tone_index = 0;
+  int  tone_period = 8;
   int  div = 0;
 
   always @(posedge clk) begin
@@ -83,13 +84,17 @@ module tb_agc_detector;
     ddc_valid <= (div == 5);
     if (div == 5) begin
       if (tone_amp > 0.0) begin
-        ddc_i <= 16'(int'($floor(tone_amp * $cos(2.0 * PI * tone_index / 8.0) + 0.5)));
-        ddc_q <= 16'(int'($floor(tone_amp * $sin(2.0 * PI * tone_index / 8.0) + 0.5)));
-        tone_index <= (tone_index + 1) % 8;
+        ddc_i <= 16'(int'($floor(tone_amp * $cos(2.0 * PI * tone_index / tone_period) + 0.5)));
+        ddc_q <= 16'(int'($floor(tone_amp * $sin(2.0 * PI * tone_index / tone_period) + 0.5)));
+        tone_index <= (tone_index + 1) % tone_period;
       end else begin
         ddc_i <= 16'(src_i);
         ddc_q <= 16'(src_q);
       end
+    end else begin
+      // the stream is only valid with its strobe, so keep the lines busy in between
+      ddc_i <= 16'($urandom);
+      ddc_q <= 16'($urandom);
     end
   end
 
@@ -129,12 +134,13 @@ module tb_agc_detector;
     return real'($signed(stat_data[32*RBX_AGC_S_POWER+:32])) / 1024.0;
   endfunction
 
-  task automatic check_level(input real expected, input string what);
+  task automatic check_level(input real expected, input string what,
+                             input real tolerance = LOG_TOL);
     real got;
     // three windows of 2^3 samples: one to flush the old level, one to measure, one spare
     repeat (3 * 64 + 16) @(posedge clk);
     got = read_power();
-    if (fabs(got - expected) > LOG_TOL) begin
+    if (fabs(got - expected) > tolerance) begin
       $display("%s: log2 power %0.5f, expected %0.5f", what, got, expected);
       fail("log2 power off");
     end
@@ -225,9 +231,28 @@ module tb_agc_detector;
       check_level($ln(p) / $ln(2.0), $sformatf("tone %0.1f", tone_amp));
     end
 
+    // tones with a period of 37 samples: I^2 + Q^2 stays at A^2 while I^2 and Q^2 alone change
+    // from window to window, so pairing I with the Q of another sample shows up. Rounding the tone
+    // moves the power of a sample by up to 1.5 A, which the extra tolerance covers.
+    tone_period = 37;
+    tone_index  = 0;
+    for (int k = 0; k < 16; k++) begin
+      tone_amp = 16000.0 + real'($urandom_range(16000));
+      p = 0.0;
+      for (int n = 0; n < 37; n++) begin
+        real a, b;
+        a = $floor(tone_amp * $cos(2.0 * PI * n / 37.0) + 0.5);
+        b = $floor(tone_amp * $sin(2.0 * PI * n / 37.0) + 0.5);
+        p += (a * a + b * b) / 37.0;
+      end
+      check_level($ln(p) / $ln(2.0), $sformatf("tone %0.1f, period 37", tone_amp),
+                  LOG_TOL + 0.0002);
+    end
+    tone_period = 8;
+
     if (agc_gain != INIT_WORD) fail("frozen loop moved the analog word");
     if (evt_sat) fail("unexpected saturation event");
-    $display("worst log2 error %0.5f (bound %0.4f) over %0d levels", worst, LOG_TOL, LEVELS + 20);
+    $display("worst log2 error %0.5f (bound %0.4f) over %0d levels", worst, LOG_TOL, LEVELS + 36);
 
     // digital gain alone (step zero keeps the word): a slow 6 dB fall of the input walks the
     // digital gain through a whole octave, every antilog entry, and the output holds the setpoint

@@ -152,6 +152,20 @@ module tb_agc_loop;
     end
   end
 
+  // dB register to log2 with 16 fraction bits, as the numerics give it: the conversion constant
+  // held with 19 fraction bits, then convergent rounding of the product
+  function automatic longint db_to_log2(input longint db_word, input int frac_bits);
+    longint scale, product, drop, floor_part, rest, half;
+    scale = longint'($floor(1.0 / (20.0 * $log10(2.0)) * real'(1 << 19) + 0.5));
+    product = db_word * scale;
+    drop = frac_bits + 19 - RBX_AGC_GAIN_FRAC;
+    floor_part = product >>> drop;
+    rest = product - (floor_part <<< drop);
+    half = longint'(1) <<< (drop - 1);
+    if (rest > half || (rest == half && floor_part[0])) floor_part++;
+    return floor_part;
+  endfunction
+
   task automatic wait_us(input real us);
     repeat (int'(us * 64.0)) @(posedge clk);
   endtask
@@ -179,6 +193,7 @@ module tb_agc_loop;
   initial begin
     longint step_cycle;
     longint last_outside;
+    longint top_gain;
     int n;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -283,6 +298,14 @@ module tb_agc_loop;
         !stat_data[32*RBX_AGC_S_STATE+RBX_AGC_STATE_DIGITAL_LIMIT] ||
         !stat_data[32*RBX_AGC_S_STATE+RBX_AGC_STATE_GAIN_LIMIT])
       fail("limit bits not set at the top of the gain range");
+    // top of the range: 255 steps plus 4, less one LSB
+    top_gain =
+        255 * db_to_log2(longint'(STEP_DB * 4096.0), 12) + (longint'(4) <<< RBX_AGC_GAIN_FRAC) - 1;
+    if ($signed(stat_data[32*RBX_AGC_S_TOTAL_GAIN+:32]) != top_gain) begin
+      $display("total gain %0d, expected %0d", $signed(stat_data[32*RBX_AGC_S_TOTAL_GAIN+:32]),
+               top_gain);
+      fail("total gain not clamped at the top");
+    end
 
     // a signal far too strong: repeated fast attacks down to the bottom of the range
     sat_seen  = 0;

@@ -249,6 +249,8 @@ module tb_xnco_exact;
       @(posedge clk);
       #2;
       if (xnco_exact && en && coherent && last_enter == cycles) fail("exact after a ratio commit");
+      if (en && coherent && last_enter == cycles && !st_state[RBX_XNCO_STATE_BUSY])
+        fail("divider not rerun after a coherent or ratio commit");
     end
   endtask
 
@@ -335,6 +337,18 @@ module tb_xnco_exact;
     #2;
     if (!xnco_exact) fail("not exact one apply after a late commit");
 
+    // a ratio changed while non-coherent, then coherent mode with that ratio between a request and
+    // its apply: the request's result used the old ratio, so entering must rerun the divider
+    commit(1'b1, 1'b0, mm[1], nn[1], nc_word);
+    @(posedge cpll_freq_new);
+    repeat (2) @(posedge clk);
+    commit(1'b1, 1'b0, mm[2], nn[2], nc_word);
+    commit(1'b1, 1'b1, mm[2], nn[2], nc_word);
+    @(posedge cpll_apply);
+    @(posedge clk);
+    #2;
+    if (!xnco_exact) fail("not exact after entering with a ratio set while non-coherent");
+
     // core reset alone: the committed coherent setting returns and is exact after the first apply
     @(negedge clk);
     rst_n = 1'b0;
@@ -348,7 +362,7 @@ module tb_xnco_exact;
     @(posedge clk);
     cfg_reload <= 1'b0;
     #2;
-    if (xnco_m != mm[1] || xnco_n != nn[1] || !st_state[RBX_XNCO_STATE_COHERENT])
+    if (xnco_m != mm[2] || xnco_n != nn[2] || !st_state[RBX_XNCO_STATE_COHERENT])
       fail("committed setting not reloaded");
     start_requests = cpll_requests;
     wait (cpll_requests >= start_requests + REQUESTS / 2);
