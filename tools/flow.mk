@@ -5,13 +5,13 @@ FLOW_TOOLS := poppy gatesyn laypnr eqcheck
 OPEN_TOOLS := verilator slang verible-verilog-format sby
 
 # lint: $(1) file list, $(2) top, $(3) BUILD value
-LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include -f $(1) --top-module $(2) -GBUILD=$(3)
-LINT_SLANG = slang -q -Wextra -Werror -Irtl/include -f $(1) --top $(2) -G BUILD=$(3)
+LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top-module $(2) -GBUILD=$(3)
+LINT_SLANG = slang -q -Wextra -Werror -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top $(2) -G BUILD=$(3)
 
 # synthesis lint: refuses latches, loops, undriven and multiply driven nets
 ELAB_BLACKBOX ?= $(shell grep -rhoE '^\s*module\s+RM_IHPSG13_[A-Za-z0-9_]+' rtl 2>/dev/null | awk '{print $$2}' | sort -u)
 ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches \
-  $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -f $(1)
+  $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -f rtl/rbx_ram_models.f -f $(1)
 
 # Per-test commands for dv/tests/run.sh. They are shell text that the runner
 # evaluates after setting filelist, top, dut, seed, plusargs, cache and obj.
