@@ -10,6 +10,7 @@ module rbx_cpll_chk (
     input logic        cpll_freq_new,
     input logic        cpll_apply,
     input logic        acq_start,
+    input logic        wo_valid,
     input logic        cpll_lock,
     input logic        evt_lock,
     input logic        evt_loss,
@@ -76,6 +77,20 @@ module rbx_cpll_chk (
     if (!rst_n && cfg_ack) $error("rbx_cpll_chk: cfg_ack in reset");
   end
 
+  // quiet in reset and in the first clock after it
+  // The first edge in reset is skipped, because the flops may not have seen the reset before it.
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+    if (reset_seen_q && (wo_valid || cpll_freq_new || cpll_apply || acq_start)) begin
+      $error("rbx_cpll_chk: stream or NCO strobe in reset or in the clock after it");
+    end
+    if (!rst_n && reset_seen_q && (cpll_lock || evt_lock || evt_loss || evt_sat)) begin
+      $error("rbx_cpll_chk: lock or event output in reset");
+    end
+  end
+
   cover_apply :
   cover property (cpll_apply);
 
@@ -95,6 +110,7 @@ bind rbx_cpll rbx_cpll_chk u_rbx_cpll_chk (
     .cpll_freq_new (cpll_freq_new),
     .cpll_apply    (cpll_apply),
     .acq_start     (acq_start),
+    .wo_valid      (wo_valid),
     .cpll_lock     (cpll_lock),
     .evt_lock      (evt_lock),
     .evt_loss      (evt_loss),

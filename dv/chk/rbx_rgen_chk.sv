@@ -1,4 +1,5 @@
-// No regenerated chip gained or lost: rgen_chip_count - rdll_chip_count is constant in code lock
+// No regenerated chip gained or lost: rgen_chip_count - rdll_chip_count is constant in code lock,
+// and the unit is quiet in reset
 module rbx_rgen_chk #(
     parameter int LAT = 5
 ) (
@@ -7,7 +8,10 @@ module rbx_rgen_chk #(
     input logic        rgen_en,
     input logic        rdll_code_lock,
     input logic [47:0] rdll_chip_count,
-    input logic [47:0] rgen_chip_count
+    input logic [47:0] rgen_chip_count,
+    input logic        cfg_ack,
+    input logic        rng_enable,
+    input logic [11:0] rng_data
 );
 
   // DLL side delayed by the regeneration pipeline
@@ -61,5 +65,17 @@ module rbx_rgen_chk #(
 
   a_no_chip_lost :
   assert property (p_no_chip_lost);
+
+  // quiet in reset, from the second edge on, because the flops may not have seen the reset before
+  // the first one
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+    if (!rst_n && reset_seen_q) begin
+      assert (!cfg_ack && !rng_enable && rng_data == '0 && rgen_chip_count == '0)
+      else $error("rbx_rgen_chk: acknowledge or output active in reset");
+    end
+  end
 
 endmodule

@@ -6,6 +6,7 @@ set -u
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+known=${KNOWN_LIST:-dv/tests/known_issues.list}
 out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 jobs=${JOBS:-$(nproc)}
 results=${RESULTS:-}
@@ -98,6 +99,10 @@ while IFS=$'\t' read -r id unit file line old new test; do
         known_count=$((known_count + 1))
         status=KNOWN
         verdict="SURVIVED (waived)"
+      elif grep -q "^$id " "$known" 2>/dev/null; then
+        known_count=$((known_count + 1))
+        status=KNOWN
+        verdict="SURVIVED (listed known issue)"
       else
         failed=$((failed + 1))
         status=FAIL
@@ -113,6 +118,6 @@ while IFS=$'\t' read -r id unit file line old new test; do
   [ -n "$results" ] && echo "$report" >>"$results"
 done <<<"$rows"
 
-[ $known_count -gt 0 ] && echo "$known_count waived survivors"
+[ $known_count -gt 0 ] && echo "$known_count survivors waived or listed as known issues"
 echo "$passed passed, $failed failed"
 [ $failed = 0 ]

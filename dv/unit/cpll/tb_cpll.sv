@@ -172,6 +172,18 @@ module tb_cpll;
       .evt_sat       (evt_sat)
   );
 
+  // quiet outputs from the second edge in reset to the end of the first clock after it
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (reset_seen && (wo_valid || wo_i != '0 || wo_q != '0 || cpll_freq_new || cpll_apply ||
+                       acq_start || evt_lock || evt_loss || evt_timeout || evt_false_lock ||
+                       evt_sat || cpll_lock)) begin
+      fail("output active in reset or in the clock after it");
+    end
+  end
+
   // phase monitor: true carrier phase against the NCO phase on each strobe
   real phase_error = 0.0;
   real phase_error_unwrapped = 0.0;

@@ -16,3 +16,4 @@ rtl/units/rbx_rdll_loop.v
 rtl/units/rbx_rdll.v
 rtl/units/rbx_racq.v
 dv/unit/racq/tb_racq.sv
+dv/chk/rbx_racq_chk.sv

@@ -1,4 +1,4 @@
-// rbx_racq with rbx_rdll: six-component acquisition, wrong phase, composite wrap, noise alone, core reset (1.6 M clocks)
+// rbx_racq with rbx_rdll: six-component acquisition, wrong phase, composite wrap, noise alone, core reset, saturated bins (1.6 M clocks)
 module tb_racq;
 
   // verilator lint_off UNUSEDPARAM
@@ -204,6 +204,8 @@ module tb_racq;
   integer n_track_ok = 0;
   integer failures = 0;
   bit saw_track = 1'b0;
+  bit sat_allowed = 1'b0;
+  integer n_sat = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +218,9 @@ module tb_racq;
       if (evt_loss) n_loss++;
       if (racq_done && racq_ok && rdll_state == RBX_RDLL_ST_TRACK) n_track_ok++;
       if (rdll_state == RBX_RDLL_ST_TRACK) saw_track = 1'b1;
-      if (racq_evt_sat) begin
+      if (racq_evt_sat && sat_allowed) begin
+        n_sat++;
+      end else if (racq_evt_sat) begin
         $display("%0d: fold bin saturated", tick);
         failures++;
       end
@@ -353,11 +357,22 @@ module tb_racq;
   endtask
 
   integer loss_start;
+  integer window_start;
 
   initial begin
     sig_init();
     for (int k = 0; k < 6; k++) set_comp(k, 0, 0, 64'd0, 0);
-    repeat (5) @(posedge clk);
+
+    // in reset every status word reads 0 and no strobe is raised
+    repeat (2) @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      if (racq_stat != '0 || racq_load || racq_done || evt_done || evt_fail || racq_evt_sat ||
+          racq_cfg_ack) begin
+        $display("core reset: racq status %h or strobes not at reset values", racq_stat);
+        failures++;
+      end
+    end
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
@@ -455,6 +470,24 @@ module tb_racq;
     $display("noise alone: %0d failed windows, %0d successes, %0d loads, tracking %0s", n_fail,
              n_done, n_load, saw_track ? "reached" : "never reached");
     if (n_fail < 3 || n_done != 0 || n_load != 0 || saw_track) failures++;
+
+    // range clock alone at SHIFT 0: from about 350 chips on, both clock bins sit at their limits,
+    // +(2^23 - 1) and -2^23, so the best clock correlation is exactly 2^24 - 1
+    for (int k = 0; k < 6; k++) set_comp(k, 0, 0, 64'd0, 0);
+    sig_rclk = 0;
+    set_comp(0, 2, 1, 64'h1, 1);
+    sat_allowed = 1'b1;
+    start(0.1, 1'b0, 1'b0, 2048, 0);
+    window_start = tick;
+    while (!racq_done && tick - window_start < LOCK_LIMIT) @(posedge clk);
+    @(posedge clk);
+    $display("saturated bins: %0d saturation events, clock correlation %0d, status %h", n_sat,
+             $signed(racq_stat[32*RBX_RACQ_S_CLOCK_CORR+:32]), racq_stat[32*RBX_RACQ_S_STATE+:32]);
+    if (n_sat == 0 || !racq_stat[32*RBX_RACQ_S_STATE+RBX_RACQ_STATE_SAT] ||
+        racq_stat[32*RBX_RACQ_S_CLOCK_CORR+:32] != 32'd16777215) begin
+      $display("saturated bins: wrong clock correlation or no saturation flag");
+      failures++;
+    end
 
     if (failures == 0) begin
       $display("TEST PASSED: racq");

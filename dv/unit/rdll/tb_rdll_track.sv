@@ -402,7 +402,19 @@ module tb_rdll_track;
     if (!$value$plusargs("only=%d", only)) only = -1;
     sig_init();
     setup_code();
-    repeat (5) @(posedge clk);
+
+    // a commit left pending in reset is never acknowledged, and the unit is quiet
+    @(posedge clk);
+    cfg_pending <= 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      if (cfg_ack || rdll_fold_valid || rdll_chip_end || rdll_code_lock || evt_lock || evt_loss ||
+          evt_sat || rdll_state != RBX_RDLL_ST_CLOCK) begin
+        $display("unit not quiet in reset: cfg_ack %b", cfg_ack);
+        failures++;
+      end
+    end
+    cfg_pending = 1'b0;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 

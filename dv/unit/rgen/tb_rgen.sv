@@ -79,7 +79,10 @@ module tb_rgen;
       .rgen_en(cfg_committed[RBX_RGEN_CTRL_EN]),
       .rdll_code_lock(lock),
       .rdll_chip_count(dll_count),
-      .rgen_chip_count(rgen_chip_count)
+      .rgen_chip_count(rgen_chip_count),
+      .cfg_ack(cfg_ack),
+      .rng_enable(rng_enable),
+      .rng_data(rng_data)
   );
 
   // expected output for each input clock, LAT clocks later
@@ -176,7 +179,17 @@ module tb_rgen;
   endtask
 
   initial begin
-    repeat (5) @(posedge clk);
+    // a commit left pending in reset is never acknowledged, and the output stays quiet
+    @(posedge clk);
+    cfg_pending <= 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      if (cfg_ack || rng_enable || rng_data !== 12'd0 || rgen_chip_count != 48'd0) begin
+        $display("unit not quiet in reset: cfg_ack %b", cfg_ack);
+        failures++;
+      end
+    end
+    cfg_pending = 1'b0;
     rst_n = 1'b1;
     set_freq(1.9876e6);
     @(posedge clk);
