@@ -14,9 +14,14 @@ module rbx_rst_ctrl (
 );
 
   reg  core_meta_q;
+  // verilator lint_off SYNCASYNCNET
+  // The register file reads the core reset as data to cancel commits; it is a flop of this clock.
   reg  core_sync_q;
+  // verilator lint_on SYNCASYNCNET
   reg  apb_meta_q;
   reg  apb_sync_q;
+  reg  core_seen_q;
+  reg  apb_seen_q;
   reg  reload_q;
 
   // Low only while both pins are low. Releasing it while one pin is still low is safe because
@@ -45,12 +50,17 @@ module rbx_rst_ctrl (
     end
   end
 
-  // reload pulse, aligned with the first clock out of reset
+  // Reload pulse, aligned with the first clock out of reset. The seen flops copy the second
+  // stage so that no reset net is read as data here.
   always @(posedge clk or negedge both_rst_n) begin
     if (!both_rst_n) begin
-      reload_q <= 1'b0;
+      core_seen_q <= 1'b0;
+      apb_seen_q  <= 1'b0;
+      reload_q    <= 1'b0;
     end else begin
-      reload_q <= (core_meta_q & ~core_sync_q) | (apb_meta_q & ~apb_sync_q);
+      core_seen_q <= core_meta_q;
+      apb_seen_q  <= apb_meta_q;
+      reload_q    <= (core_meta_q & ~core_seen_q) | (apb_meta_q & ~apb_seen_q);
     end
   end
 

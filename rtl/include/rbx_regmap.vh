@@ -23,6 +23,10 @@ localparam [11:0] RBX_SYS_FLAGS = 12'h008;
 localparam [11:0] RBX_SYS_IRQ_EN = 12'h00C;
 localparam [11:0] RBX_SYS_IRQ_STATUS = 12'h010;
 localparam [11:0] RBX_SYS_SCRATCH = 12'h014;
+localparam [11:0] RBX_SYS_STATUS = 12'h018;
+
+// STATUS register fields
+localparam integer RBX_STATUS_CORE_RESET = 0;
 
 // ID register fields
 localparam integer RBX_ID_BUILD_LSB = 0;
@@ -45,7 +49,7 @@ localparam integer RBX_GRP_DLMOD = 9;
 localparam integer RBX_GRP_MEAS = 10;
 
 // sticky event flags (bit positions in FLAGS and IRQ_EN)
-localparam integer RBX_FLAG_N = 21;
+localparam integer RBX_FLAG_N = 22;
 localparam integer RBX_FLAG_AGC_FULLSCALE = 0;
 localparam integer RBX_FLAG_AGC_SAT = 1;
 localparam integer RBX_FLAG_ACQ_DONE = 2;
@@ -67,3 +71,4 @@ localparam integer RBX_FLAG_RDLL_LOSS = 17;
 localparam integer RBX_FLAG_RDLL_SAT = 18;
 localparam integer RBX_FLAG_MEAS_LATCH = 19;
 localparam integer RBX_FLAG_MEAS_OVERRUN = 20;
+localparam integer RBX_FLAG_RACQ_SAT = 21;

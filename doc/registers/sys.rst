@@ -1,0 +1,203 @@
+System registers
+================
+
+Block 0 holds the registers that belong to the block as a whole. They live in the register-file
+reset domain, so ``presetn`` returns them to the values below and ``rst_n`` alone leaves them
+alone. Words 0x01C to 0x0FC of block 0 are reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 12 54
+
+   * - address
+     - name
+     - access
+     - reset
+     - use
+   * - 0x000
+     - ID
+     - RO
+     - see below
+     - Magic number, version and build.
+   * - 0x004
+     - COMMIT
+     - RW
+     - 0
+     - Write 1 to bit g to request a commit of group g. Reads the pending bits.
+   * - 0x008
+     - FLAGS
+     - RW1C
+     - 0
+     - Sticky event flags. Writing 1 to a bit clears it.
+   * - 0x00C
+     - IRQ_EN
+     - RW
+     - 0
+     - Interrupt enable, one bit per flag.
+   * - 0x010
+     - IRQ_STATUS
+     - RO
+     - 0
+     - FLAGS AND IRQ_EN.
+   * - 0x014
+     - SCRATCH
+     - RW
+     - 0
+     - 32 bits for software, no effect on the hardware.
+   * - 0x018
+     - STATUS
+     - RO
+     - 0
+     - Bit 0 (CORE_RESET) is high while the core domain is in reset.
+
+ID
+~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - bits
+     - field
+     - value
+   * - 31:16
+     - MAGIC
+     - 0x5242
+   * - 15:8
+     - VERSION
+     - 0x01
+   * - 7:2
+     -
+     - 0
+   * - 1:0
+     - BUILD
+     - 0 regenerative, 1 transparent, 2 command receiver
+
+In the regenerative build of this version, ID therefore reads 0x52420100.
+
+COMMIT
+~~~~~~
+
+Bit g of COMMIT belongs to commit group g, whose unit block is block g + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - bit
+     - group
+     - unit
+   * - 0
+     - DDC
+     - rbx_ddc
+   * - 1
+     - AGC
+     - rbx_agc
+   * - 2
+     - ACQ
+     - rbx_acq
+   * - 3
+     - CPLL
+     - rbx_cpll
+   * - 4
+     - XNCO
+     - rbx_xnco
+   * - 5
+     - TCD
+     - rbx_tcd
+   * - 6
+     - RACQ
+     - rbx_racq
+   * - 7
+     - RDLL
+     - rbx_rdll
+   * - 8
+     - RGEN
+     - rbx_rgen
+   * - 9
+     - DLMOD
+     - rbx_dlmod
+   * - 10
+     - MEAS
+     - rbx_meas
+
+Writing 0 to a bit has no effect, so a pending commit cannot be withdrawn by software. Bits of
+groups whose unit is absent from the build, and bits 31:11, are ignored on writes and read as 0. A
+write to COMMIT while the core domain is in reset is refused with PSLVERR and sets nothing.
+
+FLAGS and IRQ_EN
+~~~~~~~~~~~~~~~~
+
+FLAGS, IRQ_EN and IRQ_STATUS use the same bit positions. Bits 31:21 read as 0 and ignore writes.
+A flag of a unit that is absent from the build never sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - bit
+     - flag
+     - set by
+   * - 0
+     - AGC_FULLSCALE
+     - rbx_agc: ADC samples at full scale reached the fast-attack count
+   * - 1
+     - AGC_SAT
+     - rbx_agc: a loop accumulator or the gain word reached its limit
+   * - 2
+     - ACQ_DONE
+     - rbx_acq: a peak was found and handed to the carrier PLL
+   * - 3
+     - ACQ_FAIL
+     - rbx_acq: no peak above the threshold after the set number of blocks
+   * - 4
+     - CPLL_LOCK
+     - rbx_cpll: carrier lock declared
+   * - 5
+     - CPLL_LOSS
+     - rbx_cpll: carrier lock lost
+   * - 6
+     - CPLL_TIMEOUT
+     - rbx_cpll: lock timeout
+   * - 7
+     - CPLL_FALSE_LOCK
+     - rbx_cpll: sideband false lock detected
+   * - 8
+     - CPLL_SAT
+     - rbx_cpll: a loop accumulator reached its limit
+   * - 9
+     - DDC_SAT
+     - rbx_ddc: an output sample saturated
+   * - 10
+     - TCD_LOCK
+     - rbx_tcd: bit lock declared
+   * - 11
+     - TCD_LOSS
+     - rbx_tcd: bit lock lost
+   * - 12
+     - TCD_FIFO_OVF
+     - rbx_tcd: a soft bit found the FIFO full and was dropped
+   * - 13
+     - TCD_SAT
+     - rbx_tcd: a loop accumulator reached its limit
+   * - 14
+     - RACQ_DONE
+     - rbx_racq: code acquisition succeeded
+   * - 15
+     - RACQ_FAIL
+     - rbx_racq: code acquisition failed
+   * - 16
+     - RDLL_LOCK
+     - rbx_rdll: code lock declared
+   * - 17
+     - RDLL_LOSS
+     - rbx_rdll: code lock lost
+   * - 18
+     - RDLL_SAT
+     - rbx_rdll: a loop accumulator reached its limit
+   * - 19
+     - MEAS_LATCH
+     - rbx_meas: a snapshot was taken
+   * - 20
+     - MEAS_OVERRUN
+     - rbx_meas: a PPS latch came before the previous snapshot was read

@@ -1,0 +1,565 @@
+// Test scenarios of tb_rbx_regs, selected by +TEST=<name>.
+
+// enable a group with random settings and wait for its commit
+task automatic commit_group(input int g, input bit enable);
+  logic [31:0] data;
+  for (int k = 0; k < ncfg[g]; k++) begin
+    data = $urandom;
+    if (k == 0) data[0] = enable;
+    if (data[RBX_MN_W-1:0] == '0) data[0] = 1'b1;
+    write_expect(cfg_addr(g, k), data, 1'b0);
+  end
+  write_expect(RBX_SYS_COMMIT, 32'd1 << g, 1'b0);
+  wait_not_pending(g, 200);
+endtask
+
+// each refused access leaves everything as it was
+task automatic test_errors();
+  logic [31:0] data;
+  bit err;
+  int g;
+
+  read_expect(RBX_SYS_ID, ID_EXPECT, 1'b0);
+  read_expect(RBX_SYS_STATUS, 32'd0, 1'b0);
+  write_expect(RBX_SYS_SCRATCH, 32'hA5A5_0F0F, 1'b0);
+
+  // read-only system registers
+  write_expect(RBX_SYS_ID, 32'hFFFF_FFFF, 1'b1);
+  write_expect(RBX_SYS_IRQ_STATUS, 32'hFFFF_FFFF, 1'b1);
+  write_expect(RBX_SYS_STATUS, 32'hFFFF_FFFF, 1'b1);
+
+  // reserved system words
+  for (int a = RBX_SYS_STATUS + 4; a < 256; a += 4) begin
+    read_expect(12'(a), 32'd0, 1'b1);
+    write_expect(12'(a), 32'hFFFF_FFFF, 1'b1);
+  end
+
+  // misaligned
+  for (int b = 1; b < 4; b++) begin
+    read_expect(RBX_SYS_SCRATCH + 12'(b), 32'd0, 1'b1);
+    write_expect(RBX_SYS_SCRATCH + 12'(b), 32'h1234_5678, 1'b1);
+    read_expect(cfg_addr(RBX_GRP_DDC, 0) + 12'(b), 32'd0, 1'b1);
+    write_expect(cfg_addr(RBX_GRP_DDC, 0) + 12'(b), 32'd1, 1'b1);
+    read_expect(stat_addr(RBX_GRP_DDC, 0) + 12'(b), 32'd0, 1'b1);
+  end
+
+  // partial strobes
+  for (int s = 0; s < 15; s++) begin
+    apb_xfer(1'b1, RBX_SYS_SCRATCH, 32'hDEAD_BEEF, 4'(s), data, err);
+    if (!err) fail($sformatf("write with pstrb %h accepted", s));
+    apb_xfer(1'b1, cfg_addr(RBX_GRP_AGC, 1), 32'hDEAD_BEEF, 4'(s), data, err);
+    if (!err) fail($sformatf("shadow write with pstrb %h accepted", s));
+  end
+  read_expect(RBX_SYS_SCRATCH, 32'hA5A5_0F0F, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_AGC, 1), reset_word[RBX_GRP_AGC][1], 1'b0);
+
+  // unmapped and absent blocks
+  for (int b = 1; b < 16; b++) begin
+    g = group_of_block(4'(b));
+    if (g >= 0 && present[g]) continue;
+    for (int a = 0; a < 256; a += 4) begin
+      read_expect({4'(b), 8'(a)}, 32'd0, 1'b1);
+      write_expect({4'(b), 8'(a)}, 32'd1, 1'b1);
+    end
+  end
+
+  // reserved and read-only words of present blocks
+  for (int i = 0; i < GRPS; i++) begin
+    if (!present[i]) continue;
+    for (int k = ncfg[i]; k < WORDS; k++) begin
+      read_expect(cfg_addr(i, k), 32'd0, 1'b1);
+      write_expect(cfg_addr(i, k), 32'd1, 1'b1);
+    end
+    for (int k = 0; k < WORDS; k++) begin
+      write_expect(stat_addr(i, k), 32'd1, 1'b1);
+      if (k >= nstat[i]) read_expect(stat_addr(i, k), 32'd0, 1'b1);
+    end
+  end
+
+  // shadow write while pending
+  bnd_period = 0;
+  commit_group(RBX_GRP_DDC, 1'b1);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b0);
+  data = m_shadow[RBX_GRP_DDC][1];
+  write_expect(cfg_addr(RBX_GRP_DDC, 1), ~data, 1'b1);
+  write_expect(cfg_addr(RBX_GRP_DDC, 0), 32'd0, 1'b1);
+  read_expect(cfg_addr(RBX_GRP_DDC, 1), data, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_AGC, 1), 32'h0000_0042, 1'b0);
+  bnd_period = 4;
+  wait_not_pending(RBX_GRP_DDC, 100);
+  write_expect(cfg_addr(RBX_GRP_DDC, 1), ~data, 1'b0);
+
+  // M or N of zero
+  if (present[RBX_GRP_XNCO]) begin
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_M), 32'd0, 1'b1);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_N), 32'd0, 1'b1);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_N), 32'h0000_1000, 1'b1);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_M), 32'hFFFF_F000, 1'b1);
+    read_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_M), RBX_XNCO_M_RESET, 1'b0);
+    read_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_N), RBX_XNCO_N_RESET, 1'b0);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_M), 32'd1, 1'b0);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_N), 32'd4095, 1'b0);
+    write_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_FREQ_LO), 32'd0, 1'b0);
+    read_expect(cfg_addr(RBX_GRP_XNCO, RBX_XNCO_W_M), 32'd1, 1'b0);
+  end
+
+  // COMMIT while the core is in reset
+  @(negedge clk);
+  rst_n_pin = 1'b0;
+  idle(3);
+  read_expect(RBX_SYS_STATUS, 32'd1 << RBX_STATUS_CORE_RESET, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'hFFF, 1'b1);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd0, 1'b1);
+  @(negedge clk);
+  rst_n_pin = 1'b1;
+  idle(4);
+  read_expect(RBX_SYS_STATUS, 32'd0, 1'b0);
+endtask
+
+// commits through stand-in units that acknowledge after random delays
+task automatic test_commit();
+  logic [31:0] mask;
+  logic [31:0] data;
+  bit err;
+  int g;
+  bnd_period = 16;
+  for (int n = 0; n < 60; n++) begin
+    g = random_present_group();
+    for (int k = 0; k < ncfg[g]; k++)
+    if ($urandom_range(2) == 0) apb_write(cfg_addr(g, k), $urandom | 32'h1, err);
+    write_expect(RBX_SYS_COMMIT, 32'd1 << g, 1'b0);
+    if ($urandom_range(1)) wait_not_pending(g, 400);
+  end
+
+  // several groups in one write
+  mask = '0;
+  for (int i = 0; i < GRPS; i++) begin
+    if (present[i]) begin
+      mask[i] = 1'b1;
+      wait_not_pending(i, 400);
+    end
+  end
+  write_expect(RBX_SYS_COMMIT, 32'hFFFF_FFFF, 1'b0);
+  apb_read(RBX_SYS_COMMIT, data, err);
+  if ((data & ~mask) != 32'd0) fail("COMMIT shows a bit of an absent group");
+  for (int i = 0; i < GRPS; i++) if (present[i]) wait_not_pending(i, 400);
+
+  // a disabled unit takes its commit on the next clock
+  bnd_period = 0;
+  write_expect(cfg_addr(RBX_GRP_AGC, 0), 32'd0, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_AGC, 1), 32'h0000_1234, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_AGC, 1), 32'h0000_1234, 1'b0);
+endtask
+
+// requests that meet in one clock
+task automatic test_collide();
+  logic [31:0] data;
+  logic [31:0] rdata;
+  bit err;
+  int acks_before;
+  bnd_period = 0;
+  commit_group(RBX_GRP_DDC, 1'b1);
+  commit_group(RBX_GRP_AGC, 1'b1);
+
+  // shadow write in the clock the commit is acknowledged
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b0);
+  data = m_shadow[RBX_GRP_DDC][1];
+  apb_xfer_hook(1'b1, cfg_addr(RBX_GRP_DDC, 1), ~data, 12'd1 << RBX_GRP_DDC, '0, rdata, err);
+  if (!err) fail("shadow write in the acknowledge clock accepted");
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_DDC, 1), data, 1'b0);
+  if (dut_committed[RBX_GRP_DDC][1] !== data) fail("committed copy changed by a refused write");
+
+  // COMMIT write in the clock the same group is acknowledged
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b0);
+  acks_before = u_ddc.acks;
+  apb_xfer_hook(1'b1, RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 12'd1 << RBX_GRP_DDC, '0, rdata, err);
+  if (err) fail("COMMIT write in the acknowledge clock refused");
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  idle(20);
+  if (u_ddc.acks != acks_before + 1)
+    fail("COMMIT in the acknowledge clock started a second commit");
+
+  // COMMIT write for a group already pending
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  acks_before = u_agc.acks;
+  apb_xfer_hook(1'b0, RBX_SYS_COMMIT, 32'd0, 12'd1 << RBX_GRP_AGC, '0, rdata, err);
+  if (rdata !== (32'd1 << RBX_GRP_AGC)) fail("pending not visible in the acknowledge clock");
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  idle(20);
+  if (u_agc.acks != acks_before + 1) fail("repeated COMMIT gave more than one acknowledge");
+
+  // a commit to one group leaves another group's pending write alone
+  write_expect(RBX_SYS_COMMIT, (32'd1 << RBX_GRP_AGC) | (32'd1 << RBX_GRP_DDC), 1'b0);
+  apb_xfer_hook(1'b1, cfg_addr(RBX_GRP_CPLL, 2), 32'h0BAD_F00D, 12'd1 << RBX_GRP_DDC, '0, rdata,
+                err);
+  if (err) fail("shadow write to an idle group refused");
+  read_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, 12'd1 << RBX_GRP_AGC, '0, rdata, err);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+
+  // random boundaries under random traffic
+  bnd_period = 3;
+  random_traffic(400);
+endtask
+
+// sticky flags, clear and interrupt
+task automatic test_flags();
+  logic [31:0] rdata;
+  bit err;
+  localparam logic [31:0] FLAG_MASK = (32'd1 << RBX_FLAG_N) - 1;
+  evt_rate = 0;
+  read_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
+  write_expect(RBX_SYS_IRQ_EN, 32'hFFFF_FFFF, 1'b0);
+  read_expect(RBX_SYS_IRQ_EN, FLAG_MASK, 1'b0);
+  write_expect(RBX_SYS_IRQ_EN, 32'd0, 1'b0);
+
+  // event with the interrupt masked
+  apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 21'(1) << RBX_FLAG_CPLL_LOCK, rdata, err);
+  read_expect(RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+  read_expect(RBX_SYS_IRQ_STATUS, 32'd0, 1'b0);
+  if (irq !== 1'b0) fail("irq with every enable clear");
+
+  // enable it
+  write_expect(RBX_SYS_IRQ_EN, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+  #1;
+  if (irq !== 1'b1) fail("irq not raised on the edge after IRQ_EN was written");
+  read_expect(RBX_SYS_IRQ_STATUS, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+
+  // clear and event in the same clock: the event wins
+  apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 21'(1) << RBX_FLAG_TCD_FIFO_OVF, rdata, err);
+  apb_xfer_hook(1'b1, RBX_SYS_FLAGS,
+                (32'd1 << RBX_FLAG_CPLL_LOCK) | (32'd1 << RBX_FLAG_TCD_FIFO_OVF), '0,
+                21'(1) << RBX_FLAG_CPLL_LOCK, rdata, err);
+  if (err) fail("FLAGS clear refused");
+  #1;
+  read_expect(RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+  if (irq !== 1'b1) fail("irq dropped although the flag stayed set");
+
+  // writing zeros clears nothing, writing ones clears
+  write_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
+  read_expect(RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+  write_expect(RBX_SYS_FLAGS, 32'hFFFF_FFFF, 1'b0);
+  #1;
+  if (irq !== 1'b0) fail("irq held after the flag was cleared");
+  read_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
+
+  // every flag bit
+  write_expect(RBX_SYS_IRQ_EN, FLAG_MASK, 1'b0);
+  for (int b = 0; b < RBX_FLAG_N; b++) begin
+    apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 21'(1) << b, rdata, err);
+    read_expect(RBX_SYS_IRQ_STATUS, 32'd1 << b, 1'b0);
+    write_expect(RBX_SYS_FLAGS, 32'd1 << b, 1'b0);
+  end
+
+  // random events under traffic
+  evt_rate   = 60;
+  bnd_period = 5;
+  random_traffic(600);
+endtask
+
+// core reset alone in mid-traffic
+task automatic test_rst_core();
+  logic [31:0] half[6];
+  logic [31:0] rdata;
+  bit err;
+  int reloads_before;
+  bnd_period = 0;
+  commit_group(RBX_GRP_CPLL, 1'b1);
+  commit_group(RBX_GRP_DDC, 1'b1);
+  commit_group(RBX_GRP_AGC, 1'b1);
+
+  // half-written CPLL group and a pending AGC commit
+  for (int k = 1; k <= 6; k++) begin
+    half[k-1] = ~m_committed[RBX_GRP_CPLL][k];
+    write_expect(cfg_addr(RBX_GRP_CPLL, k), half[k-1], 1'b0);
+  end
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+
+  // rst_n falls in mid-traffic, reaching the core on the second edge
+  // no boundaries, so enabled groups are still pending when the reset comes
+  traffic_skip_group = RBX_GRP_CPLL;
+  bnd_period = 0;
+  reloads_before = u_cpll.reloads;
+  fork
+    random_traffic(40);
+    begin
+      idle($urandom_range(5, 30));
+      @(negedge clk);
+      rst_n_pin = 1'b0;
+      @(posedge clk);
+      if (core_rst_n !== 1'b1) fail("core reset before the first edge");
+      @(posedge clk);
+      if (core_rst_n !== 1'b1) fail("core reset before the second edge");
+      @(posedge clk);
+      if (core_rst_n !== 1'b0) fail("core reset not taken on the second edge");
+      if (apb_rst_n !== 1'b1) fail("rst_n alone reset the register file");
+    end
+  join
+  traffic_skip_group = -1;
+
+  // register file works while the core is in reset
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  read_expect(RBX_SYS_STATUS, 32'd1, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b1);
+  read_expect(stat_addr(RBX_GRP_CPLL, 0), 32'd0, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_CPLL, 1), half[0], 1'b0);
+  write_expect(cfg_addr(RBX_GRP_DDC, 1), 32'h0000_5555, 1'b0);
+  random_traffic(30);
+
+  // release, with an access in the first clock after the reset ends
+  @(negedge clk);
+  rst_n_pin = 1'b1;
+  @(posedge clk);
+  fork
+    write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b0);
+    begin
+      @(posedge clk);
+      if (core_rst_n !== 1'b0 || cfg_reload !== 1'b0) fail("core left reset early");
+      @(posedge clk);
+      if (core_rst_n !== 1'b1 || cfg_reload !== 1'b1)
+        fail("cfg_reload not high in the first clock after the core reset");
+      @(posedge clk);
+      if (cfg_reload !== 1'b0) fail("cfg_reload longer than one clock");
+    end
+  join
+  if (u_cpll.reloads != reloads_before + 1) fail("units did not reload exactly once");
+  for (int k = 1; k <= 6; k++) begin
+    if (unit_active[RBX_GRP_CPLL][k] === half[k-1]) fail("unit reloaded the half-written shadow");
+  end
+  bnd_period = 5;
+  wait_not_pending(RBX_GRP_DDC, 100);
+  random_traffic(200);
+endtask
+
+// register-file reset alone in mid-traffic
+task automatic test_rst_apb();
+  bit stop;
+  int reloads_before;
+  bnd_period = 0;
+  for (int i = 0; i < GRPS; i++) if (present[i]) commit_group(i, 1'b1);
+  write_expect(RBX_SYS_SCRATCH, 32'hCAFE_0001, 1'b0);
+  write_expect(RBX_SYS_IRQ_EN, 32'hFFFF_FFFF, 1'b0);
+  evt_rate = 30;
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  bnd_period = 9;
+
+  // presetn falls in mid-traffic; the stalled transfer completes in the first clock after
+  reloads_before = u_ddc.reloads;
+  stop = 1'b0;
+  fork
+    while (!stop) random_access();
+    begin
+      idle($urandom_range(5, 30));
+      @(negedge clk);
+      presetn_pin = 1'b0;
+      @(posedge clk);
+      @(posedge clk);
+      if (pready !== 1'b1) fail("register file reset before the second edge");
+      @(posedge clk);
+      if (pready !== 1'b0 || apb_rst_n !== 1'b0) fail("presetn not taken on the second edge");
+      if (core_rst_n !== 1'b1) fail("presetn alone reset the core");
+      if (irq !== 1'b0) fail("irq high in register-file reset");
+      for (int i = 0; i < GRPS; i++) begin
+        if (pending[i] !== 1'b0) fail("pending survived presetn");
+        for (int k = 0; k < ncfg[i]; k++) begin
+          if (dut_shadow[i][k] !== reset_word[i][k] || dut_committed[i][k] !== reset_word[i][k])
+            fail($sformatf("group %0d word %0d not at its reset value", i, k));
+        end
+      end
+      idle($urandom_range(1, 10));
+      @(negedge clk);
+      presetn_pin = 1'b1;
+      stop = 1'b1;
+    end
+  join
+  idle(2);
+  if (u_ddc.reloads != reloads_before + 1) fail("units did not reload after presetn");
+  for (int i = 0; i < GRPS; i++) begin
+    if (!present[i]) continue;
+    if (unit_active[i][0] !== m_committed[i][0]) fail("unit not back at its committed copy");
+  end
+
+  // a directed access in the first clock after presetn
+  idle(10);
+  @(negedge clk);
+  presetn_pin = 1'b0;
+  idle(6);
+  @(negedge clk);
+  presetn_pin = 1'b1;
+  @(posedge clk);
+  fork
+    read_expect(RBX_SYS_SCRATCH, 32'd0, 1'b0);
+    begin
+      @(posedge clk);
+      if (pready !== 1'b0) fail("register file left reset early");
+      @(posedge clk);
+      if (pready !== 1'b1 || cfg_reload !== 1'b1)
+        fail("pready or cfg_reload not high in the first clock after presetn");
+    end
+  join
+  random_traffic(200);
+
+  // a read that waits through a whole reset completes in the first clock after it
+  @(negedge clk);
+  presetn_pin = 1'b0;
+  idle(3);
+  fork
+    read_expect(RBX_SYS_ID, ID_EXPECT, 1'b0);
+    begin
+      idle(5);
+      @(negedge clk);
+      presetn_pin = 1'b1;
+    end
+  join
+endtask
+
+// both pins together, with and without a clock
+task automatic test_rst_both();
+  int reloads_before;
+  bnd_period = 4;
+  evt_rate   = 30;
+  random_traffic(100);
+  wait (psel == 1'b0);
+
+  // stop the clock, then assert both pins
+  @(negedge clk);
+  clk_run = 1'b0;
+  #3;
+  rst_n_pin   = 1'b0;
+  presetn_pin = 1'b0;
+  #1;
+  if (core_rst_n !== 1'b0 || apb_rst_n !== 1'b0 || pready !== 1'b0 || irq !== 1'b0)
+    fail("both pins low did not reset without a clock");
+  for (int i = 0; i < GRPS; i++) begin
+    for (int k = 0; k < ncfg[i]; k++) begin
+      if (dut_shadow[i][k] !== reset_word[i][k] || unit_active[i][k] !== reset_word[i][k])
+        fail("register or unit not reset without a clock");
+    end
+  end
+  #5;
+  rst_n_pin   = 1'b1;
+  presetn_pin = 1'b1;
+  #5;
+  reloads_before = u_dlmod.reloads;
+  clk_run = 1'b1;
+  @(posedge clk);
+  @(posedge clk);
+  if (core_rst_n !== 1'b0) fail("reset ended before the second edge");
+  @(posedge clk);
+  if (core_rst_n !== 1'b1 || apb_rst_n !== 1'b1 || cfg_reload !== 1'b1)
+    fail("both domains did not leave reset together");
+  @(posedge clk);
+  if (u_dlmod.reloads != reloads_before + 1) fail("two reloads for one reset");
+  random_traffic(100);
+
+  // rst_n first, presetn later: the second pin asserts the register file at once
+  @(negedge clk);
+  rst_n_pin = 1'b0;
+  idle(4);
+  #2;
+  presetn_pin = 1'b0;
+  #1;
+  if (apb_rst_n !== 1'b0) fail("presetn during a core reset did not act at once");
+  idle(3);
+  @(negedge clk);
+  presetn_pin = 1'b1;
+  idle(5);
+  if (apb_rst_n !== 1'b1 || core_rst_n !== 1'b0) fail("register file did not leave reset alone");
+  read_expect(RBX_SYS_STATUS, 32'd1, 1'b0);
+  @(negedge clk);
+  rst_n_pin = 1'b1;
+  idle(4);
+  random_traffic(100);
+endtask
+
+// random traffic with resets of either pin
+task automatic test_random(input int n);
+  bit stop;
+  bnd_period = 6;
+  evt_rate = 40;
+  stop = 1'b0;
+  fork
+    begin
+      random_traffic(n);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      idle($urandom_range(200, 2000));
+      if (stop) break;
+      @(negedge clk);
+      case ($urandom_range(
+          2
+      ))
+        0: rst_n_pin = 1'b0;
+        1: presetn_pin = 1'b0;
+        default: begin
+          rst_n_pin   = 1'b0;
+          presetn_pin = 1'b0;
+        end
+      endcase
+      idle($urandom_range(1, 20));
+      #($urandom_range(1, 14));
+      rst_n_pin   = 1'b1;
+      presetn_pin = 1'b1;
+    end
+  join
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "regs_errors": begin
+      watchdog = 60000;
+      test_errors();
+    end
+    "regs_commit": begin
+      watchdog = 60000;
+      test_commit();
+    end
+    "regs_collide": begin
+      watchdog = 20000;
+      test_collide();
+    end
+    "regs_flags": begin
+      watchdog = 20000;
+      test_flags();
+    end
+    "regs_rst_core": begin
+      watchdog = 20000;
+      test_rst_core();
+    end
+    "regs_rst_apb": begin
+      watchdog = 20000;
+      test_rst_apb();
+    end
+    "regs_rst_both": begin
+      watchdog = 20000;
+      test_rst_both();
+    end
+    "regs_random": begin
+      watchdog = 100000;
+      test_random(8000);
+    end
+    "regs_transp": begin
+      watchdog = 100000;
+      if (BUILD != RBX_BUILD_TRANSP) fail("regs_transp needs the transparent build");
+      test_errors();
+      test_random(3000);
+    end
+    "regs_cmdrx": begin
+      watchdog = 100000;
+      if (BUILD != RBX_BUILD_CMDRX) fail("regs_cmdrx needs the command-receiver build");
+      test_errors();
+      test_random(3000);
+    end
+    default: fail("unknown test");
+  endcase
+endtask

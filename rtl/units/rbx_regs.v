@@ -1,0 +1,606 @@
+// APB4 register file with a shadow and committed copy for every unit's configuration.
+//
+// Accesses complete with zero wait states. The access-phase decode below checks every error
+// case before anything is written, so a refused access never changes state. Event pulses from
+// the units are kept sticky in FLAGS, and irq is a flop that follows FLAGS & IRQ_EN on the same
+// edge as the flags themselves.
+module rbx_regs (
+    clk,
+    apb_rst_n,
+    core_rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    evt,
+    irq,
+    ddc_cfg_shadow,
+    ddc_cfg_committed,
+    ddc_cfg_pending,
+    ddc_cfg_ack,
+    ddc_stat_data,
+    agc_cfg_shadow,
+    agc_cfg_committed,
+    agc_cfg_pending,
+    agc_cfg_ack,
+    agc_stat_data,
+    acq_cfg_shadow,
+    acq_cfg_committed,
+    acq_cfg_pending,
+    acq_cfg_ack,
+    acq_stat_data,
+    cpll_cfg_shadow,
+    cpll_cfg_committed,
+    cpll_cfg_pending,
+    cpll_cfg_ack,
+    cpll_stat_data,
+    xnco_cfg_shadow,
+    xnco_cfg_committed,
+    xnco_cfg_pending,
+    xnco_cfg_ack,
+    xnco_stat_data,
+    racq_cfg_shadow,
+    racq_cfg_committed,
+    racq_cfg_pending,
+    racq_cfg_ack,
+    racq_stat_data,
+    rdll_cfg_shadow,
+    rdll_cfg_committed,
+    rdll_cfg_pending,
+    rdll_cfg_ack,
+    rdll_stat_data,
+    rgen_cfg_shadow,
+    rgen_cfg_committed,
+    rgen_cfg_pending,
+    rgen_cfg_ack,
+    rgen_stat_data,
+    dlmod_cfg_shadow,
+    dlmod_cfg_committed,
+    dlmod_cfg_pending,
+    dlmod_cfg_ack,
+    dlmod_stat_data
+);
+
+  parameter integer BUILD = 0;
+
+  // verilator lint_off UNUSEDPARAM
+  // the shared include files define more names than this module uses
+  `include "rbx_defs.vh"
+  `include "rbx_regmap.vh"
+  `include "rbx_ddc_regs.vh"
+  `include "rbx_agc_regs.vh"
+  `include "rbx_acq_regs.vh"
+  `include "rbx_cpll_regs.vh"
+  `include "rbx_xnco_regs.vh"
+  `include "rbx_racq_regs.vh"
+  `include "rbx_rdll_regs.vh"
+  `include "rbx_rgen_regs.vh"
+  `include "rbx_dlmod_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire apb_rst_n;
+  input wire core_rst_n;
+
+  input wire [RBX_APB_AW-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [RBX_APB_DW-1:0] pwdata;
+  input wire [RBX_APB_DW/8-1:0] pstrb;
+  // verilator lint_off UNUSEDSIGNAL
+  // pprot carries no meaning for this register file
+  input wire [2:0] pprot;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire [RBX_APB_DW-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  input wire [RBX_FLAG_N-1:0] evt;
+  output wire irq;
+
+  output wire [32*RBX_DDC_NCFG-1:0] ddc_cfg_shadow;
+  output wire [32*RBX_DDC_NCFG-1:0] ddc_cfg_committed;
+  output wire ddc_cfg_pending;
+  input wire ddc_cfg_ack;
+  input wire [32*RBX_DDC_NSTAT-1:0] ddc_stat_data;
+
+  output wire [32*RBX_AGC_NCFG-1:0] agc_cfg_shadow;
+  output wire [32*RBX_AGC_NCFG-1:0] agc_cfg_committed;
+  output wire agc_cfg_pending;
+  input wire agc_cfg_ack;
+  input wire [32*RBX_AGC_NSTAT-1:0] agc_stat_data;
+
+  output wire [32*RBX_ACQ_NCFG-1:0] acq_cfg_shadow;
+  output wire [32*RBX_ACQ_NCFG-1:0] acq_cfg_committed;
+  output wire acq_cfg_pending;
+  input wire acq_cfg_ack;
+  input wire [32*RBX_ACQ_NSTAT-1:0] acq_stat_data;
+
+  output wire [32*RBX_CPLL_NCFG-1:0] cpll_cfg_shadow;
+  output wire [32*RBX_CPLL_NCFG-1:0] cpll_cfg_committed;
+  output wire cpll_cfg_pending;
+  input wire cpll_cfg_ack;
+  input wire [32*RBX_CPLL_NSTAT-1:0] cpll_stat_data;
+
+  output wire [32*RBX_XNCO_NCFG-1:0] xnco_cfg_shadow;
+  output wire [32*RBX_XNCO_NCFG-1:0] xnco_cfg_committed;
+  output wire xnco_cfg_pending;
+  input wire xnco_cfg_ack;
+  input wire [32*RBX_XNCO_NSTAT-1:0] xnco_stat_data;
+
+  output wire [32*RBX_RACQ_NCFG-1:0] racq_cfg_shadow;
+  output wire [32*RBX_RACQ_NCFG-1:0] racq_cfg_committed;
+  output wire racq_cfg_pending;
+  input wire racq_cfg_ack;
+  input wire [32*RBX_RACQ_NSTAT-1:0] racq_stat_data;
+
+  output wire [32*RBX_RDLL_NCFG-1:0] rdll_cfg_shadow;
+  output wire [32*RBX_RDLL_NCFG-1:0] rdll_cfg_committed;
+  output wire rdll_cfg_pending;
+  input wire rdll_cfg_ack;
+  input wire [32*RBX_RDLL_NSTAT-1:0] rdll_stat_data;
+
+  output wire [32*RBX_RGEN_NCFG-1:0] rgen_cfg_shadow;
+  output wire [32*RBX_RGEN_NCFG-1:0] rgen_cfg_committed;
+  output wire rgen_cfg_pending;
+  input wire rgen_cfg_ack;
+  input wire [32*RBX_RGEN_NSTAT-1:0] rgen_stat_data;
+
+  output wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_shadow;
+  output wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_committed;
+  output wire dlmod_cfg_pending;
+  input wire dlmod_cfg_ack;
+  input wire [32*RBX_DLMOD_NSTAT-1:0] dlmod_stat_data;
+
+  localparam integer WORD_W = RBX_APB_DW;
+  localparam integer GRP_N = RBX_GRP_N;
+  localparam integer INDEX_W = 5;
+  localparam [3:0] BLK_UNIT_LAST = RBX_BLK_MEAS;
+  localparam [RBX_APB_DW/8-1:0] STRB_ALL = {RBX_APB_DW / 8{1'b1}};
+
+  // system word offsets
+  localparam [5:0] SYS_W_ID = RBX_SYS_ID[7:2];
+  localparam [5:0] SYS_W_COMMIT = RBX_SYS_COMMIT[7:2];
+  localparam [5:0] SYS_W_FLAGS = RBX_SYS_FLAGS[7:2];
+  localparam [5:0] SYS_W_IRQ_EN = RBX_SYS_IRQ_EN[7:2];
+  localparam [5:0] SYS_W_IRQ_STATUS = RBX_SYS_IRQ_STATUS[7:2];
+  localparam [5:0] SYS_W_SCRATCH = RBX_SYS_SCRATCH[7:2];
+  localparam [5:0] SYS_W_STATUS = RBX_SYS_STATUS[7:2];
+
+  // groups with a unit in this release, and groups of this build
+  localparam [GRP_N-1:0] GRP_ONE = {{GRP_N - 1{1'b0}}, 1'b1};
+  localparam [GRP_N-1:0] GRP_BUILT = (GRP_ONE << RBX_GRP_DDC) | (GRP_ONE << RBX_GRP_AGC) |
+      (GRP_ONE << RBX_GRP_ACQ) | (GRP_ONE << RBX_GRP_CPLL) | (GRP_ONE << RBX_GRP_XNCO) |
+      (GRP_ONE << RBX_GRP_RACQ) | (GRP_ONE << RBX_GRP_RDLL) | (GRP_ONE << RBX_GRP_RGEN) |
+      (GRP_ONE << RBX_GRP_DLMOD);
+  localparam [GRP_N-1:0] GRP_DOWNLINK = (GRP_ONE << RBX_GRP_XNCO) | (GRP_ONE << RBX_GRP_RGEN) |
+      (GRP_ONE << RBX_GRP_DLMOD);
+  localparam [GRP_N-1:0] GRP_RANGING = (GRP_ONE << RBX_GRP_RACQ) | (GRP_ONE << RBX_GRP_RDLL);
+  localparam [GRP_N-1:0] GRP_IN_BUILD = (BUILD == RBX_BUILD_REGEN) ? {GRP_N{1'b1}} :
+      (BUILD == RBX_BUILD_TRANSP) ? ~GRP_RANGING : ~(GRP_RANGING | GRP_DOWNLINK);
+  localparam [GRP_N-1:0] GRP_PRESENT = GRP_BUILT & GRP_IN_BUILD;
+
+  localparam [31:0] ID_WORD = ({16'd0, RBX_ID_MAGIC} << RBX_ID_MAGIC_LSB)
+      | ({24'd0, RBX_ID_VERSION} << RBX_ID_VERSION_LSB)
+      | ({{32 - RBX_ID_BUILD_W{1'b0}}, BUILD[RBX_ID_BUILD_W-1:0]} << RBX_ID_BUILD_LSB);
+
+  localparam integer XNCO_MN_MSB = RBX_XNCO_MN_LSB + RBX_MN_W - 1;
+
+  // Access phase. The reset is left out here because every flop is held in reset anyway, and
+  // only the outputs below need it.
+  wire access = psel & penable;
+  wire wr_access = access & pwrite;
+
+  wire [3:0] addr_block = paddr[RBX_APB_AW-1:RBX_BLOCK_AW];
+  wire [5:0] addr_word = paddr[RBX_BLOCK_AW-1:2];
+  wire addr_stat = addr_word >= RBX_STAT_OFFSET[5:0];
+  wire [INDEX_W-1:0] addr_index = addr_word[INDEX_W-1:0];
+  wire addr_misaligned = |paddr[1:0];
+  wire strobe_bad = pwrite & (pstrb != STRB_ALL);
+
+  wire block_sys = addr_block == RBX_BLK_SYS;
+  wire block_unit = (addr_block != RBX_BLK_SYS) && (addr_block <= BLK_UNIT_LAST);
+  wire [3:0] unit_group = addr_block - 4'd1;
+
+  // group instances
+  wire [GRP_N-1:0] grp_wr_en;
+  wire [GRP_N-1:0] grp_commit_set;
+  wire [GRP_N-1:0] grp_pending;
+  wire [GRP_N-1:0] grp_cfg_valid;
+  wire [GRP_N-1:0] grp_stat_valid;
+  wire [WORD_W*GRP_N-1:0] grp_rd_cfg;
+  wire [WORD_W*GRP_N-1:0] grp_rd_stat;
+
+  rbx_regs_group #(
+      .NCFG(RBX_DDC_NCFG),
+      .NSTAT(RBX_DDC_NSTAT),
+      .CFG_RESET(RBX_DDC_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_DDC])
+  ) u_group_ddc (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_DDC]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_DDC]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_DDC+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_DDC+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_DDC]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_DDC]),
+      .cfg_shadow(ddc_cfg_shadow),
+      .cfg_committed(ddc_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_DDC]),
+      .cfg_ack(ddc_cfg_ack),
+      .stat_data(ddc_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_AGC_NCFG),
+      .NSTAT(RBX_AGC_NSTAT),
+      .CFG_RESET(RBX_AGC_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_AGC])
+  ) u_group_agc (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_AGC]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_AGC]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_AGC+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_AGC+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_AGC]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_AGC]),
+      .cfg_shadow(agc_cfg_shadow),
+      .cfg_committed(agc_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_AGC]),
+      .cfg_ack(agc_cfg_ack),
+      .stat_data(agc_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_ACQ_NCFG),
+      .NSTAT(RBX_ACQ_NSTAT),
+      .CFG_RESET(RBX_ACQ_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_ACQ])
+  ) u_group_acq (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_ACQ]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_ACQ]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_ACQ+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_ACQ+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_ACQ]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_ACQ]),
+      .cfg_shadow(acq_cfg_shadow),
+      .cfg_committed(acq_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_ACQ]),
+      .cfg_ack(acq_cfg_ack),
+      .stat_data(acq_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_CPLL_NCFG),
+      .NSTAT(RBX_CPLL_NSTAT),
+      .CFG_RESET(RBX_CPLL_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_CPLL])
+  ) u_group_cpll (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_CPLL]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_CPLL]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_CPLL+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_CPLL+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_CPLL]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_CPLL]),
+      .cfg_shadow(cpll_cfg_shadow),
+      .cfg_committed(cpll_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_CPLL]),
+      .cfg_ack(cpll_cfg_ack),
+      .stat_data(cpll_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_XNCO_NCFG),
+      .NSTAT(RBX_XNCO_NSTAT),
+      .CFG_RESET(RBX_XNCO_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_XNCO])
+  ) u_group_xnco (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_XNCO]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_XNCO]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_XNCO+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_XNCO+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_XNCO]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_XNCO]),
+      .cfg_shadow(xnco_cfg_shadow),
+      .cfg_committed(xnco_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_XNCO]),
+      .cfg_ack(xnco_cfg_ack),
+      .stat_data(xnco_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_RACQ_NCFG),
+      .NSTAT(RBX_RACQ_NSTAT),
+      .CFG_RESET(RBX_RACQ_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_RACQ])
+  ) u_group_racq (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_RACQ]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_RACQ]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RACQ+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RACQ+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_RACQ]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_RACQ]),
+      .cfg_shadow(racq_cfg_shadow),
+      .cfg_committed(racq_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_RACQ]),
+      .cfg_ack(racq_cfg_ack),
+      .stat_data(racq_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_RDLL_NCFG),
+      .NSTAT(RBX_RDLL_NSTAT),
+      .CFG_RESET(RBX_RDLL_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_RDLL])
+  ) u_group_rdll (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_RDLL]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_RDLL]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RDLL+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RDLL+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_RDLL]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_RDLL]),
+      .cfg_shadow(rdll_cfg_shadow),
+      .cfg_committed(rdll_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_RDLL]),
+      .cfg_ack(rdll_cfg_ack),
+      .stat_data(rdll_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_RGEN_NCFG),
+      .NSTAT(RBX_RGEN_NSTAT),
+      .CFG_RESET(RBX_RGEN_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_RGEN])
+  ) u_group_rgen (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_RGEN]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_RGEN]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RGEN+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RGEN+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_RGEN]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_RGEN]),
+      .cfg_shadow(rgen_cfg_shadow),
+      .cfg_committed(rgen_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_RGEN]),
+      .cfg_ack(rgen_cfg_ack),
+      .stat_data(rgen_stat_data)
+  );
+
+  rbx_regs_group #(
+      .NCFG(RBX_DLMOD_NCFG),
+      .NSTAT(RBX_DLMOD_NSTAT),
+      .CFG_RESET(RBX_DLMOD_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_DLMOD])
+  ) u_group_dlmod (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_DLMOD]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_DLMOD]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_DLMOD+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_DLMOD+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_DLMOD]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_DLMOD]),
+      .cfg_shadow(dlmod_cfg_shadow),
+      .cfg_committed(dlmod_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_DLMOD]),
+      .cfg_ack(dlmod_cfg_ack),
+      .stat_data(dlmod_stat_data)
+  );
+
+  assign ddc_cfg_pending   = grp_pending[RBX_GRP_DDC];
+  assign agc_cfg_pending   = grp_pending[RBX_GRP_AGC];
+  assign acq_cfg_pending   = grp_pending[RBX_GRP_ACQ];
+  assign cpll_cfg_pending  = grp_pending[RBX_GRP_CPLL];
+  assign xnco_cfg_pending  = grp_pending[RBX_GRP_XNCO];
+  assign dlmod_cfg_pending = grp_pending[RBX_GRP_DLMOD];
+  assign rgen_cfg_pending  = grp_pending[RBX_GRP_RGEN];
+  assign rdll_cfg_pending  = grp_pending[RBX_GRP_RDLL];
+  assign racq_cfg_pending  = grp_pending[RBX_GRP_RACQ];
+
+  // Groups without a unit in this release hold their slots as absent.
+  genvar g;
+  generate
+    for (g = 0; g < GRP_N; g = g + 1) begin : g_slot
+      if (!GRP_BUILT[g]) begin : g_unbuilt
+        assign grp_pending[g] = 1'b0;
+        assign grp_cfg_valid[g] = 1'b0;
+        assign grp_stat_valid[g] = 1'b0;
+        assign grp_rd_cfg[WORD_W*g+:WORD_W] = {WORD_W{1'b0}};
+        assign grp_rd_stat[WORD_W*g+:WORD_W] = {WORD_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // selected unit block
+  reg unit_present;
+  reg unit_pending;
+  reg unit_cfg_valid;
+  reg unit_stat_valid;
+  reg [WORD_W-1:0] unit_rd_cfg;
+  reg [WORD_W-1:0] unit_rd_stat;
+  integer i;
+
+  always @(*) begin
+    unit_present = 1'b0;
+    unit_pending = 1'b0;
+    unit_cfg_valid = 1'b0;
+    unit_stat_valid = 1'b0;
+    unit_rd_cfg = {WORD_W{1'b0}};
+    unit_rd_stat = {WORD_W{1'b0}};
+    for (i = 0; i < GRP_N; i = i + 1) begin
+      if (block_unit && unit_group == i[3:0]) begin
+        unit_present = GRP_PRESENT[i];
+        unit_pending = grp_pending[i];
+        unit_cfg_valid = grp_cfg_valid[i];
+        unit_stat_valid = grp_stat_valid[i];
+        unit_rd_cfg = grp_rd_cfg[WORD_W*i+:WORD_W];
+        unit_rd_stat = grp_rd_stat[WORD_W*i+:WORD_W];
+      end
+    end
+  end
+
+  // M and N of zero are refused at the write
+  wire xnco_block = addr_block == RBX_BLK_XNCO;
+  wire xnco_mn_word = ({1'b0, addr_index} == RBX_XNCO_W_M[5:0]) ||
+      ({1'b0, addr_index} == RBX_XNCO_W_N[5:0]);
+  wire xnco_mn_zero = xnco_block && !addr_stat && xnco_mn_word &&
+      (pwdata[XNCO_MN_MSB:RBX_XNCO_MN_LSB] == {RBX_MN_W{1'b0}});
+
+  // unit block errors
+  wire unit_cfg_error = !unit_cfg_valid || (pwrite && (unit_pending || xnco_mn_zero));
+  wire unit_stat_error = !unit_stat_valid || pwrite;
+  wire unit_error = !unit_present || (addr_stat ? unit_stat_error : unit_cfg_error);
+
+  // system block errors
+  reg sys_known;
+  reg sys_read_only;
+  always @(*) begin
+    sys_known = 1'b1;
+    sys_read_only = 1'b0;
+    case (addr_word)
+      SYS_W_ID: sys_read_only = 1'b1;
+      SYS_W_COMMIT: sys_read_only = 1'b0;
+      SYS_W_FLAGS: sys_read_only = 1'b0;
+      SYS_W_IRQ_EN: sys_read_only = 1'b0;
+      SYS_W_IRQ_STATUS: sys_read_only = 1'b1;
+      SYS_W_SCRATCH: sys_read_only = 1'b0;
+      SYS_W_STATUS: sys_read_only = 1'b1;
+      default: sys_known = 1'b0;
+    endcase
+  end
+
+  wire sys_commit_in_reset = pwrite && (addr_word == SYS_W_COMMIT) && !core_rst_n;
+  wire sys_error = !sys_known || (pwrite && sys_read_only) || sys_commit_in_reset;
+
+  wire access_error = addr_misaligned || strobe_bad ||
+      (block_sys ? sys_error : (block_unit ? unit_error : 1'b1));
+
+  wire wr_ok = wr_access & ~access_error;
+  wire rd_ok = access & ~pwrite & ~access_error;
+
+  // write strobes
+  wire unit_cfg_write = wr_ok & block_unit & ~addr_stat;
+  wire sys_write = wr_ok & block_sys;
+  wire commit_write = sys_write & (addr_word == SYS_W_COMMIT);
+  wire flags_write = sys_write & (addr_word == SYS_W_FLAGS);
+  wire irq_en_write = sys_write & (addr_word == SYS_W_IRQ_EN);
+  wire scratch_write = sys_write & (addr_word == SYS_W_SCRATCH);
+
+  generate
+    for (g = 0; g < GRP_N; g = g + 1) begin : g_strobe
+      assign grp_wr_en[g] = unit_cfg_write && (unit_group == g);
+      assign grp_commit_set[g] = commit_write & pwdata[g] & GRP_PRESENT[g];
+    end
+  endgenerate
+
+  // flags, interrupt enable and scratch
+  reg [RBX_FLAG_N-1:0] flags_q;
+  reg [RBX_FLAG_N-1:0] irq_en_q;
+  reg [WORD_W-1:0] scratch_q;
+  reg irq_q;
+
+  wire [RBX_FLAG_N-1:0] flags_clear = flags_write ? pwdata[RBX_FLAG_N-1:0] : {RBX_FLAG_N{1'b0}};
+  wire [RBX_FLAG_N-1:0] flags_next = (flags_q & ~flags_clear) | evt;
+  wire [RBX_FLAG_N-1:0] irq_en_next = irq_en_write ? pwdata[RBX_FLAG_N-1:0] : irq_en_q;
+
+  always @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      flags_q <= {RBX_FLAG_N{1'b0}};
+      irq_en_q <= {RBX_FLAG_N{1'b0}};
+      irq_q <= 1'b0;
+    end else begin
+      flags_q <= flags_next;
+      irq_en_q <= irq_en_next;
+      irq_q <= |(flags_next & irq_en_next);
+    end
+  end
+
+  always @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      scratch_q <= {WORD_W{1'b0}};
+    end else if (scratch_write) begin
+      scratch_q <= pwdata;
+    end
+  end
+
+  // read data
+  reg [WORD_W-1:0] sys_rd_data;
+  always @(*) begin
+    sys_rd_data = {WORD_W{1'b0}};
+    case (addr_word)
+      SYS_W_ID: sys_rd_data = ID_WORD;
+      SYS_W_COMMIT: sys_rd_data[GRP_N-1:0] = grp_pending;
+      SYS_W_FLAGS: sys_rd_data[RBX_FLAG_N-1:0] = flags_q;
+      SYS_W_IRQ_EN: sys_rd_data[RBX_FLAG_N-1:0] = irq_en_q;
+      SYS_W_IRQ_STATUS: sys_rd_data[RBX_FLAG_N-1:0] = flags_q & irq_en_q;
+      SYS_W_SCRATCH: sys_rd_data = scratch_q;
+      SYS_W_STATUS: sys_rd_data[RBX_STATUS_CORE_RESET] = ~core_rst_n;
+      default: sys_rd_data = {WORD_W{1'b0}};
+    endcase
+  end
+
+  wire [WORD_W-1:0] unit_rd_data = addr_stat ? unit_rd_stat : unit_rd_cfg;
+  wire [WORD_W-1:0] rd_data = block_sys ? sys_rd_data : unit_rd_data;
+
+  assign prdata = (rd_ok & apb_rst_n) ? rd_data : {WORD_W{1'b0}};
+  assign pready = apb_rst_n;
+  assign pslverr = access & access_error & apb_rst_n;
+  assign irq = irq_q;
+
+endmodule
