@@ -1,0 +1,578 @@
+// Ratchaburi-XPDR top level
+
+module rbx_top #(
+    parameter integer BUILD = 0
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        presetn,
+    input  wire [13:0] adc_data,
+    output wire [13:0] dac_data,
+    output wire [ 7:0] agc_gain,
+    input  wire [11:0] paddr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    output wire        irq,
+    output wire [ 7:0] tc_tdata,
+    output wire        tc_tvalid,
+    input  wire        tc_tready,
+    output wire        tc_bit,
+    output wire        tc_clk,
+    output wire        tc_lock,
+    input  wire        tm_data,
+    output wire        tm_clk,
+    input  wire        pps
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the include files define more names than the top uses
+  `include "rbx_defs.vh"
+  `include "rbx_regmap.vh"
+  `include "rbx_ddc_regs.vh"
+  `include "rbx_agc_regs.vh"
+  `include "rbx_acq_regs.vh"
+  `include "rbx_cpll_regs.vh"
+  `include "rbx_xnco_regs.vh"
+  `include "rbx_dlmod_regs.vh"
+  `include "rbx_rdll_regs.vh"
+  `include "rbx_racq_regs.vh"
+  `include "rbx_rgen_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer HAS_DOWNLINK = (BUILD != RBX_BUILD_CMDRX) ? 1 : 0;
+  localparam integer HAS_PN_RANGING = (BUILD == RBX_BUILD_REGEN) ? 1 : 0;
+
+  // resets
+  wire core_rst_n;
+  wire apb_rst_n;
+  wire cfg_reload;
+
+  rbx_rst_ctrl u_rst (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .core_rst_n(core_rst_n),
+      .apb_rst_n (apb_rst_n),
+      .cfg_reload(cfg_reload)
+  );
+
+  // asynchronous inputs
+  wire tm_data_sync;
+  wire pps_sync;
+
+  rbx_sync #(
+      .W(2)
+  ) u_in_sync (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .d    ({pps, tm_data}),
+      .q    ({pps_sync, tm_data_sync})
+  );
+
+  // register groups
+  wire [32*RBX_DDC_NCFG-1:0] ddc_cfg_shadow;
+  wire [32*RBX_DDC_NCFG-1:0] ddc_cfg_committed;
+  wire ddc_cfg_pending;
+  wire ddc_cfg_ack;
+  wire [32*RBX_DDC_NSTAT-1:0] ddc_stat_data;
+
+  wire [32*RBX_AGC_NCFG-1:0] agc_cfg_shadow;
+  wire [32*RBX_AGC_NCFG-1:0] agc_cfg_committed;
+  wire agc_cfg_pending;
+  wire agc_cfg_ack;
+  wire [32*RBX_AGC_NSTAT-1:0] agc_stat_data;
+
+  wire [32*RBX_ACQ_NCFG-1:0] acq_cfg_shadow;
+  wire [32*RBX_ACQ_NCFG-1:0] acq_cfg_committed;
+  wire acq_cfg_pending;
+  wire acq_cfg_ack;
+  wire [32*RBX_ACQ_NSTAT-1:0] acq_stat_data;
+
+  wire [32*RBX_CPLL_NCFG-1:0] cpll_cfg_shadow;
+  wire [32*RBX_CPLL_NCFG-1:0] cpll_cfg_committed;
+  wire cpll_cfg_pending;
+  wire cpll_cfg_ack;
+  wire [32*RBX_CPLL_NSTAT-1:0] cpll_stat_data;
+
+  wire [32*RBX_XNCO_NCFG-1:0] xnco_cfg_shadow;
+  wire [32*RBX_XNCO_NCFG-1:0] xnco_cfg_committed;
+  wire xnco_cfg_pending;
+  wire xnco_cfg_ack;
+  wire [32*RBX_XNCO_NSTAT-1:0] xnco_stat_data;
+
+  wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_shadow;
+  wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_committed;
+  wire dlmod_cfg_pending;
+  wire dlmod_cfg_ack;
+  wire [32*RBX_DLMOD_NSTAT-1:0] dlmod_stat_data;
+
+  wire [32*RBX_RDLL_NCFG-1:0] rdll_cfg_shadow;
+  wire [32*RBX_RDLL_NCFG-1:0] rdll_cfg_committed;
+  wire rdll_cfg_pending;
+  wire rdll_cfg_ack;
+  wire [32*RBX_RDLL_NSTAT-1:0] rdll_stat_data;
+
+  wire [32*RBX_RACQ_NCFG-1:0] racq_cfg_shadow;
+  wire [32*RBX_RACQ_NCFG-1:0] racq_cfg_committed;
+  wire racq_cfg_pending;
+  wire racq_cfg_ack;
+  wire [32*RBX_RACQ_NSTAT-1:0] racq_stat_data;
+
+  wire [32*RBX_RGEN_NCFG-1:0] rgen_cfg_shadow;
+  wire [32*RBX_RGEN_NCFG-1:0] rgen_cfg_committed;
+  wire rgen_cfg_pending;
+  wire rgen_cfg_ack;
+  wire [32*RBX_RGEN_NSTAT-1:0] rgen_stat_data;
+
+  // events
+  wire ddc_evt_sat;
+  wire agc_evt_fullscale;
+  wire agc_evt_sat;
+  wire acq_evt_done;
+  wire acq_evt_fail;
+  wire cpll_evt_lock;
+  wire cpll_evt_loss;
+  wire cpll_evt_timeout;
+  wire cpll_evt_false_lock;
+  wire cpll_evt_sat;
+  wire rdll_evt_lock;
+  wire rdll_evt_loss;
+  wire rdll_evt_sat;
+  wire racq_evt_done;
+  wire racq_evt_fail;
+  wire racq_evt_sat;
+  wire [RBX_FLAG_N-1:0] evt;
+
+  assign evt[RBX_FLAG_AGC_FULLSCALE] = agc_evt_fullscale;
+  assign evt[RBX_FLAG_AGC_SAT] = agc_evt_sat;
+  assign evt[RBX_FLAG_ACQ_DONE] = acq_evt_done;
+  assign evt[RBX_FLAG_ACQ_FAIL] = acq_evt_fail;
+  assign evt[RBX_FLAG_CPLL_LOCK] = cpll_evt_lock;
+  assign evt[RBX_FLAG_CPLL_LOSS] = cpll_evt_loss;
+  assign evt[RBX_FLAG_CPLL_TIMEOUT] = cpll_evt_timeout;
+  assign evt[RBX_FLAG_CPLL_FALSE_LOCK] = cpll_evt_false_lock;
+  assign evt[RBX_FLAG_CPLL_SAT] = cpll_evt_sat;
+  assign evt[RBX_FLAG_DDC_SAT] = ddc_evt_sat;
+  assign evt[RBX_FLAG_TCD_SAT:RBX_FLAG_TCD_LOCK] = {(RBX_FLAG_TCD_SAT - RBX_FLAG_TCD_LOCK + 1) {1'b0}};
+  assign evt[RBX_FLAG_RACQ_DONE] = racq_evt_done;
+  assign evt[RBX_FLAG_RACQ_FAIL] = racq_evt_fail;
+  assign evt[RBX_FLAG_RACQ_SAT] = racq_evt_sat;
+  assign evt[RBX_FLAG_RDLL_LOCK] = rdll_evt_lock;
+  assign evt[RBX_FLAG_RDLL_LOSS] = rdll_evt_loss;
+  assign evt[RBX_FLAG_RDLL_SAT] = rdll_evt_sat;
+  assign evt[RBX_FLAG_MEAS_LATCH] = 1'b0;
+  assign evt[RBX_FLAG_MEAS_OVERRUN] = 1'b0;
+
+  rbx_regs #(
+      .BUILD(BUILD)
+  ) u_regs (
+      .clk                (clk),
+      .apb_rst_n          (apb_rst_n),
+      .core_rst_n         (core_rst_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .evt                (evt),
+      .ddc_cfg_shadow     (ddc_cfg_shadow),
+      .ddc_cfg_committed  (ddc_cfg_committed),
+      .ddc_cfg_pending    (ddc_cfg_pending),
+      .ddc_cfg_ack        (ddc_cfg_ack),
+      .ddc_stat_data      (ddc_stat_data),
+      .agc_cfg_shadow     (agc_cfg_shadow),
+      .agc_cfg_committed  (agc_cfg_committed),
+      .agc_cfg_pending    (agc_cfg_pending),
+      .agc_cfg_ack        (agc_cfg_ack),
+      .agc_stat_data      (agc_stat_data),
+      .acq_cfg_shadow     (acq_cfg_shadow),
+      .acq_cfg_committed  (acq_cfg_committed),
+      .acq_cfg_pending    (acq_cfg_pending),
+      .acq_cfg_ack        (acq_cfg_ack),
+      .acq_stat_data      (acq_stat_data),
+      .cpll_cfg_shadow    (cpll_cfg_shadow),
+      .cpll_cfg_committed (cpll_cfg_committed),
+      .cpll_cfg_pending   (cpll_cfg_pending),
+      .cpll_cfg_ack       (cpll_cfg_ack),
+      .cpll_stat_data     (cpll_stat_data),
+      .xnco_cfg_shadow    (xnco_cfg_shadow),
+      .xnco_cfg_committed (xnco_cfg_committed),
+      .xnco_cfg_pending   (xnco_cfg_pending),
+      .xnco_cfg_ack       (xnco_cfg_ack),
+      .xnco_stat_data     (xnco_stat_data),
+      .dlmod_cfg_shadow   (dlmod_cfg_shadow),
+      .dlmod_cfg_committed(dlmod_cfg_committed),
+      .dlmod_cfg_pending  (dlmod_cfg_pending),
+      .dlmod_cfg_ack      (dlmod_cfg_ack),
+      .dlmod_stat_data    (dlmod_stat_data),
+      .rdll_cfg_shadow    (rdll_cfg_shadow),
+      .rdll_cfg_committed (rdll_cfg_committed),
+      .rdll_cfg_pending   (rdll_cfg_pending),
+      .rdll_cfg_ack       (rdll_cfg_ack),
+      .rdll_stat_data     (rdll_stat_data),
+      .racq_cfg_shadow    (racq_cfg_shadow),
+      .racq_cfg_committed (racq_cfg_committed),
+      .racq_cfg_pending   (racq_cfg_pending),
+      .racq_cfg_ack       (racq_cfg_ack),
+      .racq_stat_data     (racq_stat_data),
+      .rgen_cfg_shadow    (rgen_cfg_shadow),
+      .rgen_cfg_committed (rgen_cfg_committed),
+      .rgen_cfg_pending   (rgen_cfg_pending),
+      .rgen_cfg_ack       (rgen_cfg_ack),
+      .rgen_stat_data     (rgen_stat_data)
+  );
+
+  // uplink front end
+  wire        ddc_valid;
+  wire [15:0] ddc_i;
+  wire [15:0] ddc_q;
+  wire        ddc_fullscale;
+  wire        agc_valid;
+  wire [15:0] agc_i;
+  wire [15:0] agc_q;
+  wire        acq_valid;
+  wire [15:0] acq_i;
+  wire [15:0] acq_q;
+
+  rbx_ddc u_ddc (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .cfg_shadow   (ddc_cfg_shadow),
+      .cfg_committed(ddc_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (ddc_cfg_pending),
+      .cfg_ack      (ddc_cfg_ack),
+      .stat_data    (ddc_stat_data),
+      .adc_data     (adc_data),
+      .agc_valid    (agc_valid),
+      .agc_i        (agc_i),
+      .agc_q        (agc_q),
+      .ddc_valid    (ddc_valid),
+      .ddc_i        (ddc_i),
+      .ddc_q        (ddc_q),
+      .ddc_fullscale(ddc_fullscale),
+      .acq_valid    (acq_valid),
+      .acq_i        (acq_i),
+      .acq_q        (acq_q),
+      .evt_sat      (ddc_evt_sat)
+  );
+
+  rbx_agc u_agc (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .cfg_shadow   (agc_cfg_shadow),
+      .cfg_committed(agc_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (agc_cfg_pending),
+      .cfg_ack      (agc_cfg_ack),
+      .stat_data    (agc_stat_data),
+      .ddc_valid    (ddc_valid),
+      .ddc_i        (ddc_i),
+      .ddc_q        (ddc_q),
+      .ddc_fullscale(ddc_fullscale),
+      .agc_valid    (agc_valid),
+      .agc_i        (agc_i),
+      .agc_q        (agc_q),
+      .agc_gain     (agc_gain),
+      .evt_fullscale(agc_evt_fullscale),
+      .evt_sat      (agc_evt_sat)
+  );
+
+  // acquisition and carrier loop
+  wire        acq_start;
+  wire        acq_done;
+  wire        acq_found;
+  wire [39:0] acq_freq;
+
+  rbx_acq u_acq (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .cfg_shadow   (acq_cfg_shadow),
+      .cfg_committed(acq_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (acq_cfg_pending),
+      .cfg_ack      (acq_cfg_ack),
+      .stat_data    (acq_stat_data),
+      .acq_valid    (acq_valid),
+      .acq_i        (acq_i),
+      .acq_q        (acq_q),
+      .acq_start    (acq_start),
+      .acq_done     (acq_done),
+      .acq_found    (acq_found),
+      .acq_freq     (acq_freq),
+      .evt_done     (acq_evt_done),
+      .evt_fail     (acq_evt_fail)
+  );
+
+  wire [39:0] cpll_phase;
+  wire [39:0] cpll_freq;
+  wire [39:0] cpll_freq_next;
+  wire        cpll_freq_new;
+  wire        cpll_apply;
+  wire        cpll_lock;
+  wire        wo_valid;
+  wire [15:0] wo_i;
+  wire [15:0] wo_q;
+
+  rbx_cpll u_cpll (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .cfg_shadow    (cpll_cfg_shadow),
+      .cfg_committed (cpll_cfg_committed),
+      .cfg_reload    (cfg_reload),
+      .cfg_pending   (cpll_cfg_pending),
+      .cfg_ack       (cpll_cfg_ack),
+      .stat_data     (cpll_stat_data),
+      .agc_valid     (agc_valid),
+      .agc_i         (agc_i),
+      .agc_q         (agc_q),
+      .acq_done      (acq_done),
+      .acq_found     (acq_found),
+      .acq_freq      (acq_freq),
+      .acq_start     (acq_start),
+      .cpll_phase    (cpll_phase),
+      .cpll_freq     (cpll_freq),
+      .cpll_freq_next(cpll_freq_next),
+      .cpll_freq_new (cpll_freq_new),
+      .cpll_apply    (cpll_apply),
+      .wo_valid      (wo_valid),
+      .wo_i          (wo_i),
+      .wo_q          (wo_q),
+      .cpll_lock     (cpll_lock),
+      .evt_lock      (cpll_evt_lock),
+      .evt_loss      (cpll_evt_loss),
+      .evt_timeout   (cpll_evt_timeout),
+      .evt_false_lock(cpll_evt_false_lock),
+      .evt_sat       (cpll_evt_sat)
+  );
+
+  // ranging channel
+  wire [11:0] rng_data;
+  wire        rng_enable;
+  wire [39:0] rdll_code_phase;
+  wire [39:0] rdll_code_freq;
+  wire        rdll_chip_end;
+  wire        rdll_chip;
+  wire        rdll_chip_next;
+  wire [47:0] rdll_chip_count;
+  wire        rdll_code_lock;
+  wire [47:0] rgen_chip_count;
+
+  generate
+    if (HAS_PN_RANGING != 0) begin : g_pn_ranging
+      wire         racq_load;
+      wire [ 35:0] racq_phase;
+      wire         racq_done;
+      wire         racq_ok;
+      wire [ 35:0] rdll_comp_phase;
+      wire         rdll_fold_valid;
+      wire [ 23:0] rdll_fold_q;
+      wire [ 35:0] rdll_fold_phase;
+      wire [ 41:0] rdll_comp_len;
+      wire [383:0] rdll_comp_seq;
+      wire [  2:0] rdll_rclk_sel;
+      wire [  1:0] rdll_state;
+
+      rbx_rdll u_rdll (
+          .clk            (clk),
+          .rst_n          (core_rst_n),
+          .cfg_shadow     (rdll_cfg_shadow),
+          .cfg_committed  (rdll_cfg_committed),
+          .cfg_reload     (cfg_reload),
+          .cfg_pending    (rdll_cfg_pending),
+          .cfg_ack        (rdll_cfg_ack),
+          .stat_data      (rdll_stat_data),
+          .wo_valid       (wo_valid),
+          .wo_i           (wo_i),
+          .wo_q           (wo_q),
+          .cpll_freq      (cpll_freq),
+          .cpll_lock      (cpll_lock),
+          .racq_load      (racq_load),
+          .racq_phase     (racq_phase),
+          .racq_done      (racq_done),
+          .racq_ok        (racq_ok),
+          .rdll_code_phase(rdll_code_phase),
+          .rdll_code_freq (rdll_code_freq),
+          .rdll_chip_end  (rdll_chip_end),
+          .rdll_chip      (rdll_chip),
+          .rdll_chip_next (rdll_chip_next),
+          .rdll_comp_phase(rdll_comp_phase),
+          .rdll_chip_count(rdll_chip_count),
+          .rdll_fold_valid(rdll_fold_valid),
+          .rdll_fold_q    (rdll_fold_q),
+          .rdll_fold_phase(rdll_fold_phase),
+          .rdll_comp_len  (rdll_comp_len),
+          .rdll_comp_seq  (rdll_comp_seq),
+          .rdll_rclk_sel  (rdll_rclk_sel),
+          .rdll_code_lock (rdll_code_lock),
+          .rdll_state     (rdll_state),
+          .evt_lock       (rdll_evt_lock),
+          .evt_loss       (rdll_evt_loss),
+          .evt_sat        (rdll_evt_sat)
+      );
+
+      rbx_racq u_racq (
+          .clk            (clk),
+          .rst_n          (core_rst_n),
+          .cfg_shadow     (racq_cfg_shadow),
+          .cfg_committed  (racq_cfg_committed),
+          .cfg_reload     (cfg_reload),
+          .cfg_pending    (racq_cfg_pending),
+          .cfg_ack        (racq_cfg_ack),
+          .stat_data      (racq_stat_data),
+          .rdll_fold_valid(rdll_fold_valid),
+          .rdll_fold_q    (rdll_fold_q),
+          .rdll_fold_phase(rdll_fold_phase),
+          .rdll_state     (rdll_state),
+          .rdll_chip_end  (rdll_chip_end),
+          .rdll_comp_phase(rdll_comp_phase),
+          .rdll_comp_len  (rdll_comp_len),
+          .rdll_comp_seq  (rdll_comp_seq),
+          .rdll_rclk_sel  (rdll_rclk_sel),
+          .racq_load      (racq_load),
+          .racq_phase     (racq_phase),
+          .racq_done      (racq_done),
+          .racq_ok        (racq_ok),
+          .evt_done       (racq_evt_done),
+          .evt_fail       (racq_evt_fail),
+          .evt_sat        (racq_evt_sat)
+      );
+
+      rbx_rgen #(
+          .BUILD(BUILD)
+      ) u_rgen (
+          .clk            (clk),
+          .rst_n          (core_rst_n),
+          .cfg_shadow     (rgen_cfg_shadow),
+          .cfg_committed  (rgen_cfg_committed),
+          .cfg_reload     (cfg_reload),
+          .cfg_pending    (rgen_cfg_pending),
+          .cfg_ack        (rgen_cfg_ack),
+          .stat_data      (rgen_stat_data),
+          .rdll_code_phase(rdll_code_phase),
+          .rdll_code_freq (rdll_code_freq),
+          .rdll_chip      (rdll_chip),
+          .rdll_chip_next (rdll_chip_next),
+          .rdll_chip_end  (rdll_chip_end),
+          .rdll_code_lock (rdll_code_lock),
+          .rng_data       (rng_data),
+          .rng_enable     (rng_enable),
+          .rgen_chip_count(rgen_chip_count)
+      );
+    end else begin : g_no_pn_ranging
+      assign rdll_cfg_ack = 1'b0;
+      assign rdll_stat_data = {32 * RBX_RDLL_NSTAT{1'b0}};
+      assign racq_cfg_ack = 1'b0;
+      assign racq_stat_data = {32 * RBX_RACQ_NSTAT{1'b0}};
+      assign rgen_cfg_ack = 1'b0;
+      assign rgen_stat_data = {32 * RBX_RGEN_NSTAT{1'b0}};
+      assign rdll_evt_lock = 1'b0;
+      assign rdll_evt_loss = 1'b0;
+      assign rdll_evt_sat = 1'b0;
+      assign racq_evt_done = 1'b0;
+      assign racq_evt_fail = 1'b0;
+      assign racq_evt_sat = 1'b0;
+      assign rng_data = {RBX_RNG_W{1'b0}};
+      assign rng_enable = 1'b0;
+      assign rdll_code_phase = {RBX_NCO_W{1'b0}};
+      assign rdll_code_freq = {RBX_NCO_W{1'b0}};
+      assign rdll_chip_end = 1'b0;
+      assign rdll_chip = 1'b0;
+      assign rdll_chip_next = 1'b0;
+      assign rdll_chip_count = 48'd0;
+      assign rdll_code_lock = 1'b0;
+      assign rgen_chip_count = 48'd0;
+    end
+  endgenerate
+
+  // downlink
+  wire [39:0] xnco_phase;
+  wire [11:0] xnco_rem;
+  wire [11:0] xnco_m;
+  wire [11:0] xnco_n;
+  wire        xnco_exact;
+  wire [13:0] dlmod_dac_data;
+  wire        dlmod_tm_clk;
+
+  generate
+    if (HAS_DOWNLINK != 0) begin : g_downlink
+      rbx_xnco u_xnco (
+          .clk           (clk),
+          .rst_n         (core_rst_n),
+          .cfg_shadow    (xnco_cfg_shadow),
+          .cfg_committed (xnco_cfg_committed),
+          .cfg_reload    (cfg_reload),
+          .cfg_pending   (xnco_cfg_pending),
+          .cfg_ack       (xnco_cfg_ack),
+          .stat_data     (xnco_stat_data),
+          .cpll_freq_next(cpll_freq_next),
+          .cpll_freq_new (cpll_freq_new),
+          .cpll_apply    (cpll_apply),
+          .xnco_phase    (xnco_phase),
+          .xnco_rem      (xnco_rem),
+          .xnco_m        (xnco_m),
+          .xnco_n        (xnco_n),
+          .xnco_exact    (xnco_exact)
+      );
+
+      rbx_dlmod u_dlmod (
+          .clk          (clk),
+          .rst_n        (core_rst_n),
+          .cfg_shadow   (dlmod_cfg_shadow),
+          .cfg_committed(dlmod_cfg_committed),
+          .cfg_reload   (cfg_reload),
+          .cfg_pending  (dlmod_cfg_pending),
+          .cfg_ack      (dlmod_cfg_ack),
+          .stat_data    (dlmod_stat_data),
+          .xnco_phase   (xnco_phase),
+          .rng_data     (rng_data),
+          .rng_enable   (rng_enable),
+          .tm_data_sync (tm_data_sync),
+          .dac_data     (dlmod_dac_data),
+          .tm_clk       (dlmod_tm_clk)
+      );
+    end else begin : g_no_downlink
+      assign xnco_cfg_ack = 1'b0;
+      assign xnco_stat_data = {32 * RBX_XNCO_NSTAT{1'b0}};
+      assign xnco_phase = {RBX_NCO_W{1'b0}};
+      assign xnco_rem = {RBX_MN_W{1'b0}};
+      assign xnco_m = {RBX_MN_W{1'b0}};
+      assign xnco_n = {RBX_MN_W{1'b0}};
+      assign xnco_exact = 1'b0;
+      assign dlmod_cfg_ack = 1'b0;
+      assign dlmod_stat_data = {32 * RBX_DLMOD_NSTAT{1'b0}};
+      assign dlmod_dac_data = {RBX_DAC_W{1'b0}};
+      assign dlmod_tm_clk = 1'b0;
+    end
+  endgenerate
+
+  assign dac_data = dlmod_dac_data;
+  assign tm_clk = dlmod_tm_clk;
+
+  // telecommand outputs stay idle until the demodulator is in place
+  assign tc_tdata = {RBX_TC_TDATA_W{1'b0}};
+  assign tc_tvalid = 1'b0;
+  assign tc_bit = 1'b0;
+  assign tc_clk = 1'b0;
+  assign tc_lock = 1'b0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // PPS, the telecommand ready and the live phases and counts go to units that are not in this block yet
+  wire unused_inputs = &{1'b0, pps_sync, tc_tready, cpll_phase, xnco_rem, xnco_m, xnco_n, xnco_exact, rdll_chip_count,
+                         rgen_chip_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
