@@ -1,0 +1,377 @@
+// Transaction-level reference model of the top level
+`timescale 1ns / 100fs
+
+module rbx_ref_model #(
+    parameter int BUILD = 0
+) (
+    input logic        clk,
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        pslverr
+);
+
+  `include "rbx_defs.vh"
+  `include "rbx_regmap.vh"
+  `include "rbx_ddc_regs.vh"
+  `include "rbx_agc_regs.vh"
+  `include "rbx_cpll_regs.vh"
+  `include "rbx_xnco_regs.vh"
+  `include "rbx_dlmod_regs.vh"
+  `include "rbx_acq_regs.vh"
+  `include "rbx_racq_regs.vh"
+  `include "rbx_rdll_regs.vh"
+  `include "rbx_rgen_regs.vh"
+
+  localparam real FS_HZ = 64.0e6;
+  localparam real PI = 3.141592653589793;
+  localparam real TWO_PI = 2.0 * PI;
+  localparam real NCO_SCALE = 2.0 ** RBX_NCO_W;
+
+  // ---------------------------------------------------------------------
+  // oscillators and turnaround
+
+  function automatic real fcw_to_hz(input longint fcw);
+    return $itor(fcw) * FS_HZ / NCO_SCALE;
+  endfunction
+
+  function automatic longint hz_to_fcw(input real hz);
+    return longint'($floor(hz / FS_HZ * NCO_SCALE + 0.5));
+  endfunction
+
+  function automatic longint sign_extend_fcw(input logic [RBX_NCO_W-1:0] word);
+    return longint'(signed'({{(64 - RBX_NCO_W) {word[RBX_NCO_W-1]}}, word}));
+  endfunction
+
+  // M*F = N*q + r with 0 <= r < N, floor division of a signed word
+  task automatic turnaround_split(input longint fcw, input int m, input int n, output longint q,
+                                  output int r);
+    longint product;
+    longint rem;
+    product = fcw * m;
+    q = product / longint'(n);
+    rem = product - q * longint'(n);
+    if (rem < 0) begin
+      rem = rem + longint'(n);
+      q   = q - 1;
+    end
+    r = int'(rem);
+  endtask
+
+  // mean downlink offset from fs/4 for an uplink word in coherent mode
+  function automatic real coherent_downlink_hz(input longint up_fcw, input int m, input int n);
+    return fcw_to_hz(up_fcw) * m / n;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // register map
+
+  localparam int REG_RESERVED = 0;
+  localparam int REG_RW = 1;
+  localparam int REG_RO = 2;
+  localparam int REG_W1C = 3;
+  localparam int REG_COMMIT = 4;
+  localparam int REG_UNKNOWN = 5;
+
+  function automatic logic [11:0] cfg_addr(input logic [3:0] block, input int word);
+    return {block, 8'h00} + 12'(word * 4);
+  endfunction
+
+  function automatic logic [11:0] stat_addr(input logic [3:0] block, input int word);
+    return {block, 8'h00} + 12'((RBX_STAT_OFFSET + word) * 4);
+  endfunction
+
+  // rbx_tcd and rbx_meas are not part of this release, so their blocks
+  // behave as those of absent units
+  function automatic bit block_in_build(input logic [3:0] block);
+    case (block)
+      RBX_BLK_SYS, RBX_BLK_DDC, RBX_BLK_AGC, RBX_BLK_ACQ, RBX_BLK_CPLL: return 1'b1;
+      RBX_BLK_XNCO, RBX_BLK_DLMOD, RBX_BLK_RGEN: return BUILD != RBX_BUILD_CMDRX;
+      RBX_BLK_RACQ, RBX_BLK_RDLL: return BUILD == RBX_BUILD_REGEN;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // config and status word counts of the units whose layouts are known
+  function automatic int block_ncfg(input logic [3:0] block);
+    case (block)
+      RBX_BLK_DDC: return RBX_DDC_NCFG;
+      RBX_BLK_AGC: return RBX_AGC_NCFG;
+      RBX_BLK_CPLL: return RBX_CPLL_NCFG;
+      RBX_BLK_XNCO: return RBX_XNCO_NCFG;
+      RBX_BLK_DLMOD: return RBX_DLMOD_NCFG;
+      RBX_BLK_ACQ: return RBX_ACQ_NCFG;
+      RBX_BLK_RACQ: return RBX_RACQ_NCFG;
+      RBX_BLK_RDLL: return RBX_RDLL_NCFG;
+      RBX_BLK_RGEN: return RBX_RGEN_NCFG;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int block_nstat(input logic [3:0] block);
+    case (block)
+      RBX_BLK_DDC: return RBX_DDC_NSTAT;
+      RBX_BLK_AGC: return RBX_AGC_NSTAT;
+      RBX_BLK_CPLL: return RBX_CPLL_NSTAT;
+      RBX_BLK_XNCO: return RBX_XNCO_NSTAT;
+      RBX_BLK_DLMOD: return RBX_DLMOD_NSTAT;
+      RBX_BLK_ACQ: return RBX_ACQ_NSTAT;
+      RBX_BLK_RACQ: return RBX_RACQ_NSTAT;
+      RBX_BLK_RDLL: return RBX_RDLL_NSTAT;
+      RBX_BLK_RGEN: return RBX_RGEN_NSTAT;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int block_group(input logic [3:0] block);
+    case (block)
+      RBX_BLK_DDC: return RBX_GRP_DDC;
+      RBX_BLK_AGC: return RBX_GRP_AGC;
+      RBX_BLK_ACQ: return RBX_GRP_ACQ;
+      RBX_BLK_CPLL: return RBX_GRP_CPLL;
+      RBX_BLK_XNCO: return RBX_GRP_XNCO;
+      RBX_BLK_TCD: return RBX_GRP_TCD;
+      RBX_BLK_RACQ: return RBX_GRP_RACQ;
+      RBX_BLK_RDLL: return RBX_GRP_RDLL;
+      RBX_BLK_RGEN: return RBX_GRP_RGEN;
+      RBX_BLK_DLMOD: return RBX_GRP_DLMOD;
+      RBX_BLK_MEAS: return RBX_GRP_MEAS;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int reg_kind(input logic [11:0] addr);
+    logic [3:0] block;
+    int word;
+    block = addr[11:8];
+    word  = int'(addr[7:2]);
+    if (addr[1:0] != 2'b00) return REG_RESERVED;
+    if (!block_in_build(block)) return REG_RESERVED;
+    if (block == RBX_BLK_SYS) begin
+      case (addr)
+        RBX_SYS_ID, RBX_SYS_IRQ_STATUS, RBX_SYS_STATUS: return REG_RO;
+        RBX_SYS_COMMIT: return REG_COMMIT;
+        RBX_SYS_FLAGS: return REG_W1C;
+        RBX_SYS_IRQ_EN, RBX_SYS_SCRATCH: return REG_RW;
+        default: return REG_RESERVED;
+      endcase
+    end
+    if (block_ncfg(block) < 0) return REG_UNKNOWN;
+    if (word < RBX_STAT_OFFSET) return (word < block_ncfg(block)) ? REG_RW : REG_RESERVED;
+    return (word - RBX_STAT_OFFSET < block_nstat(block)) ? REG_RO : REG_RESERVED;
+  endfunction
+
+  function automatic logic [31:0] id_value();
+    logic [31:0] v;
+    v = '0;
+    v[RBX_ID_BUILD_LSB+:RBX_ID_BUILD_W] = BUILD[RBX_ID_BUILD_W-1:0];
+    v[RBX_ID_VERSION_LSB+:8] = RBX_ID_VERSION;
+    v[RBX_ID_MAGIC_LSB+:16] = RBX_ID_MAGIC;
+    return v;
+  endfunction
+
+  // reset value of a config word (every unit disabled)
+  function automatic logic [31:0] cfg_reset_value(input logic [3:0] block, input int word);
+    case (block)
+      RBX_BLK_DDC: return RBX_DDC_CFG_RESET[32*word+:32];
+      RBX_BLK_AGC: return RBX_AGC_CFG_RESET[32*word+:32];
+      RBX_BLK_CPLL: return RBX_CPLL_CFG_RESET[32*word+:32];
+      RBX_BLK_XNCO: return RBX_XNCO_CFG_RESET[32*word+:32];
+      RBX_BLK_DLMOD: return RBX_DLMOD_CFG_RESET[32*word+:32];
+      RBX_BLK_ACQ: return RBX_ACQ_CFG_RESET[32*word+:32];
+      RBX_BLK_RACQ: return RBX_RACQ_CFG_RESET[32*word+:32];
+      RBX_BLK_RDLL: return RBX_RDLL_CFG_RESET[32*word+:32];
+      RBX_BLK_RGEN: return RBX_RGEN_CFG_RESET[32*word+:32];
+      default: return '0;
+    endcase
+  endfunction
+
+  // shadow and pending model of rbx_regs
+  logic [32*32-1:0] reset_image[16];
+  logic [32*32-1:0] shadow[16];
+  logic [32*32-1:0] committed[16];
+  logic [RBX_GRP_N-1:0] pending = '0;
+
+  initial begin
+    for (int b = 0; b < 16; b++)
+    for (int w = 0; w < 32; w++)
+    reset_image[b][32*w+:32] = (block_ncfg(b[3:0]) > w) ? cfg_reset_value(b[3:0], w) : '0;
+    shadow = reset_image;
+    committed = reset_image;
+  end
+
+  task automatic reset_registers();
+    shadow = reset_image;
+    committed = reset_image;
+    pending = '0;
+  endtask
+
+  // A core reset cancels pending commits and keeps every committed set.
+  task automatic reset_core();
+    pending = '0;
+  endtask
+
+  // expected PSLVERR of a write, and the model update when it is taken
+  function automatic bit write_expect_error(input logic [11:0] addr, input logic [31:0] data,
+                                            input logic [3:0] strb);
+    int kind;
+    int group;
+    kind = reg_kind(addr);
+    if (strb != 4'hF) return 1'b1;
+    if (kind == REG_RESERVED || kind == REG_RO) return 1'b1;
+    if (kind == REG_RW && addr[11:8] != RBX_BLK_SYS) begin
+      group = block_group(addr[11:8]);
+      if (group >= 0 && pending[group]) return 1'b1;
+      if (addr[11:8] == RBX_BLK_XNCO &&
+          (int'(addr[7:2]) == RBX_XNCO_W_M || int'(addr[7:2]) == RBX_XNCO_W_N) &&
+          data[RBX_MN_W-1:0] == '0)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic write_update(input logic [11:0] addr, input logic [31:0] data);
+    if (reg_kind(addr) == REG_RW && addr[11:8] != RBX_BLK_SYS)
+      shadow[addr[11:8]][32*addr[6:2]+:32] = data;
+    if (reg_kind(addr) == REG_COMMIT) pending = pending | data[RBX_GRP_N-1:0];
+  endtask
+
+  // every accepted write updates the model
+  always @(posedge clk) begin
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && pslverr === 1'b0)
+      write_update(paddr, pwdata);
+  end
+
+  // Groups whose commits were seen taken, applied by one process so that
+  // callers stay small.
+  logic [RBX_GRP_N-1:0] taken_request = '0;
+
+  task automatic commits_taken(input logic [RBX_GRP_N-1:0] groups);
+    taken_request = taken_request | groups;
+  endtask
+
+  initial begin
+    forever begin
+      wait (taken_request != '0);
+      for (int g = 0; g < RBX_GRP_N; g++) if (taken_request[g]) commit_taken(4'(g + 1));
+      taken_request = '0;
+    end
+  end
+
+  // a unit took its commit
+  task automatic commit_taken(input logic [3:0] block);
+    int group;
+    group = block_group(block);
+    committed[block] = shadow[block];
+    if (group >= 0) pending[group] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // linear PLL theory
+
+  // One-sided noise bandwidth of a sampled third-order loop. Per update the
+  // NCO advances by k1*e plus the frequency integrator, which takes k2*e
+  // plus the rate integrator, which takes k3*e (all in cycles per update per
+  // cycle of error), with delay_updates of transport delay.
+  function automatic real loop_noise_bw_hz(input real k1, input real k2, input real k3,
+                                           input real update_s, input int delay_updates);
+    int  steps;
+    real acc;
+    real h0;
+    steps = 8192;
+    acc = 0.0;
+    h0 = 1.0;
+    for (int s = 1; s <= steps; s++) begin
+      real w;
+      real h;
+      w   = PI * (s - 0.5) / steps;
+      h   = closed_loop_gain(k1, k2, k3, w, delay_updates);
+      acc = acc + h * h;
+    end
+    return acc / steps / (2.0 * update_s);
+  endfunction
+
+  // |H(e^jw)| of the loop above, with the open loop
+  // G = z^-D * (k1 + k2/(z-1) + k3/(z-1)^2) / (z-1)
+  function automatic real closed_loop_gain(input real k1, input real k2, input real k3,
+                                           input real w, input int delay_updates);
+    real ar, ai;  // 1/(z-1)
+    real br, bi;  // 1/(z-1)^2
+    real pr, pim;  // filter
+    real gr, gi;  // open loop
+    real dr, di;
+    real mag2;
+    real cr, ci;
+    mag2 = ($cos(w) - 1.0) ** 2 + $sin(w) ** 2;
+    ar   = ($cos(w) - 1.0) / mag2;
+    ai   = -$sin(w) / mag2;
+    br   = ar * ar - ai * ai;
+    bi   = 2.0 * ar * ai;
+    pr   = k1 + k2 * ar + k3 * br;
+    pim  = k2 * ai + k3 * bi;
+    gr   = pr * ar - pim * ai;
+    gi   = pr * ai + pim * ar;
+    cr   = $cos(w * delay_updates);
+    ci   = -$sin(w * delay_updates);
+    dr   = gr * cr - gi * ci;
+    di   = gr * ci + gi * cr;
+    gr   = dr;
+    gi   = di;
+    dr   = 1.0 + gr;
+    di   = gi;
+    return $sqrt((gr * gr + gi * gi) / (dr * dr + di * di));
+  endfunction
+
+  // gain in words per radian from a coefficient register (m * 2^(16-s))
+  function automatic real cpll_gain_from_word(input logic [31:0] word);
+    int shift;
+    shift = 16 - int'(word[21:16]);
+    return $itor(word[15:0]) * $pow(2.0, $itor(shift));
+  endfunction
+
+  // noise bandwidth of the carrier loop as programmed, one update of delay
+  function automatic real cpll_noise_bw_hz(input logic [31:0] k1_word, input logic [31:0] k2_word,
+                                           input logic [31:0] k3_word, input int d);
+    real t;
+    real kn;
+    t  = (2.0 ** d) * 8.0 / FS_HZ;
+    kn = TWO_PI * FS_HZ / NCO_SCALE;
+    return loop_noise_bw_hz(
+        cpll_gain_from_word(
+            k1_word
+        ) * kn * t,
+        cpll_gain_from_word(
+            k2_word
+        ) * kn * t,
+        cpll_gain_from_word(
+            k3_word
+        ) * kn * t,
+        t,
+        1
+    );
+  endfunction
+
+  // phase-error RMS in radians from thermal noise alone
+  function automatic real thermal_jitter_rad(input real cn0_dbhz, input real bl_hz);
+    return $sqrt(bl_hz / (10.0 ** (cn0_dbhz / 10.0)));
+  endfunction
+
+  // C/N0 that gives a stated loop SNR in a stated noise bandwidth
+  function automatic real cn0_for_loop_snr(input real loop_snr_db, input real bl_hz);
+    return loop_snr_db + 10.0 * $log10(bl_hz);
+  endfunction
+
+  // continuous third-order design (a3 = 1.1, b3 = 2.4) as per-update gains
+  task automatic third_order_gains(input real bl_hz, input real update_s, output real k1,
+                                   output real k2, output real k3);
+    real w0;
+    w0 = bl_hz / 0.7845;
+    k1 = 2.4 * w0 * update_s;
+    k2 = 1.1 * (w0 * update_s) ** 2;
+    k3 = (w0 * update_s) ** 3;
+  endtask
+
+endmodule
