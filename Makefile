@@ -17,16 +17,19 @@ include tools/flow.mk
 
 export JOBS TEST_TIMEOUT
 
-.PHONY: help ci check-tools lint elab test mutants mutants-draw tool-versions clean
+.PHONY: help ci check-tools lint elab test mutants mutants-draw mutants-equiv bench-cpll model-check tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
-	@echo "make ci            check-tools, lint, elab, test and mutants with one summary"
+	@echo "make ci            check-tools, lint, elab, test, mutants and model-check with one summary"
 	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS))"
 	@echo "make elab          synthesis lint of each build"
 	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
 	@echo "make mutants       dv/mutants/mutants.tsv against the catching tests"
 	@echo "make mutants-draw  UNITS='ddc agc' adds rows for units not drawn yet"
+	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
+	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
+	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make tool-versions versions of the tools"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
@@ -77,13 +80,26 @@ mutants-draw:
 	@test -n "$(UNITS)" || { echo "give UNITS='unit ...'"; exit 1; }
 	dv/mutants/draw.sh $(UNITS)
 
+mutants-equiv:
+	@status=0; for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/waivers.tsv; grep -o '^M[0-9]*' dv/tests/known_issues.list); do \
+	  EQUIV_OUT=$(BUILD_DIR)/equiv dv/mutants/equiv/run.sh $$id || status=1; \
+	done; exit $$status
+
+bench-cpll:
+	$(MAKE) -C dv/bench/cpll full OUT=$(abspath $(BUILD_DIR))/bench-cpll
+
+model-check:
+	@rm -f $(RESULTS)/model.txt
+	@$(call check,model,model cross-check,$(BUILD_DIR)/model/crosscheck.log,\
+	  $(MAKE) -C dv/bench/cpll crosscheck OUT=$(abspath $(BUILD_DIR))/model)
+
 # Every check runs even when an earlier one fails. Each writes PASS, FAIL or
 # KNOWN lines to $(RESULTS), and the last line counts them.
 ci:
 	@rm -rf $(RESULTS) $(BUILD_DIR)/ci-summary.txt; mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory check-tools || \
 	  { echo "FAIL   tools missing" >>$(RESULTS)/tools.txt; }
-	@$(MAKE) --no-print-directory -k lint elab test mutants; status=$$?; \
+	@$(MAKE) --no-print-directory -k lint elab test mutants model-check; status=$$?; \
 	echo; echo "== summary"; \
 	cat $(RESULTS)/*.txt 2>/dev/null | grep -E '^(FAIL|KNOWN)'; \
 	passed=$$(cat $(RESULTS)/*.txt 2>/dev/null | grep -c '^PASS'); \
