@@ -114,10 +114,12 @@ Dump length change
 ^^^^^^^^^^^^^^^^^^
 
 The rate integrator holds words per dump, so it is rescaled when d changes: r is shifted left by
-the increase of d (with saturation) or right by the decrease (rounded half to even). The update
-that straddles the change uses the new coefficients on the last dump of the old length, which
-gives a small one-update transient. Because each dump is scaled by 2^-d, the detector gain, the
-amplitude estimate and the lock detector do not move when d changes.
+the increase of d (with saturation) or right by the decrease (rounded half to even). The
+coefficient set is latched on the last clock of every dump, so the update of the last dump of the
+old length still uses the old set, and the new set starts with the first dump of the new length.
+This also holds for a commit, which lands on the same boundary edge. Because each dump is scaled
+by 2^-d, the detector gain, the amplitude estimate and the lock detector do not move when d
+changes.
 
 Coefficient change
 ^^^^^^^^^^^^^^^^^^
@@ -129,6 +131,15 @@ every dump as ra = ra + round((r - ra) / 2^(16 - d)) and rescaled with r when d 
 the coefficients in use differ from those of the previous update (a commit, or the change from
 the pull-in set to the tracking set), r is loaded from ra. Under a steady ramp ra equals r, so
 the load changes nothing. A preset clears both.
+
+Note that this hand-over is only clean once the pull-in set has settled. With a = 1.1 and b = 2.4
+the closed loop has a real pole at -2.10 w0 and a pole pair at -0.149 w0 +- j 0.673 w0 (damping
+0.21), which in a 1 kHz loop rings at 137 Hz and decays with a time constant of 5.3 ms. A random
+starting phase swings f by a few hundred hertz and r by up to about 100 kHz/s, and two lock
+windows of 2^14 samples can pass while the ring is still well above 10 Hz. Since ra starts from
+zero at a preset, a load 4 ms after it also gives only about 40 % of a steady rate. The tracking
+set then starts with the remaining frequency and rate error and works it off at its own, slower
+pace (a 300 Hz set decays with 18 ms).
 
 Phase detector
 --------------
@@ -182,11 +193,26 @@ offset phasors of up to four offsets. For offset f_k the upper correlation is
 x exp(-j 2 pi f_k t) and the lower one x exp(+j 2 pi f_k t). Each is summed coherently over 2^s
 samples (s from 4 to 10), rounded to 18 bits, squared, and the powers are summed over 2^n
 segments. The two powers of each offset are normalized together to 17 bits, and false lock is
-flagged when 256 U > r L or 256 L > r U with r = FL_RATIO. With FL_STEP set the frequency
-integrator moves by the offset toward the stronger side (2^24 per MHz becomes 2^10 words per
-offset LSB exactly) and the loop pulls in again on the wide set. Offsets must stay below 500 kHz,
-the Nyquist limit of the 1 Msps stream. The sum of eight samples attenuates a 400 kHz offset by
-2.4 dB on both sides alike, so the ratio test is not affected.
+flagged when 256 U > r L or 256 L > r U with r = FL_RATIO.
+
+When several offsets flag in one decision, the one with the largest side ratio (stronger power
+over weaker power) wins, and the lower index wins a tie. The ratios are ranked without a divide, by
+comparing B_a W_b with B_b W_a for every pair of offsets, where B is the stronger and W the weaker
+of the two normalized powers. An empty weaker side then ranks above any finite ratio. The six
+pairs take twelve products on the detector's multiplier after the flag tests, and the decision
+follows in slot 55. The step direction is the stronger side of the winning offset.
+
+Take idle telecommand, 32 kbit/s on a 64 kHz subcarrier, with the loop sitting on the line 80 kHz
+above the carrier and offsets of 64, 48 and 80 kHz. The lower side of the 80 kHz offset holds the
+carrier, so its ratio is in the thousands. The lower side of the 64 kHz offset holds the line
+16 kHz above the carrier and flags as well, but with a much smaller ratio, so the loop steps by
+80 kHz down onto the carrier rather than onto that line.
+
+With FL_STEP set the frequency integrator moves by the winning offset toward its stronger side
+(2^24 per MHz becomes 2^10 words per offset LSB exactly) and the loop pulls in again on the wide
+set. Offsets must stay below 500 kHz, the Nyquist limit of the 1 Msps stream. The sum of eight
+samples attenuates a 400 kHz offset by 2.4 dB on both sides alike, so the ratio test is not
+affected.
 
 Rounding points
 ---------------

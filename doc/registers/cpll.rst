@@ -145,7 +145,7 @@ Status words
    * -
      -
      - 12
-     - Side of the last false lock (1 when the lower side was stronger).
+     - Side of the last false lock (1 when the lower side of the reported offset was stronger).
    * -
      -
      - 17:16
@@ -203,7 +203,9 @@ is raised and the tracking set (TRACK_D and TRACK_K*) takes over at the next dum
 TIMEOUT expires first, evt_timeout is raised and the search starts again. In lock, LOSS_CNT
 failing windows in a row raise evt_loss and restart the search. With FL_EN the false-lock
 detector runs in lock. A flag raises evt_false_lock, and with FL_STEP the loop is stepped by the
-detecting offset toward the stronger side and pulls in again on the wide set. Without FL_STEP the
+detecting offset toward its stronger side and pulls in again on the wide set. When more than one
+offset flags in the same decision, the offset with the largest ratio of stronger to weaker side
+power is taken (the lower index on a tie), and STATE reports that offset and its stronger side. Without FL_STEP the
 loop stays in lock and the flag is raised again at every decision for as long as the sides differ.
 
 Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is

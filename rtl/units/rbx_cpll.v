@@ -85,12 +85,31 @@ module rbx_cpll #(
   wire [3:0] cpll_d_raw = cpll_track ? cpll_track_d : cpll_wide_d;
   wire [3:0] cpll_d = (cpll_d_raw < RBX_CPLL_D_MIN[3:0]) ? RBX_CPLL_D_MIN[3:0] :
       (cpll_d_raw > RBX_CPLL_D_MAX[3:0]) ? RBX_CPLL_D_MAX[3:0] : cpll_d_raw;
-  wire [21:0] cpll_k1 = cpll_track ? cpll_cfg[32*RBX_CPLL_W_TRACK_K1+:22] :
-      cpll_cfg[32*RBX_CPLL_W_WIDE_K1+:22];
-  wire [21:0] cpll_k2 = cpll_track ? cpll_cfg[32*RBX_CPLL_W_TRACK_K2+:22] :
-      cpll_cfg[32*RBX_CPLL_W_WIDE_K2+:22];
-  wire [21:0] cpll_k3 = cpll_track ? cpll_cfg[32*RBX_CPLL_W_TRACK_K3+:22] :
-      cpll_cfg[32*RBX_CPLL_W_WIDE_K3+:22];
+  wire [65:0] cpll_coef_live = cpll_track ? {
+    cpll_cfg[32*RBX_CPLL_W_TRACK_K3+:22],
+    cpll_cfg[32*RBX_CPLL_W_TRACK_K2+:22],
+    cpll_cfg[32*RBX_CPLL_W_TRACK_K1+:22]
+  } : {
+    cpll_cfg[32*RBX_CPLL_W_WIDE_K3+:22],
+    cpll_cfg[32*RBX_CPLL_W_WIDE_K2+:22],
+    cpll_cfg[32*RBX_CPLL_W_WIDE_K1+:22]
+  };
+
+  // Latch the set on the last clock of each dump. The set and the active copy both change on the
+  // boundary edge, while the update that follows belongs to the dump that has just ended.
+  reg [65:0] cpll_coef_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpll_coef_q <= 66'd0;
+    end else if (cpll_boundary) begin
+      cpll_coef_q <= cpll_coef_live;
+    end
+  end
+
+  wire [21:0] cpll_k1 = cpll_coef_q[21:0];
+  wire [21:0] cpll_k2 = cpll_coef_q[43:22];
+  wire [21:0] cpll_k3 = cpll_coef_q[65:44];
 
   // NCO
   wire cpll_nco_req;

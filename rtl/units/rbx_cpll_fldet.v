@@ -3,7 +3,8 @@
 // The wipe-off output is summed in eights to 1 Msps and correlated at plus and minus each of four
 // offsets. Each correlation is coherent over a segment of 2^s samples, and its power is summed over
 // 2^n segments. A decision flags false lock when one side of an offset is stronger than r/256 times
-// the other side. All work runs on a fixed 64-clock schedule per 1 Msps sample on one multiplier.
+// the other side, and of the flagged offsets the one with the largest side ratio is reported. All
+// work runs on a fixed 64-clock schedule per 1 Msps sample on one multiplier.
 module rbx_cpll_fldet (
     input  wire         clk,
     input  wire         rst_n,
@@ -56,11 +57,15 @@ module rbx_cpll_fldet (
   localparam [SLOT_W-1:0] SLOT_SQ_OUT = SLOT_SQ + MUL_STAGES[SLOT_W-1:0];
   localparam [SLOT_W-1:0] SLOT_CMP = 6'd32;
   localparam [SLOT_W-1:0] SLOT_CMP_OUT = SLOT_CMP + MUL_STAGES[SLOT_W-1:0];
-  localparam [SLOT_W-1:0] SLOT_DECIDE = 6'd44;
+  localparam [SLOT_W-1:0] SLOT_RANK = 6'd40;
+  localparam [SLOT_W-1:0] SLOT_RANK_OUT = SLOT_RANK + MUL_STAGES[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] SLOT_DECIDE = 6'd55;
   localparam [SLOT_W-1:0] SLOT_CLEAR = 6'd56;
   localparam [SLOT_W-1:0] N_TRIG = 6'd4;
   localparam [SLOT_W-1:0] N_CORR = 6'd16;
   localparam [SLOT_W-1:0] N_CMP = 6'd8;
+  localparam [SLOT_W-1:0] N_RANK = 6'd12;
+  localparam integer N_PAIR = 6;
 
   // decimation by eight
   reg signed [DEC_W-1:0] fl_dec_acc_q;
@@ -147,6 +152,8 @@ module rbx_cpll_fldet (
   wire [SLOT_W-1:0] fl_sq_out_j = fl_slot - SLOT_SQ_OUT;
   wire [SLOT_W-1:0] fl_cmp_j = fl_slot - SLOT_CMP;
   wire [SLOT_W-1:0] fl_cmp_out_j = fl_slot - SLOT_CMP_OUT;
+  wire [SLOT_W-1:0] fl_rank_j = fl_slot - SLOT_RANK;
+  wire [SLOT_W-1:0] fl_rank_out_j = fl_slot - SLOT_RANK_OUT;
   // verilator lint_on UNUSEDSIGNAL
 
   // segment and decision counters
@@ -165,6 +172,10 @@ module rbx_cpll_fldet (
       (fl_slot < SLOT_CMP + N_CMP);
   wire fl_in_cmp_out = fl_decide_q & ~fl_seg_end_q & fl_active_q & (fl_slot >= SLOT_CMP_OUT) &
       (fl_slot < SLOT_CMP_OUT + N_CMP);
+  wire fl_in_rank = fl_decide_q & ~fl_seg_end_q & fl_active_q & (fl_slot >= SLOT_RANK) &
+      (fl_slot < SLOT_RANK + N_RANK);
+  wire fl_in_rank_out = fl_decide_q & ~fl_seg_end_q & fl_active_q & (fl_slot >= SLOT_RANK_OUT) &
+      (fl_slot < SLOT_RANK_OUT + N_RANK);
   wire fl_in_norm = fl_decide_q & ~fl_seg_end_q & fl_active_q & (fl_slot >= SLOT_NORM) &
       (fl_slot < SLOT_NORM + N_TRIG);
   wire [1:0] fl_norm_k = fl_slot[1:0] - SLOT_NORM[1:0];
@@ -249,6 +260,7 @@ module rbx_cpll_fldet (
   reg [NORM_W-1:0] fl_norm_lo_q[0:N-1];
   reg signed [P_W-1:0] fl_held_q;
   reg [N-1:0] fl_flag_up_q;
+  reg [N_PAIR-1:0] fl_rank_lt_q;
   reg [N-1:0] fl_flag_lo_q;
 
   // correlation products per offset k: I cos, Q sin, Q cos, I sin
@@ -298,6 +310,40 @@ module rbx_cpll_fldet (
   reg fl_mul_valid;
   reg signed [MUL_W-1:0] fl_mul_a;
   reg signed [MUL_W-1:0] fl_mul_b;
+
+  // Ratio ranking. Pair p compares offsets a and b by big(a) small(b) against big(b) small(a), which
+  // orders the side ratios big/small without a divide and copes with an empty side.
+  reg [NORM_W-1:0] fl_big[0:N-1];
+  reg [NORM_W-1:0] fl_small[0:N-1];
+  reg [1:0] fl_rank_a;
+  reg [1:0] fl_rank_b;
+  wire fl_rank_second = fl_rank_j[0];
+  wire fl_rank_out_second = fl_rank_out_j[0];
+  wire [2:0] fl_rank_pair = fl_rank_j[3:1];
+  wire [2:0] fl_rank_out_pair = fl_rank_out_j[3:1];
+
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      if (fl_norm_lo_q[k] > fl_norm_up_q[k]) begin
+        fl_big[k]   = fl_norm_lo_q[k];
+        fl_small[k] = fl_norm_up_q[k];
+      end else begin
+        fl_big[k]   = fl_norm_up_q[k];
+        fl_small[k] = fl_norm_lo_q[k];
+      end
+    end
+  end
+
+  always @(*) begin
+    case (fl_rank_pair)
+      3'd0: {fl_rank_a, fl_rank_b} = {2'd0, 2'd1};
+      3'd1: {fl_rank_a, fl_rank_b} = {2'd0, 2'd2};
+      3'd2: {fl_rank_a, fl_rank_b} = {2'd0, 2'd3};
+      3'd3: {fl_rank_a, fl_rank_b} = {2'd1, 2'd2};
+      3'd4: {fl_rank_a, fl_rank_b} = {2'd1, 2'd3};
+      default: {fl_rank_a, fl_rank_b} = {2'd2, 2'd3};
+    endcase
+  end
   // verilator lint_off UNUSEDSIGNAL
   // products are picked up by the fixed schedule, not by their valid
   wire fl_prod_valid;
@@ -323,6 +369,10 @@ module rbx_cpll_fldet (
       fl_mul_valid = 1'b1;
       fl_mul_a = {2'b00, fl_ratio};
       fl_mul_b = fl_cmp_side ? {1'b0, fl_norm_up_q[fl_cmp_k]} : {1'b0, fl_norm_lo_q[fl_cmp_k]};
+    end else if (fl_in_rank) begin
+      fl_mul_valid = 1'b1;
+      fl_mul_a = {1'b0, fl_rank_second ? fl_big[fl_rank_b] : fl_big[fl_rank_a]};
+      fl_mul_b = {1'b0, fl_rank_second ? fl_small[fl_rank_a] : fl_small[fl_rank_b]};
     end
   end
 
@@ -408,6 +458,7 @@ module rbx_cpll_fldet (
       fl_held_q    <= {P_W{1'b0}};
       fl_flag_up_q <= {N{1'b0}};
       fl_flag_lo_q <= {N{1'b0}};
+      fl_rank_lt_q <= {N_PAIR{1'b0}};
     end else if (!fl_enable) begin
       for (k = 0; k < N; k = k + 1) begin
         fl_up_re_q[k]  <= {SEG_W{1'b0}};
@@ -469,6 +520,13 @@ module rbx_cpll_fldet (
           fl_flag_up_q[fl_cmp_out_k] <= fl_cmp_hit;
         end
       end
+      if (fl_in_rank_out) begin
+        if (!fl_rank_out_second) begin
+          fl_held_q <= fl_prod;
+        end else begin
+          fl_rank_lt_q[fl_rank_out_pair] <= (fl_held_q < fl_prod);
+        end
+      end
       if (fl_at_decide) begin
         for (k = 0; k < N; k = k + 1) begin
           fl_pow_up_q[k] <= {POW_W{1'b0}};
@@ -478,7 +536,7 @@ module rbx_cpll_fldet (
     end
   end
 
-  // first flagged offset that is switched on
+  // The flagged offset with the largest side ratio wins, the lower index on a tie.
   reg fl_detect_q;
   reg [1:0] fl_index_q;
   reg fl_lower_q;
@@ -486,14 +544,43 @@ module rbx_cpll_fldet (
   reg fl_found;
   reg [1:0] fl_found_k;
   reg [N-1:0] fl_on;
+  reg [N-1:0] fl_cand;
+  reg [N-1:0] fl_wins;
+  integer j;
+
+  // ratio(k) beats ratio(j): strictly for a lower j, at least equal for a higher j
+  function fl_beats;
+    input [1:0] kk;
+    input [1:0] jj;
+    input [N_PAIR-1:0] lt;
+    reg [1:0] low;
+    reg [1:0] high;
+    reg [2:0] pair;
+    begin
+      low = (kk < jj) ? kk : jj;
+      high = (kk < jj) ? jj : kk;
+      pair = (low == 2'd0) ? {1'b0, high} - 3'd1 : (low == 2'd1) ? {1'b0, high} + 3'd1 : 3'd5;
+      fl_beats = (kk < jj) ? ~lt[pair] : lt[pair];
+    end
+  endfunction
 
   always @(*) begin
-    fl_found   = 1'b0;
+    for (k = 0; k < N; k = k + 1) begin
+      fl_on[k]   = |fl_offsets[k*OFF_W+:OFF_W];
+      fl_cand[k] = fl_on[k] & (fl_flag_up_q[k] | fl_flag_lo_q[k]);
+    end
+    for (k = 0; k < N; k = k + 1) begin
+      fl_wins[k] = fl_cand[k];
+      for (j = 0; j < N; j = j + 1) begin
+        if (j != k && fl_cand[j] && !fl_beats(k[1:0], j[1:0], fl_rank_lt_q)) begin
+          fl_wins[k] = 1'b0;
+        end
+      end
+    end
+    fl_found   = |fl_cand;
     fl_found_k = 2'd0;
     for (k = N - 1; k >= 0; k = k - 1) begin
-      fl_on[k] = |fl_offsets[k*OFF_W+:OFF_W];
-      if (fl_on[k] && (fl_flag_up_q[k] || fl_flag_lo_q[k])) begin
-        fl_found   = 1'b1;
+      if (fl_wins[k]) begin
         fl_found_k = k[1:0];
       end
     end
@@ -511,8 +598,7 @@ module rbx_cpll_fldet (
         fl_detect_q <= fl_found;
         if (fl_found) begin
           fl_index_q <= fl_found_k;
-          fl_lower_q <= fl_flag_lo_q[fl_found_k] &
-              (fl_norm_lo_q[fl_found_k] > fl_norm_up_q[fl_found_k]);
+          fl_lower_q <= (fl_norm_lo_q[fl_found_k] > fl_norm_up_q[fl_found_k]);
         end
         for (k = 0; k < N; k = k + 1) begin
           fl_power_q[32*k+:32] <= {fl_norm_lo_q[k][NORM_W-1:1], fl_norm_up_q[k][NORM_W-1:1]};
