@@ -1,6 +1,6 @@
 # Ratchaburi-XPDR checks: lint, elaboration, tests and mutants
 
-BUILDS ?= regen
+BUILDS ?= regen transp cmdrx
 TOP := rbx_top
 BUILD_DIR ?= build
 RESULTS := $(BUILD_DIR)/results

@@ -451,6 +451,30 @@ module rbx_top #(
           .evt_sat        (racq_evt_sat)
       );
 
+    end else begin : g_no_pn_ranging
+      assign rdll_cfg_ack = 1'b0;
+      assign rdll_stat_data = {32 * RBX_RDLL_NSTAT{1'b0}};
+      assign racq_cfg_ack = 1'b0;
+      assign racq_stat_data = {32 * RBX_RACQ_NSTAT{1'b0}};
+      assign rdll_evt_lock = 1'b0;
+      assign rdll_evt_loss = 1'b0;
+      assign rdll_evt_sat = 1'b0;
+      assign racq_evt_done = 1'b0;
+      assign racq_evt_fail = 1'b0;
+      assign racq_evt_sat = 1'b0;
+      assign rdll_code_phase = {RBX_NCO_W{1'b0}};
+      assign rdll_code_freq = {RBX_NCO_W{1'b0}};
+      assign rdll_chip_end = 1'b0;
+      assign rdll_chip = 1'b0;
+      assign rdll_chip_next = 1'b0;
+      assign rdll_chip_count = 48'd0;
+      assign rdll_code_lock = 1'b0;
+    end
+  endgenerate
+
+  // The transparent build has no code DLL, so its rbx_rgen sees idle DLL inputs.
+  generate
+    if (HAS_DOWNLINK != 0) begin : g_rgen
       rbx_rgen #(
           .BUILD(BUILD)
       ) u_rgen (
@@ -472,28 +496,11 @@ module rbx_top #(
           .rng_enable     (rng_enable),
           .rgen_chip_count(rgen_chip_count)
       );
-    end else begin : g_no_pn_ranging
-      assign rdll_cfg_ack = 1'b0;
-      assign rdll_stat_data = {32 * RBX_RDLL_NSTAT{1'b0}};
-      assign racq_cfg_ack = 1'b0;
-      assign racq_stat_data = {32 * RBX_RACQ_NSTAT{1'b0}};
+    end else begin : g_no_rgen
       assign rgen_cfg_ack = 1'b0;
       assign rgen_stat_data = {32 * RBX_RGEN_NSTAT{1'b0}};
-      assign rdll_evt_lock = 1'b0;
-      assign rdll_evt_loss = 1'b0;
-      assign rdll_evt_sat = 1'b0;
-      assign racq_evt_done = 1'b0;
-      assign racq_evt_fail = 1'b0;
-      assign racq_evt_sat = 1'b0;
       assign rng_data = {RBX_RNG_W{1'b0}};
       assign rng_enable = 1'b0;
-      assign rdll_code_phase = {RBX_NCO_W{1'b0}};
-      assign rdll_code_freq = {RBX_NCO_W{1'b0}};
-      assign rdll_chip_end = 1'b0;
-      assign rdll_chip = 1'b0;
-      assign rdll_chip_next = 1'b0;
-      assign rdll_chip_count = 48'd0;
-      assign rdll_code_lock = 1'b0;
       assign rgen_chip_count = 48'd0;
     end
   endgenerate
@@ -570,9 +577,15 @@ module rbx_top #(
   assign tc_lock = 1'b0;
 
   // verilator lint_off UNUSEDSIGNAL
-  // PPS, the telecommand ready and the live phases and counts go to units that are not in this block yet
-  wire unused_inputs = &{1'b0, pps_sync, tc_tready, cpll_phase, xnco_rem, xnco_m, xnco_n, xnco_exact, rdll_chip_count,
-                         rgen_chip_count};
+  // PPS, the telecommand ready and the live phases and counts go to units that are not in this block yet. The other
+  // signals are unused only in the builds that leave out their consumers.
+  wire unused_signals = &{1'b0, pps_sync, tc_tready, cpll_phase, xnco_rem, xnco_m, xnco_n, xnco_exact, rdll_chip_count,
+                          rgen_chip_count, tm_data_sync, cpll_freq, cpll_freq_next, cpll_freq_new, cpll_apply, cpll_lock,
+                          wo_valid, wo_i, wo_q, xnco_cfg_shadow, xnco_cfg_committed, xnco_cfg_pending, dlmod_cfg_shadow,
+                          dlmod_cfg_committed, dlmod_cfg_pending, rdll_cfg_shadow, rdll_cfg_committed, rdll_cfg_pending,
+                          racq_cfg_shadow, racq_cfg_committed, racq_cfg_pending, rgen_cfg_shadow, rgen_cfg_committed,
+                          rgen_cfg_pending, xnco_phase, rng_data, rng_enable, rdll_code_phase, rdll_code_freq,
+                          rdll_chip_end, rdll_chip, rdll_chip_next, rdll_code_lock};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
