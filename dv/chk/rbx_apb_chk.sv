@@ -17,25 +17,34 @@ module rbx_apb_chk #(
     input logic            pslverr
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge apb_rst_n) if (!apb_rst_n) chk_reset_seen <= 1'b1;
+
   wire setup = psel & !penable;
   wire access = psel & penable;
   wire done = access & pready;
 
   // requester side
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) setup |=> access)
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) setup |=> access)
   else $error("APB: setup phase not followed by an access phase");
 
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) penable |-> psel)
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) penable |-> psel)
   else $error("APB: penable without psel");
 
   a_enable_after_setup :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) $rose(penable) |-> $past(setup))
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) $rose(
+      penable
+  ) |-> $past(
+      setup
+  ))
   else $error("APB: access phase without a setup phase");
 
   a_stable_in_transfer :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) (psel && !done) ##1 psel |-> $stable(
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) (psel && !done) ##1 psel |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -47,15 +56,19 @@ module rbx_apb_chk #(
   else $error("APB: address or control changed inside a transfer");
 
   a_enable_drops :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) done |=> !penable)
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) done |=> !penable)
   else $error("APB: penable held after the transfer completed");
 
   a_request_known :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) !$isunknown({psel, penable}))
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) !$isunknown(
+      {psel, penable}
+  ))
   else $error("APB: psel or penable unknown");
 
   a_address_known :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) psel |-> !$isunknown({paddr, pwrite}))
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !chk_reset_seen) psel |-> !$isunknown(
+      {paddr, pwrite}
+  ))
   else $error("APB: address or direction unknown during a transfer");
 
   // completer side

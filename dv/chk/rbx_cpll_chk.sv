@@ -17,12 +17,17 @@ module rbx_cpll_chk (
     input logic        evt_sat
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   localparam int APPLY_LATENCY = 48;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !chk_reset_seen);
 
   // apply handshake
   apply_after_new :

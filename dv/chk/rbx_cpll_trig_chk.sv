@@ -6,10 +6,15 @@ module rbx_cpll_trig_chk (
     input logic trig_fl_slot
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !chk_reset_seen);
 
   // the shared sin/cos unit never gets two phases in one clock
   trig_no_clash :

@@ -16,6 +16,11 @@ module rbx_racq_chk #(
     input logic                evt_sat
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   // status bits named in the register section, words 32 to 37
   localparam logic [32*6-1:0] STAT_FIELDS = {
     32'h00ff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'h0000_3f3f, 32'h3f3f_3f3f, 32'h0000_3f37
@@ -24,7 +29,7 @@ module rbx_racq_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); ack_needs_pending :
+  default disable iff (!rst_n || !chk_reset_seen); ack_needs_pending :
   assert property (cfg_ack |-> cfg_pending && !cfg_reload)
   else $error("rbx_racq_chk: cfg_ack without a pending commit or during reload");
 

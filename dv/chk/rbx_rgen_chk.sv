@@ -14,6 +14,11 @@ module rbx_rgen_chk #(
     input logic [11:0] rng_data
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   // DLL side delayed by the regeneration pipeline
   logic [47:0] count_pipe[LAT];
   logic [LAT-1:0] lock_pipe;
@@ -60,7 +65,7 @@ module rbx_rgen_chk #(
   end
 
   property p_no_chip_lost;
-    @(posedge clk) disable iff (!rst_n) (held && locked) |-> (offset_now == offset);
+    @(posedge clk) disable iff (!rst_n || !chk_reset_seen) (held && locked) |-> (offset_now == offset);
   endproperty
 
   a_no_chip_lost :

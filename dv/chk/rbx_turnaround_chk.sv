@@ -13,6 +13,11 @@ module rbx_turnaround_chk #(
     input logic             xnco_exact
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   int unsigned                 fail_count = 0;
   longint unsigned             check_count = 0;
 
@@ -65,7 +70,7 @@ module rbx_turnaround_chk #(
 
   // concurrent form for the simulators
   a_turnaround_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) xnco_exact && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) xnco_exact && $past(
       xnco_exact
   ) |-> relation_holds(
       cpll_phase,
@@ -89,20 +94,15 @@ module rbx_turnaround_chk #(
   end
 
   a_rem_below_n :
-  assert property (@(posedge clk) disable iff (!rst_n) xnco_exact |-> xnco_rem < xnco_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) xnco_exact |-> xnco_rem < xnco_n)
   else begin
     fail_count++;
     $error("turnaround: remainder %0d not below N %0d", xnco_rem, xnco_n);
   end
 
   // clocked immediate form for the formal flow
-  // The immediate form waits for a reset, because a random start state has no defined past before it.
-  logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
   always @(posedge clk) begin
-    if (rst_n && reset_seen && check_now) begin
+    if (rst_n && chk_reset_seen && check_now) begin
       check_count <= check_count + 1;
       f_turnaround_exact : assert (relation_now);
     end

@@ -593,6 +593,11 @@ module tb_top;
   `include "review_false_lock_idle.svh"
   `include "review_commit_disable.svh"
   `include "review_reset_assert.svh"
+  `include "rng_common.svh"
+  `include "rng_delay.svh"
+  `include "rng_acq.svh"
+  `include "rng_loss.svh"
+  `include "rng_coh_switch.svh"
 
   // ---------------------------------------------------------------------
   // test selection
@@ -632,6 +637,32 @@ module tb_top;
       "review_false_lock_idle": test_review_false_lock_idle();
       "review_commit_disable": test_review_commit_disable();
       "review_reset_assert": test_review_reset_assert();
+      "rng_delay_m200k_2m": test_rng_delay(-200.0e3, 2.0e6);
+      "rng_delay_m100k_2m": test_rng_delay(-100.0e3, 2.0e6);
+      "rng_delay_0_2m": test_rng_delay(0.0, 2.0e6);
+      "rng_delay_p100k_2m": test_rng_delay(100.0e3, 2.0e6);
+      "rng_delay_p200k_2m": test_rng_delay(200.0e3, 2.0e6);
+      "rng_delay_0_1m": test_rng_delay(0.0, 1.0e6);
+      "rng_delay_0_500k": test_rng_delay(0.0, 500.0e3);
+      "rng_delay_0_100k": test_rng_delay(0.0, 100.0e3);
+      "rng_delay_m200k_1m": test_rng_delay(-200.0e3, 1.0e6);
+      "rng_delay_m200k_500k": test_rng_delay(-200.0e3, 500.0e3);
+      "rng_delay_m200k_100k": test_rng_delay(-200.0e3, 100.0e3);
+      "rng_delay_m100k_1m": test_rng_delay(-100.0e3, 1.0e6);
+      "rng_delay_m100k_500k": test_rng_delay(-100.0e3, 500.0e3);
+      "rng_delay_m100k_100k": test_rng_delay(-100.0e3, 100.0e3);
+      "rng_delay_p100k_1m": test_rng_delay(100.0e3, 1.0e6);
+      "rng_delay_p100k_500k": test_rng_delay(100.0e3, 500.0e3);
+      "rng_delay_p100k_100k": test_rng_delay(100.0e3, 100.0e3);
+      "rng_delay_p200k_1m": test_rng_delay(200.0e3, 1.0e6);
+      "rng_delay_p200k_500k": test_rng_delay(200.0e3, 500.0e3);
+      "rng_delay_p200k_100k": test_rng_delay(200.0e3, 100.0e3);
+      "rng_phase_sweep": test_rng_phase_sweep();
+      "rng_code_acq": test_rng_code_acq();
+      "rng_noise": test_rng_noise();
+      "rng_wrap": test_rng_wrap();
+      "rng_loss": test_rng_loss();
+      "rng_coh_switch": test_rng_coh_switch();
       default: fail("unknown test name");
     endcase
     finish_test();

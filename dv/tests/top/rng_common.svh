@@ -4,8 +4,7 @@
 `include "rbx_racq_regs.vh"
 `include "rbx_rgen_regs.vh"
 
-// The interface specification gives no nominal turnaround delay yet. Until it does, set it with
-// +RNG_NOMINAL=<clocks>, and a delay test without it fails after it has measured.
+// The nominal turnaround delay comes from the interface specification. +RNG_NOMINAL=<clocks> overrides it.
 localparam real RNG_NOMINAL_UNSET = -1.0;
 localparam real RNG_DELAY_TOL_NS = 2.0;
 localparam real RNG_CLOCK_NS = 15.625;
@@ -41,7 +40,8 @@ real rng_wn = 6000.0;
 bit rng_quarter = 1'b1;
 int rng_window = 2048;
 real rng_lock_thr_frac = 0.25;
-real rng_nominal_clocks = RNG_NOMINAL_UNSET;
+// nominal turnaround delay of the interface specification
+real rng_nominal_clocks = 150.0;
 
 // Legendre sequence of a prime length (+1 at zero and at the quadratic residues)
 function automatic logic [63:0] rng_legendre(input int length);

@@ -16,6 +16,11 @@ module rbx_agc_chk (
     input wire agc_running
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   // high from the first clock that the unit runs, so no attempt starts on the reset edge
   reg chk_alive_q;
   always @(posedge clk or negedge rst_n) begin
@@ -24,28 +29,28 @@ module rbx_agc_chk (
   end
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) ddc_valid |-> ##5 agc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) ddc_valid |-> ##5 agc_valid);
 
   a_no_extra_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) agc_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) agc_valid |-> $past(
       ddc_valid, 5
   ));
 
   a_disabled_word :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) !agc_en_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) !agc_en_q && $past(
       !agc_en_q
   ) |-> agc_gain == $past(
       agc_init_q
   ));
 
   a_disabled_unity :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) !agc_en_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) !agc_en_q && $past(
       !agc_en_q, 2
   ) |-> agc_digital_gain == 11'sd0);
 
   // a new word is sent only after the previous compensation has landed
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) agc_en_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) agc_en_q && $past(
       agc_en_q
   ) && (agc_gain != $past(
       agc_gain
@@ -54,11 +59,11 @@ module rbx_agc_chk (
   ));
 
   a_gain_floor :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen)
       agc_running |-> agc_total_gain >= -(24'sd4 <<< 16));
 
   a_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) cfg_ack |-> cfg_pending && !cfg_reload);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) cfg_ack |-> cfg_pending && !cfg_reload);
 
   a_ack_reset :
   assert property (@(posedge clk) !rst_n |-> !cfg_ack);

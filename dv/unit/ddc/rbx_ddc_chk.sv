@@ -16,6 +16,11 @@ module rbx_ddc_chk (
     input wire evt_sat
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   // high from the first clock that the unit runs, so no attempt starts on the reset edge
   reg chk_alive_q;
   always @(posedge clk or negedge rst_n) begin
@@ -24,23 +29,23 @@ module rbx_ddc_chk (
   end
 
   a_ddc_period :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) ddc_valid |=> !ddc_valid [* 7] ##1 ddc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) ddc_valid |=> !ddc_valid [* 7] ##1 ddc_valid);
 
   a_acq_period :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) acq_valid |=> !acq_valid [* 127] ##1 acq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) acq_valid |=> !acq_valid [* 127] ##1 acq_valid);
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen)
       !ddc_en_q |-> (ddc_i == 16'd0) && (ddc_q == 16'd0) && (acq_i == 16'd0) && (acq_q == 16'd0)
       && !ddc_fullscale);
 
   a_sat_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) $past(
       !ddc_en_q
   ) && !ddc_en_q |-> !evt_sat);
 
   a_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q) cfg_ack |-> cfg_pending && !cfg_reload);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) cfg_ack |-> cfg_pending && !cfg_reload);
 
   a_ack_reset :
   assert property (@(posedge clk) !rst_n |-> !cfg_ack);

@@ -14,35 +14,46 @@ module rbx_regs_chk #(
     input logic               cfg_ack
 );
 
+  // Properties wait for the first reset, because a random start state has no defined past before it.
+  logic chk_reset_seen;
+  initial chk_reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
+
   wire take = cfg_pending & cfg_ack;
 
   a_shadow_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_pending |-> !wr_en)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) cfg_pending |-> !wr_en)
   else $error("regs: shadow written while its commit was pending");
 
   a_shadow_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_pending |=> $stable(cfg_shadow))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) cfg_pending |=> $stable(
+      cfg_shadow
+  ))
   else $error("regs: shadow changed while its commit was pending");
 
   a_committed_on_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> cfg_committed == $past(cfg_shadow))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) take |=> cfg_committed == $past(
+      cfg_shadow
+  ))
   else $error("regs: committed copy is not the acknowledged shadow");
 
   a_committed_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !take |=> $stable(cfg_committed))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !take |=> $stable(
+      cfg_committed
+  ))
   else $error("regs: committed copy changed without an acknowledge");
 
   a_pending_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_pending && !cfg_ack |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) cfg_pending && !cfg_ack |=>
       cfg_pending || !core_rst_n)
   else $error("regs: pending dropped without an acknowledge or a core reset");
 
   a_pending_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !cfg_pending)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) take |=> !cfg_pending)
   else $error("regs: pending still high after its acknowledge");
 
   a_pending_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_pending ##1 cfg_pending |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !cfg_pending ##1 cfg_pending |-> $past(
       commit_set
   ))
   else $error("regs: pending rose without a COMMIT write");
