@@ -43,7 +43,7 @@ leading one address a table of log2(1 + (k + 0.5) / 256) with 10 fraction bits, 
 
 Taking the table at the middle of each interval makes the error symmetric: at most 0.0028 from the
 interval and 0.0005 from the table rounding, 0.0033 in log2 of power (0.010 dB). The unit test
-``agc_detector`` checks 320 levels against real log2 with a bound of 0.0035 and measured a worst
+``agc_detector`` checks 336 levels against real log2 with a bound of 0.0035 and measured a worst
 error of 0.0030. A window of all-zero samples reads as -W.
 
 Loop

@@ -29,11 +29,11 @@ Configuration words
    * - 1
      - M
      - 11:0
-     - Turnaround numerator, 1 to 4095. Zero is taken as 1.
+     - Turnaround numerator, 1 to 4095. A write of zero is refused with PSLVERR and the old value is kept.
    * - 2
      - N
      - 11:0
-     - Turnaround denominator, 1 to 4095. Zero is taken as 1.
+     - Turnaround denominator, 1 to 4095. A write of zero is refused with PSLVERR and the old value is kept.
    * - 3
      - FREQ_LO
      - 31:0
