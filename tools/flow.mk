@@ -21,7 +21,7 @@ SIM_ELAB = poppy elab -f "$$filelist" --top "$$top"
 VLT_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   -j $(VLT_BUILD_JOBS) -f "$$filelist" --top-module "$$top" -Mdir "$$obj" -o Vtb
 VLT_RUN = "$$obj/Vtb" +verilator+seed+$$seed +verilator+rand+reset+2 $$plusargs
-VLT_BUILD_JOBS ?= 2
+VLT_BUILD_JOBS ?= 4
 export SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN
 
 # versions, one line each
