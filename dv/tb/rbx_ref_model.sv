@@ -190,15 +190,15 @@ module rbx_ref_model #(
   endfunction
 
   // shadow and pending model of rbx_regs
-  logic [32*32-1:0] reset_image[16];
-  logic [32*32-1:0] shadow[16];
-  logic [32*32-1:0] committed[16];
+  logic [31:0] reset_image[16][32];
+  logic [31:0] shadow[16][32];
+  logic [31:0] committed[16][32];
   logic [RBX_GRP_N-1:0] pending = '0;
 
   initial begin
     for (int b = 0; b < 16; b++)
     for (int w = 0; w < 32; w++)
-    reset_image[b][32*w+:32] = (block_ncfg(b[3:0]) > w) ? cfg_reset_value(b[3:0], w) : '0;
+    reset_image[b][w] = (block_ncfg(b[3:0]) > w) ? cfg_reset_value(b[3:0], w) : '0;
     shadow = reset_image;
     committed = reset_image;
   end
@@ -235,7 +235,7 @@ module rbx_ref_model #(
 
   task automatic write_update(input logic [11:0] addr, input logic [31:0] data);
     if (reg_kind(addr) == REG_RW && addr[11:8] != RBX_BLK_SYS)
-      shadow[addr[11:8]][32*addr[6:2]+:32] = data;
+      shadow[addr[11:8]][addr[6:2]] = data;
     if (reg_kind(addr) == REG_COMMIT) pending = pending | data[RBX_GRP_N-1:0];
   endtask
 

@@ -11,7 +11,7 @@ known=${KNOWN_LIST:-dv/tests/known_issues.list}
 out=${TEST_OUT:-build/test}
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-600}
-build_limit=${BUILD_TIMEOUT:-900}
+build_limit=${BUILD_TIMEOUT:-2400}
 engines=${ENGINES:-sim vlt}
 results=${RESULTS:-}
 self=$(realpath "$0")
@@ -22,7 +22,8 @@ for template in SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN; do
   }
 done
 
-# name|filelist|top|dut|seed|plusargs for each wanted test
+# name|filelist|top|dut|seed|engines|plusargs for each wanted test (engines=sim,vlt on a line
+# narrows the engines for that test; an engine left out there is reported in the summary)
 parse_list() {
   sed -e 's/#.*//' "$list" | awk -v want=" $* " '
     NF == 0 { next }
@@ -32,13 +33,15 @@ parse_list() {
       split($1, words, "_")
       dut = "rbx_" words[1]
       seed = 0
+      engines = ""
       plusargs = ""
       for (i = 4; i <= NF; i++) {
         if ($i ~ /^dut=/) dut = substr($i, 5)
         else if ($i ~ /^seed=/) seed = substr($i, 6)
+        else if ($i ~ /^engines=/) engines = substr($i, 9)
         else plusargs = plusargs " " $i
       }
-      print $1 "|" $2 "|" $3 "|" dut "|" seed "|" plusargs
+      print $1 "|" $2 "|" $3 "|" dut "|" seed "|" engines "|" plusargs
     }'
 }
 
@@ -143,11 +146,20 @@ done
 
 # Verilator builds, then every run
 if [[ " $engines " == *" vlt "* ]]; then
-  cut -d'|' -f2,3 <<<"$tests" | sort -u | tr '|' '\n' |
+  awk -F'|' -v all="$engines" '{ e = ($6 == "") ? all : $6; if (e ~ /vlt/) print $2 "|" $3 }' <<<"$tests" |
+    sort -u | tr '|' '\n' |
     xargs -d '\n' -n 2 -P "$jobs" "$self" --build
 fi
-while IFS='|' read -r name filelist top dut seed plusargs; do
-  for engine in $engines; do
+# engines of one test: the global list, narrowed by the line's engines= token
+test_engines() {
+  local e
+  for e in $engines; do
+    [ -z "$1" ] || [[ ",$1," == *",$e,"* ]] && printf '%s ' "$e"
+  done
+}
+
+while IFS='|' read -r name filelist top dut seed teng plusargs; do
+  for engine in $(test_engines "$teng"); do
     printf '%s\n' "$engine" "$name" "$filelist" "$top" "$dut" "$seed" "$plusargs"
   done
 done <<<"$tests" | xargs -d '\n' -n 7 -P "$jobs" "$self" --run
@@ -156,9 +168,9 @@ done <<<"$tests" | xargs -d '\n' -n 7 -P "$jobs" "$self" --run
 passed=0
 failed=$bad
 known_count=0
-while IFS='|' read -r name _; do
+while IFS='|' read -r name _ _ _ _ teng _; do
   fails=""
-  for engine in $engines; do
+  for engine in $(test_engines "$teng"); do
     result=$(cat "$out/$name/$engine.result" 2>/dev/null || echo "FAIL $engine: no result")
     [ "$result" = PASS ] || fails="$fails; ${result#FAIL }"
   done
@@ -168,6 +180,7 @@ while IFS='|' read -r name _; do
   if [ -z "$fails" ]; then
     passed=$((passed + 1))
     line="PASS   $name"
+    [ -n "$teng" ] && line="$line (engines: $teng only)"
     [ -n "$listed" ] && line="$line (listed as a known issue, now passes)"
   elif [ -n "$listed" ]; then
     known_count=$((known_count + 1))
