@@ -53,6 +53,14 @@ Failing tests
      - With some start states the loop does not lock on the 80 kHz line, because the amplitude floor that the test programs
        is above the line's amplitude. When it does lock, the false-lock step now takes the right offset and lands on the
        carrier, and the readouts then fail as in ``acq_lock_0``.
+   * - ``rng_wrap``
+     - In some runs code lock drops in code tracking two windows after lock with the short wrapping composite. Code
+       acquisition rechecks every component phase in each window and ends lock when a window fails its ratio test, so a
+       noisy window is enough.
+   * - Verilator runs of the top-level ranging tests
+     - The top-level testbench with the ranging tests included did not finish building in Verilator in 40 minutes, so the
+       ranging tests are built from their own file list and run in the simulator only (``engines=sim`` in
+       ``dv/tests/tests.list``). The cause in the testbench is not found yet.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.

@@ -10,7 +10,7 @@ inside the bench, never from the design. The uplink generator and the carrier re
 model (``make model-check``), which also gives the theory curves.
 
 Every test runs in the simulator with the design under test in a random two-state start state and in Verilator with random
-register initialization, both with assertions on, and passes only when it prints ``TEST PASSED`` and the run exits cleanly.
+register initialization (the top-level ranging tests in the simulator only, see the known issues), both with assertions on, and passes only when it prints ``TEST PASSED`` and the run exits cleanly.
 Each test has a cycle watchdog. Assertions sit in bound checkers in ``dv/chk/`` and in the unit folders: the exact M/N relation
 (``rbx_turnaround_chk``), no saturation event while the carrier is locked (``rbx_sat_chk``), the APB protocol
 (``rbx_apb_chk``), the commit handshake (``rbx_regs_chk``), the carrier loop's apply timing and reset quiet (``rbx_cpll_chk``),
@@ -58,6 +58,12 @@ Test plan
      - ``dlmod_model``, ``dlmod_sfdr``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
      - ``rdll_track``, ``racq``, ``rgen``
+   * - DLL code jitter at 50 dBHz
+     - ``rdll_jitter_q``, ``rdll_jitter_h``, and ``make -C dv/bench/rdll full``
+   * - turnaround delay across Doppler, chip rate and arrival phase
+     - ``rng_delay_*``, ``rng_phase_sweep`` (the other combinations in ``dv/bench/rdll/full.list``)
+   * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while ranging
+     - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``
    * - register file: errors, commit, collisions, flags, random traffic, each build's map
      - ``regs_errors``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``, ``regs_transp``, ``regs_cmdrx``,
        ``regs_top``

@@ -61,7 +61,8 @@ waits for the telecommand demodulator.
 ## Using it
 
 `make ci` is the test command. It runs lint (Verilator and slang on the regenerative build), elaboration by the synthesis lint
-with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator from a random start
+with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator (the top-level ranging tests in the
+simulator only) from a random start
 state, the mutants of `dv/mutants/mutants.tsv`, and the model cross-check, and ends with a line `N passed, M failed`.
 `.ci/run` installs what CI needs and calls it. `make help` lists the other targets. The tools, their versions and which one
 runs each step are in [tools/README.rst](tools/README.rst).
