@@ -60,7 +60,7 @@ waits for the telecommand demodulator.
 
 ## Using it
 
-`make ci` is the test command. It runs lint (Verilator and slang on the regenerative build), elaboration by the synthesis lint
+`make ci` is the test command. It runs lint (Verilator and slang on each of the three builds), elaboration of each build by the synthesis lint
 with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator (the top-level ranging tests in the
 simulator only) from a random start
 state, the mutants of `dv/mutants/mutants.tsv`, and the model cross-check, and ends with a line `N passed, M failed`.
