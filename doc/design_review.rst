@@ -34,13 +34,14 @@ that is planned for it.
        acquisition repeated for ever.
      - high
      - The DLL passes the Q integral of each chip without the replica sign, and that is folded.
-     - ``racq`` (six components of lengths 2, 7, 11, 15, 19 and 23)
+     - ``racq`` and ``rng_code_acq`` (six components of lengths 2, 7, 11, 15, 19 and 23)
    * - 4
      - At 2 Mchip/s and 1/4-chip spacing a linearly weighted replica edge moved the tracking point by about 3.8 ns with the
        arrival phase, so the turnaround delay moved with Doppler.
      - high
      - Replica edges come from a table of a band-limited step indexed by the NCO phase distance from the edge.
-     - ``rdll_track`` (arrival phase swept across one sample at 2 Mchip/s, bias at most 0.18 ns)
+     - ``rdll_track`` (bias at most 0.18 ns at the unit), ``rng_phase_sweep`` (eight arrival phases in one sample, every
+       mean delay within 2 ns), ``rng_delay_*``
    * - 5
      - Ending the core reset by committing every group took half-written shadows, and a telecommand commit could wait for a
        symbol boundary that never comes.
@@ -78,7 +79,7 @@ that is planned for it.
      - The range clock's two correlations are exact negatives, so a runner-up ratio test always failed.
      - medium
      - The range clock takes its phase from the sign of its correlation and is checked against a noise threshold.
-     - ``racq`` (noise alone reports failure)
+     - ``racq`` and ``rng_noise`` (noise alone reports failure)
    * - 11
      - The statistical targets need over 10^9 clocks at the top level, far beyond the test budget.
      - medium
