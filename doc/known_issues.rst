@@ -57,9 +57,6 @@ Failing tests
      - In some runs code lock drops in code tracking two windows after lock with the short wrapping composite. Code
        acquisition rechecks every component phase in each window and ends lock when a window fails its ratio test, so a
        noisy window is enough.
-   * - ``review_commit_disable`` in Verilator
-     - The test forces the APB signals for a back-to-back write and read. After the release a variable keeps its forced
-       value, so ``penable`` stays high and the APB checker fires in Verilator. The simulator run passes.
    * - Verilator runs of the top-level ranging tests
      - The top-level testbench with the ranging tests included did not finish building in Verilator in 40 minutes, so the
        ranging tests are built from their own file list and run in the simulator only (``engines=sim`` in

@@ -51,6 +51,10 @@ task automatic apb_write_then_read(input logic [11:0] write_addr, input logic [3
   read_data = prdata;
   read_err  = (pslverr === 1'b1);
   @(negedge clk);
+  // A released variable keeps its forced value until the BFM assigns it again, so idle the bus first.
+  burst_psel = 1'b0;
+  burst_penable = 1'b0;
+  #0;
   release paddr;
   release pwrite;
   release pwdata;
