@@ -1,0 +1,5 @@
+rtl/units/rbx_xnco_ratio.v
+rtl/units/rbx_xnco.v
+rtl/units/rbx_dlmod_tm.v
+rtl/units/rbx_dlmod.v
+rtl/units/rbx_rgen.v

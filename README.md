@@ -69,7 +69,7 @@ runs each step are in [tools/README.rst](tools/README.rst).
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, include files in `rtl/include/`, file lists `rbx_regen.f`, `rbx_transp.f`, `rbx_cmdrx.f`, and `rbx_ram_models.f` (SRAM simulation models) |
+| `rtl/` | the RTL, include files in `rtl/include/`, file lists `rbx_regen.f`, `rbx_transp.f` and `rbx_cmdrx.f` (built from `rbx_core.f`, `rbx_downlink.f` and `rbx_ranging.f`), `rbx_ram_models.f` (SRAM simulation models) |
 | `dv/` | unit and top-level testbenches, bound checkers, the uplink generator, the reference model, the NumPy model, benches and mutants |
 | `doc/` | the [interface specification](doc/interface.rst), [numerics and error budget](doc/numerics.rst), [verification plan](doc/verification.rst), [design review](doc/design_review.rst) and [known issues](doc/known_issues.rst) |
 | `syn/` | timing constraints |
