@@ -101,10 +101,21 @@ for unit in "$@"; do
     echo "unknown unit $unit" >&2
     exit 1
   }
-  if awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
+  # A unit that has its share is skipped. One that lost rows because their lines are gone gets
+  # only the missing rows, control ones first where its control share is short.
+  read -r have have_control < <(awk -F'\t' -v u="$unit" '
+    $2 == u {
+      n++
+      if ($5 ~ /(^|[^a-z_])(if|case|casez)[ (]|\?|state|_en([^a-z]|$)|_enable|_valid|_ack|_pending|_lock|_start|_done|_busy/) c++
+    }
+    END { print n + 0, c + 0 }' "$table")
+  if [ "$have" -ge "$rows" ]; then
     echo "$unit: already drawn, skipped"
     continue
   fi
+  rows=$((rows - have))
+  control=$((control > have_control ? control - have_control : 0))
+  [ $control -le $rows ] || control=$rows
   # generated constant tables are left out
   files=$(for file in rtl/units/rbx_"$unit".v rtl/units/rbx_"$unit"_*.v; do
     [ -f "$file" ] && ! head -n 1 "$file" | grep -qiE '^// *generated' && echo "$file"
