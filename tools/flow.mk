@@ -13,14 +13,26 @@ ELAB_BLACKBOX ?= $(shell grep -rhoE '^\s*module\s+RM_IHPSG13_[A-Za-z0-9_]+' rtl 
 ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches \
   $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -f rtl/rbx_ram_models.f -f $(1)
 
+# synthesis: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder, $(5) build name.
+# The folder is cleared first, so that a report that the run did not write is missing, not stale.
+SYNTH_THREADS ?= 4
+SYNTH_CMD = rm -rf $(4) && mkdir -p $(4) && \
+  gatesyn --run-record $(4)/run.json tools/synth.tcl $(2) $(3) $(1) $(SYNTH_SDC) $(4) \
+    '$(SYNTH_UNITS)' '$(ELAB_BLACKBOX)' $(SYNTH_THREADS) && \
+  python3 tools/synth_summary.py $(4) $(5) $(2)
+
+# formal proof: $(1) .sby file in dv/formal, $(2) work folder (replaced)
+FORMAL_CMD = sby -f $(1) -d $(2)
+
 # Per-test commands for dv/tests/run.sh. They are shell text that the runner
-# evaluates after setting filelist, top, dut, seed, plusargs, cache and obj.
+# evaluates after setting filelist, top, dut, seed, plusargs, cache, obj and covfile.
 SIM_RUN = poppy sim --cache "$$cache" -f "$$filelist" --top "$$top" --seed "$$seed" \
   --two-state=random:$$seed --two-state-module "$$dut" $$plusargs
 SIM_ELAB = poppy elab -f "$$filelist" --top "$$top"
-VLT_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+VLT_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+  --x-assign unique --x-initial unique \
   -j $(VLT_BUILD_JOBS) -f "$$filelist" --top-module "$$top" -Mdir "$$obj" -o Vtb
-VLT_RUN = "$$obj/Vtb" +verilator+seed+$$seed +verilator+rand+reset+2 $$plusargs
+VLT_RUN = "$$obj/Vtb" +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$covfile $$plusargs
 VLT_BUILD_JOBS ?= 4
 export SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN
 
