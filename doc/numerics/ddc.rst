@@ -80,6 +80,14 @@ lane (4 products in 4 clocks and 8 in 8), and HB3 shares one between I and Q (24
 clocks). The CIC integrators wrap by design. With ACC_W = input width + N log2(R) the comb output is exact in two's complement,
 so no integrator saturates and none needs to.
 
+The mixer leaves every other sample of each channel at zero, so the main-chain CIC5 is built in its
+non-recursive form (1 + z^-1)^5 on the live samples alone. Of the six taps, three fall on live
+samples, with weights 1, 10 and 5 for I and 5, 10 and 1 for Q, newest first. The outputs come on the
+same clocks as those of the recursive form and are bit for bit equal to them, with no integrators
+and two adders per channel. The CIC4 of the branch
+keeps the recursive form and runs its four combs one per clock on one subtractor, which fits because
+a comb input comes only every 64 clocks.
+
 Acquisition branch
 ------------------
 

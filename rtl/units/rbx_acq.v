@@ -37,46 +37,42 @@ module rbx_acq #(
   localparam integer AW = RBX_ACQ_ADDR_W;
   localparam integer FREQ_SHIFT = 23;
 
-  // active configuration, only the fields in use
-  reg                         cfg_en;
-  reg                         cfg_cont;
-  reg                         cfg_retry;
-  reg  [RBX_ACQ_BLOCKS_W-1:0] cfg_last_block;
-  reg  [RBX_ACQ_THRESH_W-1:0] cfg_threshold;
-  reg                         run_q;
-
-  wire [           CFG_W-1:0] cfg_source = cfg_reload ? cfg_committed : cfg_shadow;
-  wire                        shadow_en = cfg_shadow[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_EN];
-
   // search state
-  reg  [                 1:0] search_state_q;
-  wire                        decide_done;
-  wire                        decide_found;
+  reg  [      1:0] search_state_q;
+  wire             decide_done;
+  wire             decide_found;
+  wire             search_idle = (search_state_q == RBX_ACQ_ST_IDLE);
 
-  wire                        search_idle = (search_state_q == RBX_ACQ_ST_IDLE);
-  wire                        cfg_idle = !cfg_en || !shadow_en || search_idle;
+  // active configuration, commits land at a decision or while no search runs
+  wire [CFG_W-1:0] cfg_active;
 
-  assign cfg_ack = run_q && cfg_pending && !cfg_reload && (decide_done || cfg_idle);
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_ACQ_CFG_RESET),
+      .EN_BIT   (32 * RBX_ACQ_W_CTRL + RBX_ACQ_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (decide_done),
+      .idle         (search_idle),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      // the next-state terms below look at cfg_ack alone
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (cfg_active)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_en <= RBX_ACQ_CFG_RESET[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_EN];
-      cfg_cont <= RBX_ACQ_CFG_RESET[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_CONT];
-      cfg_retry <= RBX_ACQ_CFG_RESET[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_RETRY];
-      cfg_last_block <= RBX_ACQ_CFG_RESET[32*RBX_ACQ_W_BLOCKS+RBX_ACQ_BLOCKS_LSB+:RBX_ACQ_BLOCKS_W];
-      cfg_threshold <= RBX_ACQ_CFG_RESET[32*RBX_ACQ_W_THRESH+RBX_ACQ_THRESH_LSB+:RBX_ACQ_THRESH_W];
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-      if (cfg_reload || cfg_ack) begin
-        cfg_en         <= cfg_source[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_EN];
-        cfg_cont       <= cfg_source[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_CONT];
-        cfg_retry      <= cfg_source[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_RETRY];
-        cfg_last_block <= cfg_source[32*RBX_ACQ_W_BLOCKS+RBX_ACQ_BLOCKS_LSB+:RBX_ACQ_BLOCKS_W];
-        cfg_threshold  <= cfg_source[32*RBX_ACQ_W_THRESH+RBX_ACQ_THRESH_LSB+:RBX_ACQ_THRESH_W];
-      end
-    end
-  end
+  wire cfg_en = cfg_active[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_EN];
+  wire cfg_cont = cfg_active[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_CONT];
+  wire cfg_retry = cfg_active[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_RETRY];
+  wire [RBX_ACQ_BLOCKS_W-1:0] cfg_last_block = cfg_active[32*RBX_ACQ_W_BLOCKS+RBX_ACQ_BLOCKS_LSB+:RBX_ACQ_BLOCKS_W];
+  wire [RBX_ACQ_THRESH_W-1:0] cfg_threshold = cfg_active[32*RBX_ACQ_W_THRESH+RBX_ACQ_THRESH_LSB+:RBX_ACQ_THRESH_W];
+  wire shadow_en = cfg_shadow[32*RBX_ACQ_W_CTRL+RBX_ACQ_CTRL_EN];
 
   // A commit taken on this edge already decides what follows, so a search that ends together with a commit
   // that clears CONT or RETRY does not start one more.

@@ -42,57 +42,46 @@ module rbx_agc #(
   localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (RBX_IQ_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] OUT_MIN = -(1 <<< (RBX_IQ_W - 1));
 
-  // active configuration
-  reg                               agc_alive_q;
-  reg                               agc_en_q;
-  reg                               agc_freeze_q;
-  reg  [ RBX_AGC_LOOP_WINDOW_W-1:0] agc_window_q;
-  reg  [  RBX_AGC_LOOP_SHIFT_W-1:0] agc_shift_q;
-  reg  [    RBX_AGC_SETPOINT_W-1:0] agc_setpoint_q;
-  reg  [        RBX_AGC_STEP_W-1:0] agc_step_q;
-  reg  [            RBX_GAIN_W-1:0] agc_init_q;
-  reg  [       RBX_AGC_DELAY_W-1:0] agc_delay_q;
-  reg  [RBX_AGC_FS_THRESHOLD_W-1:0] agc_fs_threshold_q;
-  reg  [      RBX_AGC_ATTACK_W-1:0] agc_attack_q;
-  reg                               agc_load_q;
+  // active configuration, commits land at a window end or while the unit is idle
+  wire               agc_window_end;
+  wire               agc_cfg_load;
+  wire [32*NCFG-1:0] agc_cfg;
+  reg                agc_load_q;
 
-  wire                              agc_window_end;
-  wire                              agc_shadow_en = cfg_shadow[32*RBX_AGC_W_CTRL+RBX_AGC_CTRL_EN];
-  wire [               32*NCFG-1:0] agc_source = cfg_reload ? cfg_committed : cfg_shadow;
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_AGC_CFG_RESET),
+      .EN_BIT   (32 * RBX_AGC_W_CTRL + RBX_AGC_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (agc_window_end),
+      .idle         (1'b0),
+      .cfg_ack      (cfg_ack),
+      .cfg_load     (agc_cfg_load),
+      .cfg_active   (agc_cfg)
+  );
 
-  // commits land at a window end, or at once when the unit is or becomes idle
-  assign cfg_ack = agc_alive_q && cfg_pending && !cfg_reload &&
-      (agc_window_end || !agc_en_q || !agc_shadow_en);
+  wire agc_en_q = agc_cfg[32*RBX_AGC_W_CTRL+RBX_AGC_CTRL_EN];
+  wire agc_freeze_q = agc_cfg[32*RBX_AGC_W_CTRL+RBX_AGC_CTRL_FREEZE];
+  wire [RBX_AGC_LOOP_WINDOW_W-1:0] agc_window_q = agc_cfg[32*RBX_AGC_W_LOOP+RBX_AGC_LOOP_WINDOW_LSB+:RBX_AGC_LOOP_WINDOW_W];
+  wire [RBX_AGC_LOOP_SHIFT_W-1:0] agc_shift_q = agc_cfg[32*RBX_AGC_W_LOOP+RBX_AGC_LOOP_SHIFT_LSB+:RBX_AGC_LOOP_SHIFT_W];
+  wire [RBX_AGC_SETPOINT_W-1:0] agc_setpoint_q = agc_cfg[32*RBX_AGC_W_SETPOINT+:RBX_AGC_SETPOINT_W];
+  wire [RBX_AGC_STEP_W-1:0] agc_step_q = agc_cfg[32*RBX_AGC_W_STEP+:RBX_AGC_STEP_W];
+  wire [RBX_GAIN_W-1:0] agc_init_q = agc_cfg[32*RBX_AGC_W_INIT+:RBX_GAIN_W];
+  wire [RBX_AGC_DELAY_W-1:0] agc_delay_q = agc_cfg[32*RBX_AGC_W_DELAY+:RBX_AGC_DELAY_W];
+  wire [RBX_AGC_FS_THRESHOLD_W-1:0] agc_fs_threshold_q = agc_cfg[32*RBX_AGC_W_FS_THRESHOLD+:RBX_AGC_FS_THRESHOLD_W];
+  wire [RBX_AGC_ATTACK_W-1:0] agc_attack_q = agc_cfg[32*RBX_AGC_W_ATTACK+:RBX_AGC_ATTACK_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agc_alive_q        <= 1'b0;
-      agc_en_q           <= 1'b0;
-      agc_freeze_q       <= 1'b0;
-      agc_window_q       <= {RBX_AGC_LOOP_WINDOW_W{1'b0}};
-      agc_shift_q        <= {RBX_AGC_LOOP_SHIFT_W{1'b0}};
-      agc_setpoint_q     <= {RBX_AGC_SETPOINT_W{1'b0}};
-      agc_step_q         <= {RBX_AGC_STEP_W{1'b0}};
-      agc_init_q         <= {RBX_GAIN_W{1'b0}};
-      agc_delay_q        <= {RBX_AGC_DELAY_W{1'b0}};
-      agc_fs_threshold_q <= {RBX_AGC_FS_THRESHOLD_W{1'b0}};
-      agc_attack_q       <= {RBX_AGC_ATTACK_W{1'b0}};
-      agc_load_q         <= 1'b0;
+      agc_load_q <= 1'b0;
     end else begin
-      agc_alive_q <= 1'b1;
-      agc_load_q  <= cfg_reload || cfg_ack;
-      if (cfg_reload || cfg_ack) begin
-        agc_en_q <= agc_source[32*RBX_AGC_W_CTRL+RBX_AGC_CTRL_EN];
-        agc_freeze_q <= agc_source[32*RBX_AGC_W_CTRL+RBX_AGC_CTRL_FREEZE];
-        agc_window_q <= agc_source[32*RBX_AGC_W_LOOP+RBX_AGC_LOOP_WINDOW_LSB+:RBX_AGC_LOOP_WINDOW_W];
-        agc_shift_q <= agc_source[32*RBX_AGC_W_LOOP+RBX_AGC_LOOP_SHIFT_LSB+:RBX_AGC_LOOP_SHIFT_W];
-        agc_setpoint_q <= agc_source[32*RBX_AGC_W_SETPOINT+:RBX_AGC_SETPOINT_W];
-        agc_step_q <= agc_source[32*RBX_AGC_W_STEP+:RBX_AGC_STEP_W];
-        agc_init_q <= agc_source[32*RBX_AGC_W_INIT+:RBX_GAIN_W];
-        agc_delay_q <= agc_source[32*RBX_AGC_W_DELAY+:RBX_AGC_DELAY_W];
-        agc_fs_threshold_q <= agc_source[32*RBX_AGC_W_FS_THRESHOLD+:RBX_AGC_FS_THRESHOLD_W];
-        agc_attack_q <= agc_source[32*RBX_AGC_W_ATTACK+:RBX_AGC_ATTACK_W];
-      end
+      agc_load_q <= agc_cfg_load;
     end
   end
 

@@ -43,39 +43,37 @@ module rbx_ddc #(
   localparam signed [RBX_ADC_W-1:0] ADC_MAX = (1 <<< (RBX_ADC_W - 1)) - 1;
   localparam signed [RBX_ADC_W-1:0] ADC_MIN = -(1 <<< (RBX_ADC_W - 1));
 
-  // active configuration
-  reg                          ddc_en_q;
-  reg                          ddc_dc_en_q;
-  reg [RBX_DDC_DC_SHIFT_W-1:0] ddc_dc_shift_q;
-  reg                          ddc_alive_q;
+  // active configuration, every sample is a boundary
+  wire [32*NCFG-1:0] ddc_cfg;
 
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_DDC_CFG_RESET),
+      .EN_BIT   (32 * RBX_DDC_W_CTRL + RBX_DDC_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (1'b1),
+      .idle         (1'b0),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      // the unit reads its settings from the active copy alone
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (ddc_cfg)
+  );
 
-  // every sample is a boundary, so a pending commit is taken at once
-  assign cfg_ack = ddc_alive_q && cfg_pending && !cfg_reload;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ddc_alive_q <= 1'b0;
-      ddc_en_q <= RBX_DDC_CFG_RESET[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_EN];
-      ddc_dc_en_q <= RBX_DDC_CFG_RESET[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_DC_EN];
-      ddc_dc_shift_q <= RBX_DDC_CFG_RESET[32*RBX_DDC_W_DC+RBX_DDC_DC_SHIFT_LSB+:RBX_DDC_DC_SHIFT_W];
-    end else begin
-      ddc_alive_q <= 1'b1;
-      if (cfg_reload) begin
-        ddc_en_q       <= cfg_committed[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_EN];
-        ddc_dc_en_q    <= cfg_committed[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_DC_EN];
-        ddc_dc_shift_q <= cfg_committed[32*RBX_DDC_W_DC+RBX_DDC_DC_SHIFT_LSB+:RBX_DDC_DC_SHIFT_W];
-      end else if (cfg_ack) begin
-        ddc_en_q       <= cfg_shadow[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_EN];
-        ddc_dc_en_q    <= cfg_shadow[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_DC_EN];
-        ddc_dc_shift_q <= cfg_shadow[32*RBX_DDC_W_DC+RBX_DDC_DC_SHIFT_LSB+:RBX_DDC_DC_SHIFT_W];
-      end
-    end
-  end
+  wire ddc_en_q = ddc_cfg[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_EN];
+  wire ddc_dc_en_q = ddc_cfg[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_DC_EN];
+  wire [RBX_DDC_DC_SHIFT_W-1:0] ddc_dc_shift_q = ddc_cfg[32*RBX_DDC_W_DC+RBX_DDC_DC_SHIFT_LSB+:RBX_DDC_DC_SHIFT_W];
 
   // ADC input register and full-scale detect
   reg signed [RBX_ADC_W-1:0] ddc_adc_s0;
-  reg                        ddc_fullscale_s0;
+  reg ddc_fullscale_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +159,7 @@ module rbx_ddc #(
     end
   end
 
-  // main chain
+  // main chain, the mixer leaves I zero on even clocks and Q zero on odd ones
   wire                   ddc_cic_valid_i;
   wire                   ddc_cic_valid_q;
   wire signed [HB_W-1:0] ddc_cic_i;
@@ -170,12 +168,13 @@ module rbx_ddc #(
   wire                   ddc_cic_sat_q;
 
   rbx_ddc_cic #(
-      .ORDER(5),
-      .RATE (2),
-      .IN_W (MIX_W),
-      .ACC_W(MIX_W + 5),
-      .DROP (2),
-      .OUT_W(HB_W)
+      .ORDER     (5),
+      .RATE      (2),
+      .IN_W      (MIX_W),
+      .ACC_W     (MIX_W + 5),
+      .DROP      (2),
+      .OUT_W     (HB_W),
+      .LIVE_PHASE(1)
   ) u_cic_i (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -187,12 +186,13 @@ module rbx_ddc #(
   );
 
   rbx_ddc_cic #(
-      .ORDER(5),
-      .RATE (2),
-      .IN_W (MIX_W),
-      .ACC_W(MIX_W + 5),
-      .DROP (2),
-      .OUT_W(HB_W)
+      .ORDER     (5),
+      .RATE      (2),
+      .IN_W      (MIX_W),
+      .ACC_W     (MIX_W + 5),
+      .DROP      (2),
+      .OUT_W     (HB_W),
+      .LIVE_PHASE(0)
   ) u_cic_q (
       .clk      (clk),
       .rst_n    (rst_n),

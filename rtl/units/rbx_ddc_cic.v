@@ -1,15 +1,20 @@
 // Decimating CIC filter, one real channel
 //
 // ORDER integrators run on every input sample and ORDER combs (differential delay one) on every
-// RATE-th. The integrators wrap on purpose. With ACC_W = IN_W + ORDER*log2(RATE) the comb output is
-// exact in two's complement. The output drops DROP bits with convergent rounding and saturates.
+// RATE-th, one comb per clock on a shared subtractor, so RATE must be at least ORDER. The integrators
+// wrap on purpose, and with ACC_W = IN_W + ORDER*log2(RATE) the comb output is exact in two's
+// complement. The output drops DROP bits with convergent rounding and saturates. With LIVE_PHASE set
+// (RATE 2, in_valid always high) the input must be zero on every clock whose count since reset differs
+// from LIVE_PHASE modulo 2, as behind the fs/4 mixer, and the filter is built in its non-recursive form
+// (1 + z^-1)^ORDER on the live samples alone, with the same outputs on the same clocks.
 module rbx_ddc_cic #(
-    parameter integer ORDER = 5,
-    parameter integer RATE  = 2,
-    parameter integer IN_W  = 15,
-    parameter integer ACC_W = 20,
-    parameter integer DROP  = 2,
-    parameter integer OUT_W = 18
+    parameter integer ORDER      = 5,
+    parameter integer RATE       = 2,
+    parameter integer IN_W       = 15,
+    parameter integer ACC_W      = 20,
+    parameter integer DROP       = 2,
+    parameter integer OUT_W      = 18,
+    parameter integer LIVE_PHASE = -1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -20,29 +25,27 @@ module rbx_ddc_cic #(
     output wire                    out_sat
 );
 
+  function integer binomial;
+    input integer n;
+    input integer j;
+    integer i;
+    begin
+      binomial = 1;
+      for (i = 0; i < j; i = i + 1) binomial = binomial * (n - i) / (i + 1);
+    end
+  endfunction
+
   localparam integer COUNT_W = (RATE > 2) ? $clog2(RATE) : 1;
   localparam [COUNT_W-1:0] COUNT_LAST = RATE[COUNT_W-1:0] - 1'b1;
   localparam integer ROUND_W = ACC_W - DROP + 1;
   localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (OUT_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] OUT_MIN = -(1 <<< (OUT_W - 1));
 
-  integer k;
-
-  // integrators
-  reg signed [ACC_W-1:0] cic_int_q[0:ORDER-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < ORDER; k = k + 1) cic_int_q[k] <= {ACC_W{1'b0}};
-    end else if (in_valid) begin
-      cic_int_q[0] <= cic_int_q[0] + {{(ACC_W - IN_W) {in_data[IN_W-1]}}, in_data};
-      for (k = 1; k < ORDER; k = k + 1) cic_int_q[k] <= cic_int_q[k] + cic_int_q[k-1];
-    end
-  end
+  integer               k;
 
   // decimation
-  reg [COUNT_W-1:0] cic_count_q;
-  reg               cic_take_q;
+  reg     [COUNT_W-1:0] cic_count_q;
+  reg                   cic_take_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,35 +59,117 @@ module rbx_ddc_cic #(
     end
   end
 
-  // combs, one registered stage each
-  reg signed [ACC_W-1:0] cic_comb_q       [0:ORDER-1];
-  reg signed [ACC_W-1:0] cic_delay_q      [0:ORDER-1];
-  reg        [ORDER-1:0] cic_comb_valid_q;
+  // comb timing, one clock per stage
+  reg [ORDER-1:0] cic_comb_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < ORDER; k = k + 1) begin
-        cic_comb_q[k]  <= {ACC_W{1'b0}};
-        cic_delay_q[k] <= {ACC_W{1'b0}};
-      end
       cic_comb_valid_q <= {ORDER{1'b0}};
     end else begin
       cic_comb_valid_q <= {cic_comb_valid_q[ORDER-2:0], cic_take_q};
-      if (cic_take_q) begin
-        cic_comb_q[0]  <= cic_int_q[ORDER-1] - cic_delay_q[0];
-        cic_delay_q[0] <= cic_int_q[ORDER-1];
-      end
-      for (k = 1; k < ORDER; k = k + 1) begin
-        if (cic_comb_valid_q[k-1]) begin
-          cic_comb_q[k]  <= cic_comb_q[k-1] - cic_delay_q[k];
-          cic_delay_q[k] <= cic_comb_q[k-1];
-        end
-      end
     end
   end
 
+  wire signed [ACC_W-1:0] cic_full;
+
+  generate
+    if (LIVE_PHASE < 0) begin : g_recursive
+      // integrators
+      reg signed [ACC_W-1:0] cic_int_q[0:ORDER-1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (k = 0; k < ORDER; k = k + 1) cic_int_q[k] <= {ACC_W{1'b0}};
+        end else if (in_valid) begin
+          cic_int_q[0] <= cic_int_q[0] + {{(ACC_W - IN_W) {in_data[IN_W-1]}}, in_data};
+          for (k = 1; k < ORDER; k = k + 1) cic_int_q[k] <= cic_int_q[k] + cic_int_q[k-1];
+        end
+      end
+
+      // Combs, one stage per clock on one subtractor. A take comes at most every RATE clocks, and
+      // RATE is at least ORDER here, so a word has left the last stage before the next one enters.
+      reg signed [ACC_W-1:0] cic_comb_q;
+      reg signed [ACC_W-1:0] cic_delay_q[0:ORDER-1];
+      reg signed [ACC_W-1:0] cic_comb_in;
+      reg signed [ACC_W-1:0] cic_comb_delay;
+
+      always @(*) begin
+        cic_comb_in    = cic_int_q[ORDER-1];
+        cic_comb_delay = cic_delay_q[0];
+        for (k = 1; k < ORDER; k = k + 1) begin
+          if (cic_comb_valid_q[k-1]) begin
+            cic_comb_in    = cic_comb_q;
+            cic_comb_delay = cic_delay_q[k];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cic_comb_q <= {ACC_W{1'b0}};
+          for (k = 0; k < ORDER; k = k + 1) cic_delay_q[k] <= {ACC_W{1'b0}};
+        end else begin
+          if (cic_take_q || (|cic_comb_valid_q[ORDER-2:0])) begin
+            cic_comb_q <= cic_comb_in - cic_comb_delay;
+          end
+          if (cic_take_q) begin
+            cic_delay_q[0] <= cic_int_q[ORDER-1];
+          end
+          for (k = 1; k < ORDER; k = k + 1) begin
+            if (cic_comb_valid_q[k-1]) begin
+              cic_delay_q[k] <= cic_comb_q;
+            end
+          end
+        end
+      end
+
+      assign cic_full = cic_comb_q;
+    end else begin : g_live
+      // The output due at clock n + ORDER + 1 (n even) is the sum of C(ORDER, j) x(n - ORDER - j).
+      // Only the taps on live clocks count. They are read from a line of live samples, so the
+      // line is as deep as the recursive form is late.
+      localparam integer NEWEST = ORDER - 1 - ((ORDER - 1 + LIVE_PHASE) % 2);
+      localparam integer DEPTH = (NEWEST + 2 * ORDER) / 2 + 1;
+
+      reg signed  [ IN_W-1:0] cic_line_q [0:DEPTH-1];
+      reg                     cic_live_q;
+      wire signed [ACC_W-1:0] cic_partial[0:ORDER+1];
+      genvar j;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cic_live_q <= (LIVE_PHASE == 0);
+          for (k = 0; k < DEPTH; k = k + 1) cic_line_q[k] <= {IN_W{1'b0}};
+        end else begin
+          cic_live_q <= !cic_live_q;
+          if (cic_live_q) begin
+            cic_line_q[0] <= in_data;
+            for (k = 1; k < DEPTH; k = k + 1) cic_line_q[k] <= cic_line_q[k-1];
+          end
+        end
+      end
+
+      assign cic_partial[0] = {ACC_W{1'b0}};
+
+      for (j = 0; j <= ORDER; j = j + 1) begin : g_tap
+        if ((ORDER + j + LIVE_PHASE) % 2 == 0) begin : g_live_tap
+          localparam integer WEIGHT_VALUE = binomial(ORDER, j);
+          localparam signed [ACC_W-1:0] WEIGHT = WEIGHT_VALUE[ACC_W-1:0];
+          wire signed [ACC_W-1:0] cic_sample = {
+            {(ACC_W - IN_W) {cic_line_q[(NEWEST+ORDER+j)/2][IN_W-1]}},
+            cic_line_q[(NEWEST+ORDER+j)/2]
+          };
+          assign cic_partial[j+1] = cic_partial[j] + cic_sample * WEIGHT;
+        end else begin : g_dead_tap
+          assign cic_partial[j+1] = cic_partial[j];
+        end
+      end
+
+      assign cic_full = cic_partial[ORDER+1];
+    end
+  endgenerate
+
   // convergent rounding and saturation
-  wire signed [ACC_W-1:0] cic_full = cic_comb_q[ORDER-1];
   wire cic_round_up = cic_full[DROP-1] && ((|cic_full[DROP-2:0]) || cic_full[DROP]);
   wire signed [ROUND_W-1:0] cic_rounded = {cic_full[ACC_W-1], cic_full[ACC_W-1:DROP]} +
       {{(ROUND_W - 1) {1'b0}}, cic_round_up};

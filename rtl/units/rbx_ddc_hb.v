@@ -144,18 +144,18 @@ module rbx_ddc_hb #(
     end
   end
 
-  // pre-add and coefficient
-  wire signed [COEF_W-1:0] hb_coef;
+  // pre-add and coefficient, read from the slot of the pre-add
+  reg         [SLOT_W-1:0] hb_coef_slot_q;
+  wire signed [COEF_W-1:0] hb_coef_q;
 
   rbx_ddc_hb_rom #(
       .FILTER(FILTER)
   ) u_rom (
-      .index(hb_slot_q),
-      .coef (hb_coef)
+      .index(hb_coef_slot_q),
+      .coef (hb_coef_q)
   );
 
   reg signed [   PRE_W-1:0] hb_pre_q;
-  reg signed [  COEF_W-1:0] hb_coef_q;
   reg                       hb_pre_valid_q;
   reg signed [    IN_W-1:0] hb_center_pre_q;
   reg        [MUL_STAGES:0] hb_first_q;
@@ -166,7 +166,7 @@ module rbx_ddc_hb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hb_pre_q        <= {PRE_W{1'b0}};
-      hb_coef_q       <= {COEF_W{1'b0}};
+      hb_coef_slot_q  <= {SLOT_W{1'b0}};
       hb_pre_valid_q  <= 1'b0;
       hb_center_pre_q <= {IN_W{1'b0}};
       hb_first_q      <= {(MUL_STAGES + 1) {1'b0}};
@@ -179,8 +179,8 @@ module rbx_ddc_hb #(
       hb_lane_tag_q[0] <= hb_lane_q;
       for (t = 1; t <= MUL_STAGES; t = t + 1) hb_lane_tag_q[t] <= hb_lane_tag_q[t-1];
       if (hb_run_q) begin
-        hb_pre_q  <= {hb_near[IN_W-1], hb_near} + {hb_far[IN_W-1], hb_far};
-        hb_coef_q <= hb_coef;
+        hb_pre_q       <= {hb_near[IN_W-1], hb_near} + {hb_far[IN_W-1], hb_far};
+        hb_coef_slot_q <= hb_slot_q;
         if (hb_slot_q == {SLOT_W{1'b0}}) begin
           hb_center_pre_q <= hb_center;
         end

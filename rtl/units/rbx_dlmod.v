@@ -43,61 +43,43 @@ module rbx_dlmod #(
   localparam integer TM_GAIN_W = IW + 16;
   localparam [AW-1:0] FULL_SCALE = {AW{1'b1}};
 
-  // running after reset
-  reg dlmod_run_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dlmod_run_q <= 1'b0;
-    end else begin
-      dlmod_run_q <= 1'b1;
-    end
-  end
-
-  assign cfg_ack = cfg_pending & ~cfg_reload & dlmod_run_q;
-
-  // incoming configuration
+  // active configuration, every clock is a boundary
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits of the config words are ignored
-  wire [32*NCFG-1:0] cfg_src = cfg_reload ? cfg_committed : cfg_shadow;
+  wire [32*NCFG-1:0] dlmod_cfg;
   // verilator lint_on UNUSEDSIGNAL
-  wire cfg_load = cfg_reload | cfg_ack;
-  wire [31:0] dlmod_src_ctrl = cfg_src[32*RBX_DLMOD_W_CTRL+:32];
 
-  // active configuration
-  reg dlmod_en_q;
-  reg dlmod_tm_en_q;
-  reg dlmod_tm_subcarrier_q;
-  reg dlmod_rng_en_q;
-  reg [IW-1:0] dlmod_rng_index_q;
-  reg [IW-1:0] dlmod_tm_index_q;
-  reg [31:0] dlmod_tm_bit_freq_q;
-  reg [31:0] dlmod_tm_sc_freq_q;
-  reg [AW-1:0] dlmod_amplitude_raw_q;
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_DLMOD_CFG_RESET),
+      .EN_BIT   (32 * RBX_DLMOD_W_CTRL + RBX_DLMOD_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (1'b1),
+      .idle         (1'b0),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      // the unit reads its settings from the active copy alone
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (dlmod_cfg)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dlmod_en_q            <= 1'b0;
-      dlmod_tm_en_q         <= 1'b0;
-      dlmod_tm_subcarrier_q <= 1'b0;
-      dlmod_rng_en_q        <= 1'b0;
-      dlmod_rng_index_q     <= {IW{1'b0}};
-      dlmod_tm_index_q      <= {IW{1'b0}};
-      dlmod_tm_bit_freq_q   <= 32'd0;
-      dlmod_tm_sc_freq_q    <= 32'd0;
-      dlmod_amplitude_raw_q <= {AW{1'b0}};
-    end else if (cfg_load) begin
-      dlmod_en_q            <= dlmod_src_ctrl[RBX_DLMOD_CTRL_EN];
-      dlmod_tm_en_q         <= dlmod_src_ctrl[RBX_DLMOD_CTRL_TM_EN];
-      dlmod_tm_subcarrier_q <= dlmod_src_ctrl[RBX_DLMOD_CTRL_TM_SUBCARRIER];
-      dlmod_rng_en_q        <= dlmod_src_ctrl[RBX_DLMOD_CTRL_RNG_EN];
-      dlmod_rng_index_q     <= cfg_src[32*RBX_DLMOD_W_RNG_INDEX+:IW];
-      dlmod_tm_index_q      <= cfg_src[32*RBX_DLMOD_W_TM_INDEX+:IW];
-      dlmod_tm_bit_freq_q   <= cfg_src[32*RBX_DLMOD_W_TM_BIT_FREQ+:32];
-      dlmod_tm_sc_freq_q    <= cfg_src[32*RBX_DLMOD_W_TM_SC_FREQ+:32];
-      dlmod_amplitude_raw_q <= cfg_src[32*RBX_DLMOD_W_AMPLITUDE+:AW];
-    end
-  end
+  wire [31:0] dlmod_ctrl = dlmod_cfg[32*RBX_DLMOD_W_CTRL+:32];
+  wire dlmod_en_q = dlmod_ctrl[RBX_DLMOD_CTRL_EN];
+  wire dlmod_tm_en_q = dlmod_ctrl[RBX_DLMOD_CTRL_TM_EN];
+  wire dlmod_tm_subcarrier_q = dlmod_ctrl[RBX_DLMOD_CTRL_TM_SUBCARRIER];
+  wire dlmod_rng_en_q = dlmod_ctrl[RBX_DLMOD_CTRL_RNG_EN];
+  wire [IW-1:0] dlmod_rng_index_q = dlmod_cfg[32*RBX_DLMOD_W_RNG_INDEX+:IW];
+  wire [IW-1:0] dlmod_tm_index_q = dlmod_cfg[32*RBX_DLMOD_W_TM_INDEX+:IW];
+  wire [31:0] dlmod_tm_bit_freq_q = dlmod_cfg[32*RBX_DLMOD_W_TM_BIT_FREQ+:32];
+  wire [31:0] dlmod_tm_sc_freq_q = dlmod_cfg[32*RBX_DLMOD_W_TM_SC_FREQ+:32];
+  wire [AW-1:0] dlmod_amplitude_raw_q = dlmod_cfg[32*RBX_DLMOD_W_AMPLITUDE+:AW];
 
   wire dlmod_tm_on = dlmod_en_q & dlmod_tm_en_q;
   wire dlmod_rng_on = dlmod_en_q & dlmod_rng_en_q;

@@ -37,22 +37,32 @@ module rbx_xnco #(
   localparam integer MW = RBX_MN_W;
   localparam [MW-1:0] MN_ONE = {{(MW - 1) {1'b0}}, 1'b1};
 
-  // running after reset
-  reg xnco_run_q;
+  // active configuration, every clock is a boundary
+  wire cfg_load;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits and the frequency words are read from the source at the load
+  wire [32*NCFG-1:0] xnco_cfg;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xnco_run_q <= 1'b0;
-    end else begin
-      xnco_run_q <= 1'b1;
-    end
-  end
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_XNCO_CFG_RESET),
+      .EN_BIT   (32 * RBX_XNCO_W_CTRL + RBX_XNCO_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (1'b1),
+      .idle         (1'b0),
+      .cfg_ack      (cfg_ack),
+      .cfg_load     (cfg_load),
+      .cfg_active   (xnco_cfg)
+  );
 
-  // Every clock is a boundary, so a pending commit is taken at once.
-  assign cfg_ack = cfg_pending & ~cfg_reload & xnco_run_q;
-
-  // incoming configuration
-  wire cfg_load = cfg_reload | cfg_ack;
+  // incoming configuration, for what changes on the load edge
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits of the config words are ignored
   wire [32*NCFG-1:0] cfg_src = cfg_reload ? cfg_committed : cfg_shadow;
@@ -76,25 +86,13 @@ module rbx_xnco #(
   wire [MW-1:0] xnco_src_n = (xnco_src_n_raw == {MW{1'b0}}) ? MN_ONE : xnco_src_n_raw;
   wire [NW-1:0] xnco_src_freq = xnco_src_freq_pair[NW-1:0];
 
-  // active configuration
-  reg xnco_en_q;
-  reg xnco_coherent_q;
-  reg [MW-1:0] xnco_m_q;
-  reg [MW-1:0] xnco_n_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xnco_en_q       <= 1'b0;
-      xnco_coherent_q <= 1'b0;
-      xnco_m_q        <= RBX_XNCO_M_RESET[MW-1:0];
-      xnco_n_q        <= RBX_XNCO_N_RESET[MW-1:0];
-    end else if (cfg_load) begin
-      xnco_en_q       <= xnco_src_en;
-      xnco_coherent_q <= xnco_src_coherent;
-      xnco_m_q        <= xnco_src_m;
-      xnco_n_q        <= xnco_src_n;
-    end
-  end
+  // active fields, M and N read as the source above
+  wire [MW-1:0] xnco_m_raw = xnco_cfg[32*RBX_XNCO_W_M+RBX_XNCO_MN_LSB+:MW];
+  wire [MW-1:0] xnco_n_raw = xnco_cfg[32*RBX_XNCO_W_N+RBX_XNCO_MN_LSB+:MW];
+  wire xnco_en_q = xnco_cfg[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_EN];
+  wire xnco_coherent_q = xnco_en_q & xnco_cfg[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT];
+  wire [MW-1:0] xnco_m_q = (xnco_m_raw == {MW{1'b0}}) ? MN_ONE : xnco_m_raw;
+  wire [MW-1:0] xnco_n_q = (xnco_n_raw == {MW{1'b0}}) ? MN_ONE : xnco_n_raw;
 
   // what a load changes
   wire xnco_ratio_changed = (xnco_src_m != xnco_m_q) | (xnco_src_n != xnco_n_q);

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/rbx_mul.v
+rtl/common/rbx_cfg_active.v
 rtl/units/rbx_agc_log2_rom.v
 rtl/units/rbx_agc_exp2_rom.v
 rtl/units/rbx_agc_detector.v

@@ -11,7 +11,6 @@ module tb_dlmod_sfdr;
   localparam integer TONES = 2;
   localparam integer SETTLE = 64;
   localparam integer WATCHDOG = TONES * (N + SETTLE + 10) + 200;
-  localparam real TWO_PI = 6.283185307179586;
   localparam real MIN_SFDR = 80.0;
 
   reg clk = 1'b0;
@@ -63,66 +62,17 @@ module tb_dlmod_sfdr;
     xnco_phase <= xnco_phase + xnco_freq;
   end
 
-  real re[0:N-1];
-  real im[0:N-1];
-
-  // in-place radix-2 FFT of re + j im
-  task automatic fft;
-    integer s, m, half, k, j, b, r;
-    real wr, wi, tr, ti, ang, t;
-    begin
-      for (j = 0; j < N; j = j + 1) begin
-        r = 0;
-        for (b = 0; b < LOG_N; b = b + 1) r = r | (((j >> b) & 1) << (LOG_N - 1 - b));
-        if (r > j) begin
-          t = re[j];
-          re[j] = re[r];
-          re[r] = t;
-          t = im[j];
-          im[j] = im[r];
-          im[r] = t;
-        end
-      end
-      for (s = 1; s <= LOG_N; s = s + 1) begin
-        m = 1 << s;
-        half = m >> 1;
-        for (j = 0; j < half; j = j + 1) begin
-          ang = -TWO_PI * j / m;
-          wr  = $cos(ang);
-          wi  = $sin(ang);
-          for (k = j; k < N; k = k + m) begin
-            tr = wr * re[k+half] - wi * im[k+half];
-            ti = wr * im[k+half] + wi * re[k+half];
-            re[k+half] = re[k] - tr;
-            im[k+half] = im[k] - ti;
-            re[k] = re[k] + tr;
-            im[k] = im[k] + ti;
-          end
-        end
-      end
-    end
-  endtask
-
-  // carrier over the largest other bin of a real record, in dB
-  function automatic real sfdr(input integer carrier_bin);
-    integer k;
-    real p, carrier, spur;
-    begin
-      carrier = re[carrier_bin] * re[carrier_bin] + im[carrier_bin] * im[carrier_bin];
-      spur = 1.0e-30;
-      for (k = 0; k <= N / 2; k = k + 1) begin
-        p = re[k] * re[k] + im[k] * im[k];
-        if (k != carrier_bin && p > spur) spur = p;
-      end
-      sfdr = 10.0 * $log10(carrier / spur);
-    end
-  endfunction
+  `include "rbx_sfdr.svh"
 
   // The DAC tone sits at fs/4 plus the downlink offset, so bin N/4 + k for a word of k x 2^24.
   integer tone_k[0:TONES-1];
   integer t, n, bin;
   real s;
   real worst = 1000.0;
+  real record[];
+  int none[$];
+  int peak_bin;
+  int spur_bin;
 
   initial begin
     tone_k[0] = 1234;
@@ -137,15 +87,14 @@ module tb_dlmod_sfdr;
     for (t = 0; t < TONES; t = t + 1) begin
       xnco_freq = 40'(longint'(tone_k[t]) <<< 24);
       repeat (SETTLE) @(posedge clk);
+      record = new[N];
       for (n = 0; n < N; n = n + 1) begin
         @(posedge clk);
         #1;
-        re[n] = $itor($signed(dac_data));
-        im[n] = 0.0;
+        record[n] = $itor($signed(dac_data));
       end
-      fft();
       bin = N / 4 + tone_k[t];
-      s   = sfdr(bin);
+      sfdr_measure(record, 1'b0, bin, 0, none, s, peak_bin, spur_bin);
       $display("dlmod tone at bin %0d of %0d: SFDR %f dBc", bin, N, s);
       if (s < worst) worst = s;
     end

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/rbx_mul.v
+rtl/common/rbx_cfg_active.v
 rtl/common/rbx_divu.v
 rtl/units/rbx_xnco_ratio.v
 rtl/units/rbx_xnco.v
