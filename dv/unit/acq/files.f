@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/rbx_mul.v
+rtl/common/rbx_cfg_active.v
 rtl/common/rbx_ram_sp.v
 rtl/common/sim/rbx_sram_1p_model.v
 rtl/common/sim/RM_IHPSG13_1P_1024x32_c2_bm_bist.v

@@ -1,4 +1,4 @@
-// Unit testbench of rbx_acq: detection, accumulation, failure, retry, restart and commits
+// Unit testbench of rbx_acq: detection, accumulation, full scale, failures, restarts and commits
 `timescale 1ns / 1ps
 module tb_acq;
 
@@ -81,6 +81,7 @@ module tb_acq;
   real sig_freq = 0.0;
   real sig_rate = 0.0;
   real noise_sigma = 0.0;
+  real sig_offset = 0.0;
   longint sig_origin = 0;
   longint sample_count = 0;
   int strobe_phase = 0;
@@ -105,8 +106,8 @@ module tb_acq;
       automatic real arg = 2.0 * PI * (sig_freq * t + 0.5 * sig_rate * t * t);
       strobe_phase <= 0;
       acq_valid <= 1'b1;
-      acq_i <= to_word(sig_amp * $cos(arg) + noise_sigma * gauss());
-      acq_q <= to_word(sig_amp * $sin(arg) + noise_sigma * gauss());
+      acq_i <= to_word(sig_amp * $cos(arg) + sig_offset + noise_sigma * gauss());
+      acq_q <= to_word(sig_amp * $sin(arg) + sig_offset + noise_sigma * gauss());
       sample_count <= sample_count + 1;
     end else begin
       strobe_phase <= strobe_phase + 1;
@@ -267,6 +268,43 @@ module tb_acq;
                 (150.0e3 + 10.0e3 * 0.001024) / BIN_HZ + 0.5), 1);
   endtask
 
+  // Full-scale samples, where the halving into the sample RAM must keep the sign. A tone on a bin
+  // and a DC offset in I and Q give exact expected values: A^2 / 16 at the tone bin and c^2 / 8 at
+  // bin 0, which lies in the noise total. The tolerance is the error bound of the transform at the
+  // largest word (23190), plus the input rounding (0.35 LSB per bin) and the power rounding.
+  task automatic expect_fullscale(string label, real amp, int bin, real offset);
+    real error_lsb = 7.08 + 0.71 + 0.35 + 5.21e-4 * (23190.0 + 20.0);
+    real peak_expect = amp * amp / 16.0;
+    real peak_margin = amp / 2.0 * error_lsb / 2.0 + error_lsb * error_lsb / 4.0 + 0.5;
+    real dc_mag = $sqrt(0.5) * (offset >= 0.0 ? offset : -offset);
+    real noise_expect = offset * offset / 8.0;
+    real noise_margin = dc_mag * error_lsb / 2.0 + 820.0 * (error_lsb * error_lsb / 4.0 + 0.5);
+    real peak_seen;
+    real noise_seen;
+
+    sig_offset = offset;
+    expect_tone(label, 1, 12.0, amp, real'(bin) * BIN_HZ, 0.0, 0.0, bin, 0);
+    sig_offset = 0.0;
+    peak_seen  = real'(stat_word(RBX_ACQ_S_PEAK_POWER));
+    noise_seen = real'({stat_word(RBX_ACQ_S_NOISE_HI), stat_word(RBX_ACQ_S_NOISE_LO)});
+    $display("  %s: peak %0.0f against %0.0f +- %0.0f, noise total %0.0f against %0.0f +- %0.0f",
+             label, peak_seen, peak_expect, peak_margin, noise_seen, noise_expect, noise_margin);
+    if (peak_seen > peak_expect + peak_margin || peak_seen < peak_expect - peak_margin)
+      note_failure($sformatf("%s: peak %0.0f, expected %0.0f", label, peak_seen, peak_expect));
+    if (noise_seen > noise_expect + noise_margin || noise_seen < noise_expect - noise_margin)
+      note_failure($sformatf(
+                   "%s: noise total %0.0f, expected %0.0f", label, noise_seen, noise_expect));
+  endtask
+
+  task automatic scenario_fullscale();
+    expect_fullscale("tone 32000, bin 77", 32000.0, 77, 0.0);
+    expect_fullscale("tone 32000, bin -300", 32000.0, -300, 0.0);
+
+    // only the negative half passes -16384, then only the positive half passes 16383
+    expect_fullscale("tone 20000 on -12000, bin 200", 20000.0, 200, -12000.0);
+    expect_fullscale("tone 20000 on +12000, bin -123", 20000.0, -123, 12000.0);
+  endtask
+
   task automatic scenario_noise();
     int wait_clocks;
     int fails_before;
@@ -387,6 +425,10 @@ module tb_acq;
       "noise": begin
         watchdog_limit = 800_000;
         scenario_noise();
+      end
+      "fullscale": begin
+        watchdog_limit = 400_000;
+        scenario_fullscale();
       end
       default: note_failure($sformatf("unknown scenario %s", scenario));
     endcase
