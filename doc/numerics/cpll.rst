@@ -127,19 +127,100 @@ Coefficient change
 The rate integrator of a wide loop is noisy. In a 3 kHz loop at 20 dB loop SNR it wanders by
 about 200 kHz/s, and a 300 Hz loop that takes this value over sees a rate step that slips cycles.
 The filter therefore keeps a running average of r over about 2^16 samples (8.2 ms), updated after
-every dump as ra = ra + round((r - ra) / 2^(16 - d)) and rescaled with r when d changes. When
-the coefficients in use differ from those of the previous update (a commit, or the change from
-the pull-in set to the tracking set), r is loaded from ra. Under a steady ramp ra equals r, so
-the load changes nothing. A preset clears both.
+every dump as ra = ra + round((r - ra) / 2^(16 - d)) and rescaled with r when d changes. A preset
+clears both.
 
-Note that this hand-over is only clean once the pull-in set has settled. With a = 1.1 and b = 2.4
-the closed loop has a real pole at -2.10 w0 and a pole pair at -0.149 w0 +- j 0.673 w0 (damping
-0.21), which in a 1 kHz loop rings at 137 Hz and decays with a time constant of 5.3 ms. A random
-starting phase swings f by a few hundred hertz and r by up to about 100 kHz/s, and two lock
-windows of 2^14 samples can pass while the ring is still well above 10 Hz. Since ra starts from
-zero at a preset, a load 4 ms after it also gives only about 40 % of a steady rate. The tracking
-set then starts with the remaining frequency and rate error and works it off at its own, slower
-pace (a 300 Hz set decays with 18 ms).
+When the coefficients in use differ from those of the previous update (a commit, or a hand-over
+step), r is loaded from ra only if ra has run for its full averaging time, 2^19 samples
+(65.5 ms, eight time constants of the average), since the last preset, false-lock step or
+coefficient change. Otherwise r keeps its value. The weight that ra still gives to its starting
+point after 2^19 samples is e^-8 = 3.4e-4, whereas a younger average can be far off. For
+example, ra starts from zero at a preset, so a load 4 ms after it gives only about 40 % of a
+steady rate. A count of the samples since the last such event (20 bits, held at 2^19) makes the
+decision.
+
+Hand-over
+^^^^^^^^^
+
+With a = 1.1 and b = 2.4 the closed loop has a real pole at -2.10 w0 and a pole pair at
+-0.149 w0 +- j 0.673 w0 (damping 0.21), which in a 1 kHz loop rings at 137 Hz and decays with a
+time constant of 5.3 ms. A hand-over half a bin off swings f by a few hundred hertz and r by up
+to about 100 kHz/s, and two lock windows can pass while the ring is still well above 10 Hz. A
+third-order loop holds a rate error of dr with a phase error of about dr / w0^2, so a narrow set
+that starts with the rate error of a wide one slips (10 Hz has w0^2 = 162 s^-2, and a rate error
+of 1 kHz/s is 39 rad). The sequencer therefore narrows in steps of at most four in bandwidth and
+waits at each step until the set in use has settled.
+
+The sets after the pull-in set are levels k of the tracking set, widened by 4^k. Level k is used
+when K1_track 4^k < K1_wide, and levels are taken from the widest down to k = 0, which is the
+tracking set itself. Widening by four takes 2, 4 and 6 off the shifts of K1, K2 and K3 for the
+same dump length. The dump doubles at each step, from WIDE_D after the first step up to TRACK_D,
+and each halving of the dump relative to TRACK_D gives 1 and 2 back to the shifts of K2 and K3.
+Shifts are held between 0 and 63. The step from the pull-in set to the first level is at most a
+factor of four because the next wider level would not be used. Because K1 = 2.4 w0 / kn does
+not depend on d, the comparison of K1 values compares bandwidths, provided the two sets have the
+same shape (a, b).
+
+The settling wait counts loop time constants 1/w0 = 2.4 / (K1 kn) of the set in use. At each
+dump boundary in lock the sequencer adds m 2^(d + 11 - s) for the set's K1 mantissa m and
+shift s, truncated to an integer, to a 40-bit count that saturates. One time constant is
+2^32 x 2.4 / (2 pi) = 1640556661 counts, and a step is taken at the first boundary where the count
+reaches SETTLE times that value. The count restarts at each step and at lock. The truncation
+loses less than one count per dump, which is below 1e-3 of the increment of any loop of 1 Hz or
+more (a 1 Hz loop at d = 3 adds about 2000 counts per dump), so a wait ends at most one dump
+late.
+
+Examples at the reset SETTLE of 16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pull-in set
+     - tracking set
+     - sets in use after lock
+     - tracking set reached after the lock flag
+   * - 1 kHz, d = 3
+     - 300 Hz, d = 6
+     - 1 kHz d = 3, 300 Hz d = 6
+     - 12.6 ms
+   * - 1 kHz, d = 3
+     - 10 Hz, d = 10
+     - 1 kHz d = 3, 640 Hz d = 4, 160 Hz d = 5, 40 Hz d = 6, 10 Hz d = 10
+     - 424 ms
+   * - 1 kHz, d = 3
+     - 1 kHz, d = 3
+     - 1 kHz d = 3 (the step changes nothing)
+     - 12.6 ms
+
+We chose SETTLE = 16 from the dump-rate model of the hand-over (``dv/model/cpll_handover.py``),
+which runs the loop equations of this section with a sine detector and the detector noise of the
+dump. At a hand-over 244 Hz off under a 10 kHz/s ramp, 16 time constants leave a frequency error
+of 2.6 Hz and a rate error of 9.4 kHz/s at the end of the 1 kHz set, 0.5 kHz/s at the end of
+640 Hz and 13 Hz/s at the end of 160 Hz, each well inside what the next set holds. With 8 time
+constants the 10 Hz set inherits about 6 Hz of error and 144 Hz/s and does not settle.
+
+The readouts are the frequency and rate integrators. For the 1 kHz and 300 Hz sets above, the
+model gives these errors from 100 ms after the lock flag (lock flag 4 ms after the preset, 200
+runs of 0.14 s at 20 dB, of which 2 slipped cycles during pull-in and are left out). Readouts
+from 100 ms to 140 ms count, which is 40 ms of each run, so the 99.9 % figures are known to
+perhaps 20 %. The noiseless errors fall below 5 Hz and 100 Hz/s from 90 ms after the lock flag
+and keep falling, and 100 ms is the readout time we state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop SNR at 300 Hz
+     - Doppler error, 99 % and 99.9 % (RMS)
+     - rate error, 99 % and 99.9 % (RMS)
+   * - 20 dB (C/N0 44.8 dBHz)
+     - 11.3 Hz and 14.3 Hz (4.3 Hz)
+     - 2.9 kHz/s and 3.8 kHz/s (1.1 kHz/s)
+   * - noiseless
+     - 0.2 Hz (peak)
+     - 70 Hz/s (peak)
+
+For a 10 Hz tracking set reached from a 1 kHz pull-in set under the same ramp the noiseless
+model gives 2.8 Hz and 6 Hz/s within 0.33 s of reaching the 10 Hz set.
 
 Phase detector
 --------------
@@ -163,7 +244,7 @@ Multipliers
 
 The loop filter owns exactly one multiplier (25 x 26 bits, three stages) and uses it four times
 per dump: Q R, K1 e, K2 e and K3 e. The lock detector owns one slow multiplier (17 x 34 bits)
-used three times per window, and the false-lock detector owns one (18 x 18 bits) on a fixed
+used four times per window and one 16 x 16 multiplier that squares i and q of every sample, and the false-lock detector owns one (18 x 18 bits) on a fixed
 64-clock schedule per 1 Msps sample. The wipe-off uses one 16 x 16 multiplier four times per
 8 Msps sample.
 
@@ -181,9 +262,49 @@ cos(2 phi) > c / 2^16 for a carrier at phase phi. For example c = 32768 accepts 
 30 degrees. Under ranging at 0.7 rad and a 1.3 rad telecommand subcarrier the carrier keeps
 cos(0.7) J0(1.3) = 0.51 of its amplitude, and the sidebands average out over the window.
 
-The test has no absolute power threshold, so on noise alone a window passes with probability
-p = arccos(c / 2^16) / pi (1/3 for c = 32768), and LOCK_CNT = N windows in a row pass with
-probability p^N. N = 8 with c = 32768 gives 1.5e-4 per attempt.
+A window also needs its coherent power above a floor. The detector measures the total power of
+the window, P = mean(i^2 + q^2) over its 2^w samples, on a 16 x 16 multiplier of its own that
+squares i and then q of every sample. Each square is truncated by 2^8 before it is summed in a
+44-bit accumulator, and the sum is shifted right by w (truncated) to a 24-bit P in units of
+2^8 LSB^2. The window passes the floor when I^2 2^w > FLOOR P, which is I^2 2^(w+8) > FLOOR P
+in LSB^2, checked on the lock multiplier as a fourth product. While the AGC runs, P is its
+total-power setpoint, so the floor is FLOOR 2^-(w+8) of the setpoint. We measure P rather than
+take the setpoint word because the statistics on noise then do not depend on the AGC having
+settled, or running at all. The truncations lower P by less than 2 units of 2^8 LSB^2, which
+lowers the floor by a negligible fraction at any usable level.
+
+On noise alone, I and Q of the window mean are independent and Gaussian with variance
+g P / 2^(w+1) each, where g = 1.1185 is the ratio of the 8 Msps noise density at the carrier to
+its mean over the band, which the DDC response sets for noise that is white at the ADC. With
+X = I / sqrt(g P / 2^(w+1)) the floor becomes X^2 > T = 2 FLOOR / (256 g), whatever w and P are,
+and the coherence test becomes Y^2 < k X^2 with k = (1 - c) / (1 + c). A window then passes with
+probability
+
+p = integral over |x| > sqrt(T) of phi(x) erf(x sqrt(k / 2)) dx,
+
+and LOCK_CNT = N windows in a row take on average (1 - p^N) / ((1 - p) p^N) windows of 2^w / 8 MHz
+each. At the reset settings (w = 14, c = 0.5, FLOOR = 1024, so T = 7.15) p = 6.82e-3, and the mean
+time between false locks on noise alone is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LOCK_CNT
+     - mean time between false locks
+   * - 1
+     - 0.30 s
+   * - 2
+     - 44 s
+   * - 4
+     - 9.5e5 s (11 days)
+   * - 8 (reset value)
+     - 4.4e14 s (1.4e7 years)
+
+For a carrier the floor asks for C 2^w / P > FLOOR / 256 on average, which at w = 14 and the
+reset FLOOR is C/N0 above 32.4 dBHz + 10 log10(2^14 / 2^w) for noise that fills the DDC band
+(C/P = C/N0 / 7.15 MHz). The 10 dB loop SNR at 300 Hz (34.8 dBHz) therefore needs w = 15 or
+more to pass reliably. Without the floor (FLOOR = 0) a window of noise passes with
+p = arccos(c / 2^16) / pi (1/3 for c = 32768).
 
 False-lock detector
 -------------------
@@ -258,6 +379,12 @@ Every rounding is half to even unless the table says otherwise.
    * - lock window mean
      - sum of 2^w samples to 16 bits
      - 0.5 LSB peak
+   * - lock window power
+     - each square truncated by 2^8, the sum shifted right by w, truncated
+     - P low by less than 2 x 2^8 LSB^2
+   * - hand-over time-constant count
+     - m 2^(d + 11 - s) truncated to an integer
+     - less than one count per dump (a wait ends at most one dump late)
    * - false-lock decimation
      - sum of 8 samples to 16 bits
      - 0.5 LSB peak
@@ -304,6 +431,15 @@ Accumulators
    * - lock window I and Q
      - 36 bits
      - 2^15 x 2^20 cannot overflow
+   * - lock window power
+     - 44 bits
+     - 2^23 x 2^20 cannot overflow
+   * - hand-over time-constant count
+     - 40 bits
+     - saturates, which only ends the wait (255 time constants are below 2^39)
+   * - rate average age
+     - 20 bits
+     - held at 2^19
    * - false-lock segment sums
      - 28 bits
      - 2^17 x 2^10 cannot overflow
@@ -349,7 +485,45 @@ The unit testbench (``dv/unit/cpll/tb_cpll.sv``) feeds a complex tone generated 
      - 0.18 M
      - the NCO alone against a reference model: random request gaps (back to back up to three
        updates), queue overwrite, issue spacing, apply delay and phase accumulation
+   * - cpll_handover_steps
+     - 3.3 M
+     - 2 kHz pull-in set at d = 3 and 30 Hz tracking set at d = 8 with SETTLE = 4: levels 1920,
+       480 and 120 Hz at d = 4, 5 and 6, then the tracking set, each set's words and d as this
+       section gives them, each step on a boundary after the counted time constants (one dump of
+       slack), STATE step count and TRACK_SET, lock held throughout
+   * - cpll_rate_average
+     - 5.2 M
+     - 1 kHz to 300 Hz under a 10 kHz/s ramp with SETTLE = 0: the step right after lock keeps r,
+       a tracking-set commit 72 ms later loads the average
    * - cpll_commit
      - 1.39 M
      - quiet when disabled, commits to an idle unit on the next clock, a commit at a dump
        boundary when enabled, disabling returns the NCO to zero, core reset alone and reload
+
+The top-level tests check the lock floor and the hand-over against the figures above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - clocks
+     - what it checks
+   * - lock_noise_alone
+     - 13.3 M
+     - noise alone for 100 windows at the reset lock settings: no lock, at most 5 passing windows
+       (0.68 expected, a Poisson tail of 1.2e-4 beyond 5), and a noise shape g measured from the
+       window I, Q and P within 35 % of 1.1185 (3.5 standard errors of a 100-window mean)
+   * - acq_readout_snr20
+     - 8.1 M
+     - acquisition 233 Hz off under 10 kHz/s at 20 dB loop SNR, lock held to 100 ms, then ten
+       readouts 2 ms apart, each within the 99.9 % bounds (14.3 Hz, 3.8 kHz/s). Readouts 2 ms
+       apart are correlated, so the chance of a false failure is at most about 1 %.
+   * - acq_lock_*, acq_reacquire, review_false_lock_idle
+     - 7 M to 10 M
+     - noiseless hand-overs, readouts 100 ms after the lock flag within 5 Hz and 10 % of the rate
+       (at least 100 Hz/s)
+   * - review_narrow_reacq
+     - 56 M
+     - 10 Hz tracking set at d = 10 from a 1 kHz pull-in set under 10 kHz/s, reached in 424 ms,
+       then a fade, re-acquisition half a bin off through the pull-in set and the steps again,
+       readouts within 5 Hz and 10 % of the rate

@@ -4,10 +4,14 @@ Carrier PLL registers
 The carrier PLL block sits at block 4 of the register map. Configuration words 0 to 23 belong to
 commit group 3 and are written to the shadow copy, then committed. The loop takes a commit at the
 end of a dump, or on the next clock when the unit is disabled or the new CTRL word clears EN.
-Words 19 to 23 are reserved. Status words are read live, and every status word reads zero
+Words 21 to 23 are reserved. Status words are read live, and every status word reads zero
 while the core is in reset except the dump length field of STATE.
 
-Every configuration word resets to zero, which leaves the loop disabled and quiet.
+Every configuration word resets to zero except LOCK (0x8000000E), LOCK_COUNT (0x00000408),
+FLOOR (0x00000400) and HANDOVER (0x00000010). The loop is therefore disabled and quiet after reset,
+and the lock detector and the hand-over are ready for use with the settings that the numerics
+section analyses (w = 14, c = 0.5, eight windows to lock, four to lose it, a floor of 1024 and a
+settling wait of 16 time constants).
 
 Configuration words
 -------------------
@@ -110,6 +114,19 @@ Configuration words
      - FL_OFFSET0 to FL_OFFSET3
      - 23:0
      - Offset frequencies, unsigned, 2^24 per 1 MHz. Zero turns that offset off.
+   * - 19
+     - FLOOR
+     - 15:0
+     - Lock floor F. A window passes only when I^2 2^(w+8) > F P, where I is the window mean and
+       P is the mean of I^2 + Q^2 over the window's samples, both in wipe-off LSB. Zero turns the
+       floor off. Reset value 1024.
+   * - 20
+     - HANDOVER
+     - 7:0
+     - SETTLE. Settling wait before each hand-over step, in loop time constants of the set in use.
+       Zero steps at every dump boundary. Reset value 16. Smaller values are not covered by the
+       figures of the numerics section: a step taken while the pull-in set still rings hands its
+       rate error to the narrower set, which holds it as a phase error of up to radians.
 
 Status words
 ------------
@@ -150,6 +167,10 @@ Status words
      -
      - 17:16
      - Offset index of the last false lock.
+   * -
+     -
+     - 22:20
+     - Hand-over steps taken since lock (zero on the pull-in set).
    * - 1, 2
      - FREQ_LO, FREQ_HI
      - 31:0, 7:0
@@ -189,6 +210,10 @@ Status words
      - RECIP
      - 24:0, 29:25
      - Reciprocal R of the clamped amplitude and its normalization n (see the numerics section).
+   * - 15
+     - LOCK_POWER
+     - 23:0
+     - Mean total power P of the last lock window in units of 2^8 LSB^2 (each square truncated).
 
 Operation
 ---------
@@ -198,15 +223,52 @@ loaded from PRESET and the loop pulls in at once. Otherwise the unit pulses acq_
 for an acquisition result. A result without a peak leaves it waiting, because the acquisition
 unit retries by itself, and a found peak presets the integrator from its frequency word.
 
-Pull-in uses the wide set (WIDE_D and WIDE_K*). When LOCK_CNT windows in a row pass, evt_lock
-is raised and the tracking set (TRACK_D and TRACK_K*) takes over at the next dump boundary. If
-TIMEOUT expires first, evt_timeout is raised and the search starts again. In lock, LOSS_CNT
-failing windows in a row raise evt_loss and restart the search. With FL_EN the false-lock
-detector runs in lock. A flag raises evt_false_lock, and with FL_STEP the loop is stepped by the
-detecting offset toward its stronger side and pulls in again on the wide set. When more than one
-offset flags in the same decision, the offset with the largest ratio of stronger to weaker side
-power is taken (the lower index on a tie), and STATE reports that offset and its stronger side. Without FL_STEP the
-loop stays in lock and the flag is raised again at every decision for as long as the sides differ.
+Pull-in uses the wide set (WIDE_D and WIDE_K*). A lock window passes when it clears both the
+coherence test and the floor. When LOCK_CNT windows in a row pass, the sequencer enters lock
+(state 4), STATE.LOCK and cpll_lock rise and evt_lock is raised. This is the lock flag that
+software and the other units see, and it stays up through the hand-over. If TIMEOUT expires first,
+evt_timeout is raised and the search starts again.
+
+In lock the loop narrows step by step through levels of the tracking set widened by 4^k, from
+the widest level that is still narrower than the pull-in set (K1_track 4^k < K1_wide) down to the
+tracking set itself, so no step changes the bandwidth by more than four. Each step is taken at a
+dump boundary once the set in use has run for SETTLE of its loop time constants, and the step onto
+the tracking set raises STATE.TRACK_SET. The dump length doubles at each step from WIDE_D up to
+TRACK_D. The numerics section gives the coefficient words of each level. For example, a 1 kHz
+pull-in set at d = 3 and a 300 Hz tracking set at d = 6 take one step, 16 time constants of 1 kHz
+(12.6 ms) after lock. A 10 Hz tracking set at d = 10 is reached through 640 Hz at d = 4, 160 Hz at
+d = 5 and 40 Hz at d = 6, 424 ms after lock. The tracking set is always reached in state 4 (lock),
+and a loss of lock, a false-lock step or a new search returns the loop to the pull-in set at the
+next dump boundary.
+
+In lock, LOSS_CNT failing windows in a row raise evt_loss and restart the search. With FL_EN the
+false-lock detector runs in lock. A flag raises evt_false_lock, and with FL_STEP the loop is
+stepped by the detecting offset toward its stronger side and pulls in again on the wide set. When
+more than one offset flags in the same decision, the offset with the largest ratio of stronger to
+weaker side power is taken (the lower index on a tie), and STATE reports that offset and its
+stronger side. Without FL_STEP the loop stays in lock and the flag is raised again at every
+decision for as long as the sides differ.
+
+The Doppler and rate readouts (FREQ, RATE) settle after the tracking set is reached. For a
+hand-over half a bin (244 Hz) off under a 10 kHz/s ramp, with the 1 kHz pull-in set at d = 3, the
+300 Hz tracking set at d = 6 and the reset SETTLE, the readouts hold these bounds from 100 ms after
+the lock flag:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - loop SNR at 300 Hz
+     - Doppler readout error
+     - rate readout error
+   * - 20 dB
+     - 11.3 Hz in 99% and 14.3 Hz in 99.9% of readouts (4.3 Hz RMS)
+     - 2.9 kHz/s in 99% and 3.8 kHz/s in 99.9% of readouts (1.1 kHz/s RMS)
+   * - noiseless (above 60 dB)
+     - 0.2 Hz
+     - 70 Hz/s
+
+The figures come from the dump-rate model of the hand-over in the numerics section.
 
 Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is
 cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. New words are at

@@ -2,7 +2,21 @@
 
 localparam integer RBX_CPLL_NCFG = 24;
 localparam integer RBX_CPLL_NSTAT = 16;
-localparam [32*RBX_CPLL_NCFG-1:0] RBX_CPLL_CFG_RESET = {32 * RBX_CPLL_NCFG{1'b0}};
+
+// reset values: loop disabled, lock detector, floor and hand-over ready for use
+localparam [31:0] RBX_CPLL_LOCK_RESET = 32'h8000_000E;
+localparam [31:0] RBX_CPLL_LOCK_COUNT_RESET = 32'h0000_0408;
+localparam [31:0] RBX_CPLL_FLOOR_RESET = 32'h0000_0400;
+localparam [31:0] RBX_CPLL_HANDOVER_RESET = 32'h0000_0010;
+localparam [32*RBX_CPLL_NCFG-1:0] RBX_CPLL_CFG_RESET = {
+  {3{32'd0}},
+  RBX_CPLL_HANDOVER_RESET,
+  RBX_CPLL_FLOOR_RESET,
+  {6{32'd0}},
+  RBX_CPLL_LOCK_COUNT_RESET,
+  RBX_CPLL_LOCK_RESET,
+  {11{32'd0}}
+};
 
 // word 0: control
 localparam integer RBX_CPLL_W_CTRL = 0;
@@ -74,6 +88,22 @@ localparam integer RBX_CPLL_W_FL_OFFSET0 = 15;
 localparam integer RBX_CPLL_FL_N = 4;
 localparam integer RBX_CPLL_FL_OFFSET_W = 24;
 
+// word 19: lock floor, I^2 2^(w+8) > FLOOR P with P the window's mean total power
+localparam integer RBX_CPLL_W_FLOOR = 19;
+localparam integer RBX_CPLL_FLOOR_LSB = 0;
+localparam integer RBX_CPLL_FLOOR_W = 16;
+
+// word 20: hand-over, settling wait per step in loop time constants
+localparam integer RBX_CPLL_W_HANDOVER = 20;
+localparam integer RBX_CPLL_SETTLE_LSB = 0;
+localparam integer RBX_CPLL_SETTLE_W = 8;
+
+// hand-over steps and the time-constant count: 2^32 x 2.4 / (2 pi) per time constant
+localparam integer RBX_CPLL_STEP_W = 3;
+localparam integer RBX_CPLL_TAU_W = 40;
+localparam [31:0] RBX_CPLL_TAU_UNIT = 32'd1640556661;
+localparam integer RBX_CPLL_TAU_FRAC = 11;
+
 // loop arithmetic
 localparam integer RBX_CPLL_ERR_W = 24;
 localparam integer RBX_CPLL_ERR_FRAC = 16;
@@ -101,6 +131,7 @@ localparam integer RBX_CPLL_S_LOCK_RUN = 8;
 localparam integer RBX_CPLL_S_FL_POWER0 = 9;
 localparam integer RBX_CPLL_S_EVENTS = 13;
 localparam integer RBX_CPLL_S_RECIP = 14;
+localparam integer RBX_CPLL_S_LOCK_POWER = 15;
 
 // status word 0 fields
 localparam integer RBX_CPLL_STATE_LSB = 0;
@@ -110,3 +141,8 @@ localparam integer RBX_CPLL_STATE_FALSE_LOCK = 6;
 localparam integer RBX_CPLL_STATE_D_LSB = 8;
 localparam integer RBX_CPLL_STATE_FL_SIDE_LSB = 12;
 localparam integer RBX_CPLL_STATE_FL_INDEX_LSB = 16;
+localparam integer RBX_CPLL_STATE_STEP_LSB = 20;
+
+// lock window power: mean of (I^2 + Q^2) / 2^8 per sample
+localparam integer RBX_CPLL_POWER_W = 24;
+localparam integer RBX_CPLL_POWER_DROP = 8;

@@ -51,8 +51,15 @@ module rbx_cpll #(
   // verilator lint_on UNUSEDSIGNAL
   wire cpll_boundary;
 
-  rbx_cpll_cfg #(
-      .NCFG(NCFG)
+  // verilator lint_off UNUSEDSIGNAL
+  // the unit needs no load strobe
+  wire cpll_cfg_load;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_CPLL_CFG_RESET),
+      .EN_BIT   (32 * RBX_CPLL_W_CTRL + RBX_CPLL_CTRL_EN)
   ) u_cfg (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -61,7 +68,9 @@ module rbx_cpll #(
       .cfg_reload   (cfg_reload),
       .cfg_pending  (cfg_pending),
       .boundary     (cpll_boundary),
+      .idle         (1'b0),
       .cfg_ack      (cfg_ack),
+      .cfg_load     (cpll_cfg_load),
       .cfg_active   (cpll_cfg)
   );
 
@@ -78,21 +87,49 @@ module rbx_cpll #(
     cpll_cfg[32*RBX_CPLL_W_PRESET_HI+:8], cpll_cfg[32*RBX_CPLL_W_PRESET_LO+:32]
   };
 
-  // coefficient set in use
+  // coefficient set in use: the wide set, the tracking set, or the tracking set widened by 4^k
   wire cpll_track;
-  wire [3:0] cpll_wide_d = cpll_loop[RBX_CPLL_LOOP_WIDE_D_LSB+:RBX_CPLL_D_W];
-  wire [3:0] cpll_track_d = cpll_loop[RBX_CPLL_LOOP_TRACK_D_LSB+:RBX_CPLL_D_W];
-  wire [3:0] cpll_d_raw = cpll_track ? cpll_track_d : cpll_wide_d;
-  wire [3:0] cpll_d = (cpll_d_raw < RBX_CPLL_D_MIN[3:0]) ? RBX_CPLL_D_MIN[3:0] :
-      (cpll_d_raw > RBX_CPLL_D_MAX[3:0]) ? RBX_CPLL_D_MAX[3:0] : cpll_d_raw;
-  wire [65:0] cpll_coef_live = cpll_track ? {
-    cpll_cfg[32*RBX_CPLL_W_TRACK_K3+:22],
-    cpll_cfg[32*RBX_CPLL_W_TRACK_K2+:22],
-    cpll_cfg[32*RBX_CPLL_W_TRACK_K1+:22]
-  } : {
+  wire cpll_wide;
+  wire [2:0] cpll_level;
+  wire [2:0] cpll_halvings;
+  wire [2:0] cpll_steps;
+  wire [3:0] cpll_wide_d_raw = cpll_loop[RBX_CPLL_LOOP_WIDE_D_LSB+:RBX_CPLL_D_W];
+  wire [3:0] cpll_track_d_raw = cpll_loop[RBX_CPLL_LOOP_TRACK_D_LSB+:RBX_CPLL_D_W];
+  wire [3:0] cpll_wide_d = (cpll_wide_d_raw < RBX_CPLL_D_MIN[3:0]) ? RBX_CPLL_D_MIN[3:0] :
+      (cpll_wide_d_raw > RBX_CPLL_D_MAX[3:0]) ? RBX_CPLL_D_MAX[3:0] : cpll_wide_d_raw;
+  wire [3:0] cpll_track_d = (cpll_track_d_raw < RBX_CPLL_D_MIN[3:0]) ? RBX_CPLL_D_MIN[3:0] :
+      (cpll_track_d_raw > RBX_CPLL_D_MAX[3:0]) ? RBX_CPLL_D_MAX[3:0] : cpll_track_d_raw;
+  wire [3:0] cpll_d = cpll_wide ? cpll_wide_d : cpll_track_d - {1'b0, cpll_halvings};
+  wire [21:0] cpll_wide_k1 = cpll_cfg[32*RBX_CPLL_W_WIDE_K1+:22];
+  wire [21:0] cpll_track_k1 = cpll_cfg[32*RBX_CPLL_W_TRACK_K1+:22];
+  wire [21:0] cpll_track_k2 = cpll_cfg[32*RBX_CPLL_W_TRACK_K2+:22];
+  wire [21:0] cpll_track_k3 = cpll_cfg[32*RBX_CPLL_W_TRACK_K3+:22];
+
+  // Four times the bandwidth takes 2, 4 and 6 off the K1, K2 and K3 shifts, and each halved dump
+  // gives 1 and 2 back to K2 and K3. Level zero is the tracking set itself.
+  wire [8:0] cpll_k1_shift = {3'b000, cpll_track_k1[21:16]} - {5'd0, cpll_level, 1'b0};
+  wire [8:0] cpll_k2_shift = {3'b000, cpll_track_k2[21:16]} - {4'd0, cpll_level, 2'b00} +
+      {6'd0, cpll_halvings};
+  wire [8:0] cpll_k3_shift = {3'b000, cpll_track_k3[21:16]} - {4'd0, cpll_level, 2'b00} -
+      {5'd0, cpll_level, 1'b0} + {5'd0, cpll_halvings, 1'b0};
+  wire [5:0] cpll_k1_level = cpll_k1_shift[8] ? 6'd0 : (|cpll_k1_shift[7:6]) ? 6'd63 :
+      cpll_k1_shift[5:0];
+  wire [5:0] cpll_k2_level = cpll_k2_shift[8] ? 6'd0 : (|cpll_k2_shift[7:6]) ? 6'd63 :
+      cpll_k2_shift[5:0];
+  wire [5:0] cpll_k3_level = cpll_k3_shift[8] ? 6'd0 : (|cpll_k3_shift[7:6]) ? 6'd63 :
+      cpll_k3_shift[5:0];
+
+  wire [65:0] cpll_coef_live = cpll_wide ? {
     cpll_cfg[32*RBX_CPLL_W_WIDE_K3+:22],
     cpll_cfg[32*RBX_CPLL_W_WIDE_K2+:22],
-    cpll_cfg[32*RBX_CPLL_W_WIDE_K1+:22]
+    cpll_wide_k1
+  } : {
+    cpll_k3_level,
+    cpll_track_k3[15:0],
+    cpll_k2_level,
+    cpll_track_k2[15:0],
+    cpll_k1_level,
+    cpll_track_k1[15:0]
   };
 
   // Latch the set on the last clock of each dump. The set and the active copy both change on the
@@ -218,6 +255,11 @@ module rbx_cpll #(
       .preset_freq   (cpll_preset),
       .timeout       (cpll_cfg[32*RBX_CPLL_W_TIMEOUT+:RBX_CPLL_TIMEOUT_W]),
       .boundary      (cpll_boundary),
+      .wide_k1       (cpll_wide_k1),
+      .track_k1      (cpll_track_k1),
+      .wide_d        (cpll_wide_d),
+      .track_d       (cpll_track_d),
+      .settle        (cpll_cfg[32*RBX_CPLL_W_HANDOVER+RBX_CPLL_SETTLE_LSB+:RBX_CPLL_SETTLE_W]),
       .acq_done      (acq_done),
       .acq_found     (acq_found),
       .acq_freq      (acq_freq),
@@ -229,6 +271,10 @@ module rbx_cpll #(
       .state         (cpll_state),
       .loop_run      (cpll_run),
       .track_set     (cpll_track),
+      .wide_set      (cpll_wide),
+      .level         (cpll_level),
+      .level_halvings(cpll_halvings),
+      .steps         (cpll_steps),
       .restart       (cpll_restart),
       .acq_start     (acq_start),
       .preset_req    (cpll_preset_req),
@@ -277,6 +323,7 @@ module rbx_cpll #(
   wire [15:0] cpll_lock_q;
   wire [ 7:0] cpll_pass_run;
   wire [ 7:0] cpll_fail_run;
+  wire [23:0] cpll_lock_power;
 
   rbx_cpll_lockdet u_lockdet (
       .clk          (clk),
@@ -289,6 +336,7 @@ module rbx_cpll #(
       .wo_q         (wo_q),
       .lock_win_log2(cpll_lock_word[RBX_CPLL_LOCK_WIN_LSB+:RBX_CPLL_LOCK_WIN_W]),
       .lock_frac    (cpll_lock_word[RBX_CPLL_LOCK_FRAC_LSB+:RBX_CPLL_LOCK_FRAC_W]),
+      .lock_floor   (cpll_cfg[32*RBX_CPLL_W_FLOOR+RBX_CPLL_FLOOR_LSB+:RBX_CPLL_FLOOR_W]),
       .lock_count   (cpll_count_word[RBX_CPLL_LOCK_CNT_LSB+:RBX_CPLL_CNT_W]),
       .loss_count   (cpll_count_word[RBX_CPLL_LOSS_CNT_LSB+:RBX_CPLL_CNT_W]),
       .lock_hit     (cpll_lock_hit),
@@ -296,7 +344,8 @@ module rbx_cpll #(
       .lock_i       (cpll_lock_i),
       .lock_q       (cpll_lock_q),
       .pass_run     (cpll_pass_run),
-      .fail_run     (cpll_fail_run)
+      .fail_run     (cpll_fail_run),
+      .window_power (cpll_lock_power)
   );
 
   // false-lock detector
@@ -362,10 +411,12 @@ module rbx_cpll #(
   assign cpll_stat_state[RBX_CPLL_STATE_FL_SIDE_LSB] = cpll_fl_lower;
   assign cpll_stat_state[15:13] = 3'd0;
   assign cpll_stat_state[RBX_CPLL_STATE_FL_INDEX_LSB+:2] = cpll_fl_index;
-  assign cpll_stat_state[31:18] = 14'd0;
+  assign cpll_stat_state[19:18] = 2'd0;
+  assign cpll_stat_state[RBX_CPLL_STATE_STEP_LSB+:3] = cpll_steps;
+  assign cpll_stat_state[31:23] = 9'd0;
 
   wire [32*16-1:0] cpll_stat = {
-    32'd0,
+    {8'd0, cpll_lock_power},
     {2'b00, cpll_recip_norm, cpll_recip},
     {cpll_fl_events_q, cpll_timeout_events_q, cpll_loss_events_q, cpll_lock_events_q},
     cpll_fl_power,

@@ -55,6 +55,8 @@ module rbx_cpll_filt (
   localparam [2:0] ST_WORD = 3'd6;
   localparam [2:0] ST_RATE = 3'd7;
   localparam [4:0] RATE_AVG_LOG2 = 5'd16;
+  localparam integer AVG_AGE_W = 20;
+  localparam [AVG_AGE_W-1:0] AVG_FULL = 20'h80000;
 
   localparam signed [T_W-1:0] F_MAX = {{(T_W - F_W + 1) {1'b0}}, {(F_W - 1) {1'b1}}};
   localparam signed [T_W-1:0] F_MIN = {{(T_W - F_W + 1) {1'b1}}, {(F_W - 1) {1'b0}}};
@@ -127,6 +129,7 @@ module rbx_cpll_filt (
   reg filt_sat_q;
   reg [MUL_STAGES-1:0] filt_inflight_q;
   reg signed [R_W-1:0] filt_r_avg_q;
+  reg [AVG_AGE_W-1:0] filt_avg_age_q;
   reg [65:0] filt_coef_q;
   reg filt_coef_change_q;
   reg signed [T_W-1:0] filt_term_q;
@@ -250,6 +253,14 @@ module rbx_cpll_filt (
   );
   // verilator lint_on UNUSEDSIGNAL
 
+  // Samples averaged since the last preset, step or set change, held at the full averaging time
+  // of eight average time constants. A younger average still leans on where it started.
+  wire [AVG_AGE_W-1:0] filt_avg_age_sum = filt_avg_age_q + ({{(AVG_AGE_W - 1) {1'b0}}, 1'b1} <<
+      filt_dump_log2_q);
+  wire filt_avg_full = (filt_avg_age_q == AVG_FULL);
+  wire [AVG_AGE_W-1:0] filt_avg_age_next = (filt_avg_age_sum >= AVG_FULL) ? AVG_FULL :
+      filt_avg_age_sum;
+
   // step of the frequency integrator
   wire signed [T_W-1:0] filt_step_sum = filt_f_wide +
       {{(T_W - WORD_W - FRAC_W) {filt_step_q[WORD_W-1]}}, filt_step_q, {FRAC_W{1'b0}}};
@@ -269,6 +280,7 @@ module rbx_cpll_filt (
       filt_step_pending_q <= 1'b0;
       filt_step_q         <= {WORD_W{1'b0}};
       filt_r_avg_q        <= {R_W{1'b0}};
+      filt_avg_age_q      <= {AVG_AGE_W{1'b0}};
       filt_term_q         <= {T_W{1'b0}};
       filt_term_index_q   <= 2'd0;
       filt_term_valid_q   <= 1'b0;
@@ -297,6 +309,7 @@ module rbx_cpll_filt (
         filt_f_q            <= {preset_word, {FRAC_W{1'b0}}};
         filt_r_q            <= {R_W{1'b0}};
         filt_r_avg_q        <= {R_W{1'b0}};
+        filt_avg_age_q      <= {AVG_AGE_W{1'b0}};
         filt_step_pending_q <= 1'b0;
         filt_req_q          <= 1'b1;
         filt_word_q         <= preset_word;
@@ -312,6 +325,7 @@ module rbx_cpll_filt (
               filt_coef_change_q <= ({coef_k3, coef_k2, coef_k1} != filt_coef_q);
             end else if (filt_step_pending_q && !step_req) begin
               filt_step_pending_q <= 1'b0;
+              filt_avg_age_q      <= {AVG_AGE_W{1'b0}};
               filt_f_q            <= filt_step_new[F_W-1:0];
               filt_sat_q          <= (filt_step_new != filt_step_sum);
               filt_word_sum_q     <= filt_step_new;
@@ -360,9 +374,13 @@ module rbx_cpll_filt (
             filt_state_q <= ST_RATE;
           end
           ST_RATE: begin
-            filt_r_avg_q <= filt_avg_new[R_W-1:0];
+            filt_r_avg_q   <= filt_avg_new[R_W-1:0];
+            filt_avg_age_q <= filt_avg_age_next;
             if (filt_coef_change_q) begin
-              filt_r_q <= filt_avg_new[R_W-1:0];
+              filt_avg_age_q <= {AVG_AGE_W{1'b0}};
+              if (filt_avg_full) begin
+                filt_r_q <= filt_avg_new[R_W-1:0];
+              end
             end
             filt_dump_log2_q <= next_log2;
             filt_state_q     <= ST_IDLE;

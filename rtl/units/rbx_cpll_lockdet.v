@@ -2,8 +2,9 @@
 //
 // I and Q of the wipe-off output are summed coherently over 2^w samples (w at least 14, whatever
 // the dump length), so ranging and subcarrier sidebands average out. Each window passes when
-// I^2 - Q^2 exceeds a fraction c of I^2 + Q^2, tested on one slow multiplier of its own with no
-// divide. Runs of passing and failing windows give lock and loss.
+// I^2 - Q^2 exceeds a fraction c of I^2 + Q^2 and I^2 clears a floor set against the window's
+// mean total power, which a second multiplier measures sample by sample. The tests run on one slow
+// multiplier with no divide. Runs of passing and failing windows give lock and loss.
 module rbx_cpll_lockdet (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,6 +16,7 @@ module rbx_cpll_lockdet (
     input  wire [15:0] wo_q,
     input  wire [ 4:0] lock_win_log2,
     input  wire [15:0] lock_frac,
+    input  wire [15:0] lock_floor,
     input  wire [ 7:0] lock_count,
     input  wire [ 7:0] loss_count,
     output wire        lock_hit,
@@ -22,7 +24,8 @@ module rbx_cpll_lockdet (
     output wire [15:0] lock_i,
     output wire [15:0] lock_q,
     output wire [ 7:0] pass_run,
-    output wire [ 7:0] fail_run
+    output wire [ 7:0] fail_run,
+    output wire [23:0] window_power
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -44,7 +47,15 @@ module rbx_cpll_lockdet (
   localparam [2:0] ST_SQ_Q = 3'd1;
   localparam [2:0] ST_WAIT_SQ = 3'd2;
   localparam [2:0] ST_FRAC = 3'd3;
-  localparam [2:0] ST_WAIT_FRAC = 3'd4;
+  localparam [2:0] ST_FLOOR = 3'd4;
+  localparam [2:0] ST_WAIT_FRAC = 3'd5;
+  localparam [2:0] ST_WAIT_FLOOR = 3'd6;
+
+  localparam integer POWER_W = RBX_CPLL_POWER_W;
+  localparam integer POWER_DROP = RBX_CPLL_POWER_DROP;
+  localparam integer POWER_SUM_W = 2 * IQ_W - POWER_DROP + RBX_CPLL_LOCK_WIN_MAX;
+  localparam integer SQ_STAGES = 3;
+  localparam integer CMP_W = 33 + RBX_CPLL_LOCK_WIN_MAX + 1;
 
   // window sums
   wire [4:0] lock_w = (lock_win_log2 < RBX_CPLL_LOCK_WIN_MIN[4:0]) ? RBX_CPLL_LOCK_WIN_MIN[4:0] :
@@ -93,15 +104,110 @@ module rbx_cpll_lockdet (
     end
   end
 
-  // test on one multiplier: I^2, Q^2, then c (I^2 + Q^2)
+  // Total power: i^2 then q^2 of each sample on a multiplier of its own. Each product carries
+  // its window-end tag, so the sum closes with the last sample of the I and Q window.
+  reg lock_sq_second_q;
+  reg signed [IQ_W-1:0] lock_wo_q_q;
+  reg lock_sq_last_q;
+  wire lock_sq_first = lock_enable & ~lock_restart & wo_valid;
+  wire lock_sq_valid = lock_sq_first | lock_sq_second_q;
+  wire signed [IQ_W-1:0] lock_sq_in = lock_sq_second_q ? lock_wo_q_q : wo_i;
+  wire lock_sq_out_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // a square is never negative and its low bits are dropped
+  wire signed [2*IQ_W-1:0] lock_sq_out;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [SQ_STAGES-1:0] lock_sq_tag_q;
+  reg [SQ_STAGES-1:0] lock_sq_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_sq_second_q <= 1'b0;
+      lock_wo_q_q      <= {IQ_W{1'b0}};
+      lock_sq_last_q   <= 1'b0;
+      lock_sq_tag_q    <= {SQ_STAGES{1'b0}};
+      lock_sq_live_q   <= {SQ_STAGES{1'b0}};
+    end else begin
+      lock_sq_second_q <= lock_sq_first;
+      lock_sq_last_q   <= lock_window_end;
+      if (lock_sq_first) begin
+        lock_wo_q_q <= wo_q;
+      end
+      // the tag marks the q^2 product of the window's last sample
+      lock_sq_tag_q <= {lock_sq_tag_q[SQ_STAGES-2:0], lock_sq_second_q & lock_sq_last_q};
+      lock_sq_live_q <= {lock_sq_live_q[SQ_STAGES-2:0], lock_sq_valid} &
+          {SQ_STAGES{lock_enable & ~lock_restart}};
+    end
+  end
+
+  rbx_mul #(
+      .A_W   (IQ_W),
+      .B_W   (IQ_W),
+      .STAGES(SQ_STAGES)
+  ) u_sq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lock_sq_valid),
+      .a        (lock_sq_in),
+      .b        (lock_sq_in),
+      .out_valid(lock_sq_out_valid),
+      .p        (lock_sq_out)
+  );
+
+  // squares are truncated by 2^8 before they are summed
+  reg [POWER_SUM_W-1:0] lock_power_sum_q;
+  reg [POWER_W-1:0] lock_power_q;
+  reg lock_power_ready_q;
+  wire lock_sq_take = lock_sq_out_valid & lock_sq_live_q[SQ_STAGES-1];
+  wire lock_sq_close = lock_sq_take & lock_sq_tag_q[SQ_STAGES-1];
+  wire [POWER_SUM_W-1:0] lock_power_next = lock_power_sum_q +
+      {{(POWER_SUM_W - 2 * IQ_W + POWER_DROP) {1'b0}}, lock_sq_out[2*IQ_W-1:POWER_DROP]};
+  // verilator lint_off UNUSEDSIGNAL
+  // a mean of 2^w samples fits the power width
+  wire [POWER_SUM_W-1:0] lock_power_mean = lock_power_next >> lock_w;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
+      lock_power_q     <= {POWER_W{1'b0}};
+    end else if (!lock_enable || lock_restart) begin
+      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
+    end else if (lock_sq_close) begin
+      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
+      lock_power_q     <= lock_power_mean[POWER_W-1:0];
+    end else if (lock_sq_take) begin
+      lock_power_sum_q <= lock_power_next;
+    end
+  end
+
   reg [2:0] lock_state_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_power_ready_q <= 1'b0;
+    end else if (!lock_enable || lock_restart) begin
+      lock_power_ready_q <= 1'b0;
+    end else if (lock_sq_close) begin
+      lock_power_ready_q <= 1'b1;
+    end else if (lock_state_q == ST_FLOOR) begin
+      lock_power_ready_q <= 1'b0;
+    end
+  end
+
+  // test on one multiplier: I^2, Q^2, c (I^2 + Q^2), then FLOOR P
   reg signed [IQ_W-1:0] lock_i_q;
   reg signed [IQ_W-1:0] lock_q_q;
   reg [32:0] lock_i2_q;
   reg [32:0] lock_q2_q;
   reg lock_sq_index_q;
   reg lock_pass_q;
+  reg lock_coherent_q;
+  reg lock_frac_seen_q;
   reg lock_decide_q;
+  reg lock_mean_q;
+  reg signed [SUM_W-1:0] lock_win_i_q;
+  reg signed [SUM_W-1:0] lock_win_q_q;
 
   reg lock_mul_valid;
   reg signed [MUL_A_W-1:0] lock_mul_a;
@@ -111,6 +217,10 @@ module rbx_cpll_lockdet (
   wire [32:0] lock_power = lock_i2_q + lock_q2_q;
   wire signed [P_W-1:0] lock_diff = {{(P_W - 33 - 16) {1'b0}}, lock_i2_q, 16'd0} -
       {{(P_W - 33 - 16) {1'b0}}, lock_q2_q, 16'd0};
+
+  // floor: I^2 2^w against FLOOR P, with P in units of 2^8
+  wire [CMP_W-1:0] lock_i2_scaled = {{(CMP_W - 33) {1'b0}}, lock_i2_q} << lock_w;
+  wire [CMP_W-1:0] lock_floor_prod = {{(CMP_W - P_W) {1'b0}}, lock_prod};
 
   always @(*) begin
     lock_mul_valid = 1'b0;
@@ -126,6 +236,11 @@ module rbx_cpll_lockdet (
         lock_mul_valid = 1'b1;
         lock_mul_a = {1'b0, lock_frac};
         lock_mul_b = {1'b0, lock_power};
+      end
+      ST_FLOOR: begin
+        lock_mul_valid = lock_power_ready_q;
+        lock_mul_a = {1'b0, lock_floor};
+        lock_mul_b = {{(MUL_B_W - POWER_W) {1'b0}}, lock_power_q};
       end
       default: begin
         lock_mul_valid = (lock_state_q == ST_SUM) & lock_decide_q;
@@ -149,19 +264,25 @@ module rbx_cpll_lockdet (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_state_q    <= ST_SUM;
-      lock_i_q        <= {IQ_W{1'b0}};
-      lock_q_q        <= {IQ_W{1'b0}};
-      lock_i2_q       <= 33'd0;
-      lock_q2_q       <= 33'd0;
-      lock_sq_index_q <= 1'b0;
-      lock_pass_q     <= 1'b0;
-      lock_decide_q   <= 1'b0;
+      lock_state_q     <= ST_SUM;
+      lock_i_q         <= {IQ_W{1'b0}};
+      lock_q_q         <= {IQ_W{1'b0}};
+      lock_i2_q        <= 33'd0;
+      lock_q2_q        <= 33'd0;
+      lock_sq_index_q  <= 1'b0;
+      lock_pass_q      <= 1'b0;
+      lock_coherent_q  <= 1'b0;
+      lock_frac_seen_q <= 1'b0;
+      lock_decide_q    <= 1'b0;
+      lock_mean_q      <= 1'b0;
+      lock_win_i_q     <= {SUM_W{1'b0}};
+      lock_win_q_q     <= {SUM_W{1'b0}};
     end else begin
       lock_pass_q <= 1'b0;
       if (!lock_enable || lock_restart) begin
         lock_state_q  <= ST_SUM;
         lock_decide_q <= 1'b0;
+        lock_mean_q   <= 1'b0;
       end else begin
         case (lock_state_q)
           ST_SUM: begin
@@ -169,10 +290,16 @@ module rbx_cpll_lockdet (
               lock_decide_q   <= 1'b0;
               lock_sq_index_q <= 1'b0;
               lock_state_q    <= ST_SQ_Q;
-            end else if (lock_window_end) begin
-              lock_i_q      <= lock_mean(lock_next_i, lock_w);
-              lock_q_q      <= lock_mean(lock_next_q, lock_w);
+            end else if (lock_mean_q) begin
+              // the window sums are registered first, the mean takes the next clock
+              lock_i_q      <= lock_mean(lock_win_i_q, lock_w);
+              lock_q_q      <= lock_mean(lock_win_q_q, lock_w);
+              lock_mean_q   <= 1'b0;
               lock_decide_q <= 1'b1;
+            end else if (lock_window_end) begin
+              lock_win_i_q <= lock_next_i;
+              lock_win_q_q <= lock_next_q;
+              lock_mean_q  <= 1'b1;
             end
           end
           ST_SQ_Q: lock_state_q <= ST_WAIT_SQ;
@@ -187,10 +314,29 @@ module rbx_cpll_lockdet (
               end
             end
           end
-          ST_FRAC: lock_state_q <= ST_WAIT_FRAC;
+          ST_FRAC: begin
+            lock_frac_seen_q <= 1'b0;
+            lock_state_q     <= ST_FLOOR;
+          end
+          // the window's power closes a few clocks after its last sample
+          ST_FLOOR: begin
+            if (lock_prod_valid) begin
+              lock_coherent_q  <= (lock_diff > lock_prod);
+              lock_frac_seen_q <= 1'b1;
+            end
+            if (lock_power_ready_q) begin
+              lock_state_q <= lock_frac_seen_q | lock_prod_valid ? ST_WAIT_FLOOR : ST_WAIT_FRAC;
+            end
+          end
           ST_WAIT_FRAC: begin
             if (lock_prod_valid) begin
-              lock_pass_q  <= (lock_diff > lock_prod);
+              lock_coherent_q <= (lock_diff > lock_prod);
+              lock_state_q    <= ST_WAIT_FLOOR;
+            end
+          end
+          ST_WAIT_FLOOR: begin
+            if (lock_prod_valid) begin
+              lock_pass_q  <= lock_coherent_q & (lock_i2_scaled > lock_floor_prod);
               lock_state_q <= ST_SUM;
             end
           end
@@ -207,7 +353,8 @@ module rbx_cpll_lockdet (
     if (!rst_n) begin
       lock_result_q <= 1'b0;
     end else begin
-      lock_result_q <= lock_enable & ~lock_restart & (lock_state_q == ST_WAIT_FRAC) & lock_prod_valid;
+      lock_result_q <= lock_enable & ~lock_restart & (lock_state_q == ST_WAIT_FLOOR) &
+          lock_prod_valid;
     end
   end
 
@@ -253,5 +400,6 @@ module rbx_cpll_lockdet (
   assign lock_q   = lock_q_q;
   assign pass_run = lock_pass_run_q;
   assign fail_run = lock_fail_run_q;
+  assign window_power = lock_power_q;
 
 endmodule

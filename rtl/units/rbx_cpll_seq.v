@@ -1,8 +1,10 @@
 // Carrier sequencer
 //
 // Idle while disabled. A search presets the frequency integrator from the register word, or starts
-// an acquisition and presets from its estimate, then pulls in on the wide coefficient set. Lock moves
-// to the tracking set at the next dump boundary. A pull-in timeout or a loss of lock starts a new
+// an acquisition and presets from its estimate, then pulls in on the wide coefficient set. After
+// lock the loop narrows through the tracking set widened by 4^k, k counting down to zero, so every
+// step is at most a factor of four. Each step is taken at a dump boundary once the set in use has
+// run for SETTLE of its loop time constants. A pull-in timeout or a loss of lock starts a new
 // search, and a false lock can step the loop by the detecting offset and pull in again.
 module rbx_cpll_seq (
     input  wire        clk,
@@ -12,6 +14,11 @@ module rbx_cpll_seq (
     input  wire [39:0] preset_freq,
     input  wire [15:0] timeout,
     input  wire        boundary,
+    input  wire [21:0] wide_k1,
+    input  wire [21:0] track_k1,
+    input  wire [ 3:0] wide_d,
+    input  wire [ 3:0] track_d,
+    input  wire [ 7:0] settle,
     input  wire        acq_done,
     input  wire        acq_found,
     input  wire [39:0] acq_freq,
@@ -23,6 +30,10 @@ module rbx_cpll_seq (
     output wire [ 2:0] state,
     output wire        loop_run,
     output wire        track_set,
+    output wire        wide_set,
+    output wire [ 2:0] level,
+    output wire [ 2:0] level_halvings,
+    output wire [ 2:0] steps,
     output wire        restart,
     output wire        acq_start,
     output wire        preset_req,
@@ -42,10 +53,17 @@ module rbx_cpll_seq (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer TICK_W = RBX_CPLL_TIMEOUT_TICK_W;
+  localparam integer STEP_W = RBX_CPLL_STEP_W;
+  localparam integer TAU_W = RBX_CPLL_TAU_W;
+  localparam [STEP_W-1:0] LEVEL_TOP = {STEP_W{1'b1}};
 
   reg  [       2:0] seq_state_q;
   reg               seq_track_q;
-  reg               seq_track_target_q;
+  reg               seq_wide_q;
+  reg               seq_search_q;
+  reg  [STEP_W-1:0] seq_level_q;
+  reg  [STEP_W-1:0] seq_steps_q;
+  reg  [ TAU_W-1:0] seq_settle_q;
   reg               seq_restart_q;
   reg               seq_acq_start_q;
   reg               seq_preset_q;
@@ -60,13 +78,63 @@ module rbx_cpll_seq (
   reg  [      15:0] seq_elapsed_q;
 
   wire              seq_tick = &seq_tick_q;
-  wire              seq_timed_out = (timeout != 16'd0) & (seq_elapsed_q >= timeout);
+
+  // the dump doubles at each step from WIDE_D up to TRACK_D, the tracking set keeps its own
+  wire [       3:0] seq_room = (track_d > wide_d) ? track_d - wide_d : 4'd0;
+  wire [       3:0] seq_short = seq_room - {1'b0, seq_steps_q};
+  wire [STEP_W-1:0] seq_halvings = (seq_track_q || seq_room <= {1'b0, seq_steps_q}) ?
+      {STEP_W{1'b0}} : (seq_short > 4'd7) ? {STEP_W{1'b1}} : seq_short[STEP_W-1:0];
+
+  // Level k is used only while K1_track 4^k < K1_wide, that is m_t 2^E < m_w with
+  // E = 2k + s_w - s_t. The search counts down from the top level after lock.
+  wire signed [8:0] seq_level_exp = $signed({5'd0, seq_level_q, 1'b0}) +
+      $signed({3'b000, wide_k1[21:16]}) - $signed({3'b000, track_k1[21:16]});
+  wire [31:0] seq_wide_mant = {16'd0, wide_k1[15:0]};
+  wire [31:0] seq_track_mant = {16'd0, track_k1[15:0]};
+  wire seq_level_used = seq_level_exp[8] ?
+      ((-seq_level_exp > 9'sd15) ? (wide_k1[15:0] != 16'd0) :
+       (seq_track_mant < (seq_wide_mant << (-seq_level_exp)))) :
+      ((seq_level_exp > 9'sd15) ? 1'b0 : ((seq_track_mant << seq_level_exp) < seq_wide_mant));
+
+  // K1 and d of the set in use for the time-constant count
+  wire [15:0] seq_use_mant = seq_wide_q ? wide_k1[15:0] : track_k1[15:0];
+  wire [ 6:0] seq_level_shift = {1'b0, track_k1[21:16]} - {3'b000, seq_level_q, 1'b0};
+  wire [ 6:0] seq_use_shift = seq_wide_q ? {1'b0, wide_k1[21:16]} :
+      (seq_level_shift[6] ? 7'd0 : seq_level_shift);
+  wire [ 3:0] seq_use_d = seq_wide_q ? wide_d : track_d - {1'b0, seq_halvings};
+
+  // Time constants at 2^-32 per unit of 2.4 / (2 pi): each dump adds m 2^(d + 11 - s), which is
+  // w0 T for the b = 2.4 coefficient shape.
+  wire signed [8:0] seq_tau_exp = $signed({5'd0, seq_use_d}) + 9'sd11 -
+      $signed({2'b00, seq_use_shift});
+  wire [TAU_W-1:0] seq_tau_mant = {{(TAU_W - 16) {1'b0}}, seq_use_mant};
+  wire [TAU_W-1:0] seq_tau_add = seq_tau_exp[8] ? seq_tau_mant >> (-seq_tau_exp) :
+      seq_tau_mant << seq_tau_exp;
+  wire [TAU_W:0] seq_tau_sum = {1'b0, seq_settle_q} + {1'b0, seq_tau_add};
+  wire [TAU_W-1:0] seq_tau_next = seq_tau_sum[TAU_W] ? {TAU_W{1'b1}} : seq_tau_sum[TAU_W-1:0];
+
+  reg [TAU_W-1:0] seq_settle_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_settle_limit_q <= {TAU_W{1'b0}};
+    end else begin
+      seq_settle_limit_q <= settle * RBX_CPLL_TAU_UNIT;
+    end
+  end
+
+  wire seq_settled = (seq_tau_next >= seq_settle_limit_q);
+  wire seq_timed_out = (timeout != 16'd0) & (seq_elapsed_q >= timeout);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_state_q          <= RBX_CPLL_ST_IDLE;
       seq_track_q          <= 1'b0;
-      seq_track_target_q   <= 1'b0;
+      seq_wide_q           <= 1'b1;
+      seq_search_q         <= 1'b0;
+      seq_level_q          <= {STEP_W{1'b0}};
+      seq_steps_q          <= {STEP_W{1'b0}};
+      seq_settle_q         <= {TAU_W{1'b0}};
       seq_restart_q        <= 1'b0;
       seq_acq_start_q      <= 1'b0;
       seq_preset_q         <= 1'b0;
@@ -89,9 +157,37 @@ module rbx_cpll_seq (
       seq_evt_timeout_q    <= 1'b0;
       seq_evt_false_lock_q <= 1'b0;
 
-      // coefficient set changes on a dump boundary while the loop runs
-      if (boundary) begin
-        seq_track_q <= seq_track_target_q;
+      // level search after lock
+      if (seq_search_q) begin
+        if (seq_level_used || seq_level_q == {STEP_W{1'b0}}) begin
+          seq_search_q <= 1'b0;
+        end else begin
+          seq_level_q <= seq_level_q - 1'b1;
+        end
+      end
+
+      // the set in use changes on dump boundaries only, or at once when disabled
+      if (!seq_enable || (boundary && seq_state_q != RBX_CPLL_ST_LOCK)) begin
+        seq_track_q  <= 1'b0;
+        seq_wide_q   <= 1'b1;
+        seq_search_q <= 1'b0;
+        seq_level_q  <= {STEP_W{1'b0}};
+        seq_steps_q  <= {STEP_W{1'b0}};
+        seq_settle_q <= {TAU_W{1'b0}};
+      end else if (boundary && !seq_track_q && !seq_search_q) begin
+        if (seq_settled) begin
+          seq_settle_q <= {TAU_W{1'b0}};
+          seq_steps_q  <= seq_steps_q + 1'b1;
+          seq_wide_q   <= 1'b0;
+          if (seq_wide_q) begin
+            seq_track_q <= (seq_level_q == {STEP_W{1'b0}});
+          end else begin
+            seq_level_q <= seq_level_q - 1'b1;
+            seq_track_q <= (seq_level_q == {{(STEP_W - 1) {1'b0}}, 1'b1});
+          end
+        end else begin
+          seq_settle_q <= seq_tau_next;
+        end
       end
 
       // pull-in timer
@@ -112,18 +208,14 @@ module rbx_cpll_seq (
           seq_preset_word_q <= 40'd0;
           seq_restart_q     <= 1'b1;
         end
-        seq_state_q        <= RBX_CPLL_ST_IDLE;
-        seq_track_q        <= 1'b0;
-        seq_track_target_q <= 1'b0;
+        seq_state_q <= RBX_CPLL_ST_IDLE;
       end else begin
         case (seq_state_q)
           RBX_CPLL_ST_IDLE: begin
             seq_state_q <= RBX_CPLL_ST_SEARCH;
           end
           RBX_CPLL_ST_SEARCH: begin
-            seq_restart_q      <= 1'b1;
-            seq_track_q        <= 1'b0;
-            seq_track_target_q <= 1'b0;
+            seq_restart_q <= 1'b1;
             if (preset_enable) begin
               seq_preset_q      <= 1'b1;
               seq_preset_word_q <= preset_freq;
@@ -144,9 +236,11 @@ module rbx_cpll_seq (
           end
           RBX_CPLL_ST_PULL_IN: begin
             if (lock_hit) begin
-              seq_evt_lock_q     <= 1'b1;
-              seq_track_target_q <= 1'b1;
-              seq_state_q        <= RBX_CPLL_ST_LOCK;
+              seq_evt_lock_q <= 1'b1;
+              seq_state_q    <= RBX_CPLL_ST_LOCK;
+              seq_search_q   <= 1'b1;
+              seq_level_q    <= LEVEL_TOP;
+              seq_settle_q   <= {TAU_W{1'b0}};
             end else if (seq_timed_out) begin
               seq_evt_timeout_q <= 1'b1;
               seq_state_q       <= RBX_CPLL_ST_SEARCH;
@@ -159,11 +253,10 @@ module rbx_cpll_seq (
             end else if (fl_detect) begin
               seq_evt_false_lock_q <= 1'b1;
               if (fl_step_enable) begin
-                seq_step_q         <= 1'b1;
-                seq_step_word_q    <= fl_step_word;
-                seq_restart_q      <= 1'b1;
-                seq_track_target_q <= 1'b0;
-                seq_state_q        <= RBX_CPLL_ST_PULL_IN;
+                seq_step_q      <= 1'b1;
+                seq_step_word_q <= fl_step_word;
+                seq_restart_q   <= 1'b1;
+                seq_state_q     <= RBX_CPLL_ST_PULL_IN;
               end
             end
           end
@@ -176,6 +269,10 @@ module rbx_cpll_seq (
   assign state = seq_state_q;
   assign loop_run = (seq_state_q == RBX_CPLL_ST_PULL_IN) | (seq_state_q == RBX_CPLL_ST_LOCK);
   assign track_set = seq_track_q;
+  assign wide_set = seq_wide_q;
+  assign level = seq_level_q;
+  assign level_halvings = seq_halvings;
+  assign steps = seq_steps_q;
   assign restart = seq_restart_q;
   assign acq_start = seq_acq_start_q;
   assign preset_req = seq_preset_q;

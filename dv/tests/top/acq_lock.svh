@@ -1,5 +1,5 @@
 // acq_lock_* and acq_reacquire: acquisition, hand-over to the carrier loop and relock
-// acq_lock_* about 6.1e5 clocks, acq_reacquire about 2.0e6 (up to 3.6e6 when loss of lock
+// acq_lock_* about 7.0e6 clocks, acq_reacquire about 8.5e6 (up to 1.0e7 when loss of lock
 // is slow).
 
 localparam longint unsigned ACQ_LOCK_WINDOW_CLOCKS = (64'd1 << 14) * 8;
@@ -8,6 +8,9 @@ localparam real ACQ_RATE_TOL = 0.1;
 localparam real ACQ_POWER_TOL_DB = 0.5;
 localparam longint unsigned ACQ_DRIFT_CLOCKS = 64_000;
 localparam real ACQ_DRIFT_MAX = 0.005;
+
+// the specification's readout time: 100 ms after the lock flag at the reset SETTLE
+localparam longint unsigned ACQ_READOUT_CLOCKS = 6_400_000;
 
 // On noise a window passes the lock test with probability 1/3, so loss can take a few windows.
 localparam int ACQ_FADE_WINDOWS = 16;
@@ -126,13 +129,13 @@ task automatic test_acq_lock(input real offset_hz, input real rate_hz_s);
   int state;
   bit track_set;
   int d;
-  set_watchdog(1_200_000);
+  set_watchdog(1_200_000 + ACQ_READOUT_CLOCKS);
   start_up();
   acq_lock_up(offset_hz, rate_hz_s, acq_cpll_setup(), 1'b0, lock_clocks);
 
   // tracking set, then the readout
-  for (int k = 0; k < 160; k++) begin
-    wait_clocks(800);
+  for (int k = 0; k < ACQ_READOUT_CLOCKS / 32_000; k++) begin
+    wait_clocks(32_000);
     check(carrier_locked(), "lock held on the tracking set");
     if (!carrier_locked()) break;
   end
@@ -153,7 +156,7 @@ task automatic test_acq_reacquire();
   logic [31:0] flags;
   logic [31:0] events;
   acq_status_t s;
-  set_watchdog(3_600_000);
+  set_watchdog(3_600_000 + ACQ_READOUT_CLOCKS);
   start_up();
   setup = acq_cpll_setup();
   setup.loss_count = 2;
@@ -202,8 +205,78 @@ task automatic test_acq_reacquire();
   check(events[7:0] == 8'd2 && events[15:8] == 8'd1, $sformatf(
         "event counts: %0d locks, %0d losses", events[7:0], events[15:8]));
 
-  wait_clocks(96_000);
+  wait_clocks(ACQ_READOUT_CLOCKS);
   check(carrier_locked(), "lock held after the relock");
   acq_check_doppler(10.0e3);
   acq_check_quiet_flags("after the relock");
+endtask
+
+// acq_readout_snr20: hand-over about half a bin off under a 10 kHz/s ramp at 20 dB loop SNR
+// (300 Hz), then ten readouts 2 ms apart from the specification's readout time. Each must hold
+// the specification's 99.9 % bounds. About 8.1e6 clocks.
+
+localparam real READOUT_BIN_FRACTION = 0.45;
+localparam real READOUT_RATE_HZ_S = 10.0e3;
+localparam real READOUT_DOPPLER_MAX_HZ = 14.3;
+localparam real READOUT_RATE_MAX_HZ_S = 3.8e3;
+localparam int READOUT_COUNT = 10;
+localparam longint unsigned READOUT_SPACING_CLOCKS = 128_000;
+
+task automatic test_acq_readout_snr20();
+  cpll_setup_t setup;
+  acq_status_t s;
+  longint unsigned clocks;
+  real cn0;
+  real amp;
+  real middle_hz;
+  real truth;
+  real seen;
+  real rate;
+  real error_hz;
+  int bin;
+  set_watchdog(1_200_000 + ACQ_READOUT_CLOCKS + READOUT_COUNT * READOUT_SPACING_CLOCKS);
+  start_up();
+  cn0 = u_ref.cn0_for_loop_snr(20.0, 300.0);
+  amp = uplink_amp_for_cn0(cn0, 0.2);
+
+  // the middle of the search block just under half a bin above bin 60
+  middle_hz = (60.0 + READOUT_BIN_FRACTION) * ACQ_BIN_HZ;
+  uplink_carrier(amp, middle_hz - READOUT_RATE_HZ_S * $itor(ACQ_BLOCK_CLOCKS / 2) / FS_HZ,
+                 READOUT_RATE_HZ_S, cn0);
+  $display("loop SNR 20 dB at 300 Hz: C/N0 %.2f dBHz, carrier %.5f of full scale", cn0, amp);
+  reg_write(RBX_SYS_IRQ_EN, 32'd1 << RBX_FLAG_ACQ_DONE);
+  setup = acq_cpll_setup();
+  setup.amp_floor = amp_floor_for(amp);
+  acq_receiver_up(setup, 1'b0);
+  wait_irq(1'b1, ACQ_SEARCH_CLOCKS + 2000, "acquisition interrupt", clocks);
+  generator_hz(truth);
+  acq_read_status(s);
+  bin = s.peak_bin;
+  error_hz = $itor(bin) * ACQ_BIN_HZ - truth;
+  $display("acquisition: bin %0d, generator %.1f Hz, hand-over %.1f Hz off", bin, truth, error_hz);
+  check(s.found && (error_hz < -200.0 || error_hz > 200.0), $sformatf(
+        "hand-over %.1f Hz off, more than 200 Hz wanted", error_hz));
+
+  wait_lock(ACQ_TIMEOUT_CLOCKS, clocks);
+  $display("carrier lock %0d clocks after the search result", clocks);
+  for (int k = 0; k < ACQ_READOUT_CLOCKS / 32_000; k++) begin
+    wait_clocks(32_000);
+    check(carrier_locked(), "lock held through the hand-over");
+    if (!carrier_locked()) break;
+  end
+
+  for (int k = 0; k < READOUT_COUNT; k++) begin
+    generator_hz(truth);
+    cpll_read_doppler(seen);
+    cpll_read_rate(rate);
+    $display("readout %0d: Doppler %.2f Hz off, rate %.0f Hz/s off", k, seen - truth,
+             rate - READOUT_RATE_HZ_S);
+    check(seen - truth < READOUT_DOPPLER_MAX_HZ && truth - seen < READOUT_DOPPLER_MAX_HZ,
+          $sformatf("Doppler readout %.2f Hz against %.2f Hz", seen, truth));
+    check(rate - READOUT_RATE_HZ_S < READOUT_RATE_MAX_HZ_S &&
+          READOUT_RATE_HZ_S - rate < READOUT_RATE_MAX_HZ_S, $sformatf(
+          "rate readout %.0f Hz/s", rate));
+    wait_clocks(READOUT_SPACING_CLOCKS);
+  end
+  check(carrier_locked(), "lock held");
 endtask

@@ -1,5 +1,5 @@
 // bw_commit_ramp: bandwidth and dump-length commits under a 10 kHz/s ramp
-// 9.0e5 clocks.
+// 1.7e6 clocks.
 
 localparam real SLIP_LIMIT_CYCLES = 0.5;
 
@@ -34,7 +34,8 @@ task automatic test_bw_commit_ramp();
   real reference;
   real worst;
   logic [31:0] state;
-  set_watchdog(2_600_000);
+  longint unsigned start;
+  set_watchdog(3_400_000);
   start_up();
   uplink_carrier(0.5, 150.0e3, 10.0e3, 999.0);
 
@@ -43,6 +44,14 @@ task automatic test_bw_commit_ramp();
   cpll_write(setup);
   commit((1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL), 2000);
   wait_lock(900_000, lock_clocks);
+
+  // the hand-over reaches the tracking set 16 time constants of the 1 kHz set after lock
+  start = cycle;
+  do begin
+    wait_clocks(4_000);
+    stat_read(RBX_BLK_CPLL, RBX_CPLL_S_STATE, state);
+  end while (!state[RBX_CPLL_STATE_TRACK_SET] && cycle - start < 1_000_000);
+  check(state[RBX_CPLL_STATE_TRACK_SET], "tracking set reached after lock");
   wait_clocks(64_000);
 
   // reference phase error on the first tracking set

@@ -1,6 +1,6 @@
 // review_false_lock_idle: loop started on the 80 kHz line of idle TC, the false-lock detector
 // must step it onto the carrier
-// About 2.0e6 clocks.
+// About 8.4e6 clocks.
 
 localparam real FALSE_LOCK_CARRIER_HZ = 20.0e3;
 localparam real FALSE_LOCK_SC_HZ = 64.0e3;
@@ -41,7 +41,7 @@ task automatic test_review_false_lock_idle();
   logic [31:0] events;
   real line_hz;
   real seen;
-  set_watchdog(3_000_000);
+  set_watchdog(3_000_000 + ACQ_READOUT_CLOCKS);
   start_up();
 
   // idle TC: lines at 48 and 80 kHz from the carrier, none at 64 kHz
@@ -108,5 +108,6 @@ task automatic test_review_false_lock_idle();
   check(!flags[RBX_FLAG_CPLL_FALSE_LOCK], "no false lock on the carrier");
   stat_read(RBX_BLK_CPLL, RBX_CPLL_S_EVENTS, events);
   check(events[31:24] == 8'd1, $sformatf("%0d false-lock events", events[31:24]));
+  wait_clocks(ACQ_READOUT_CLOCKS - 2 * FALSE_LOCK_DECISION_CLOCKS);
   acq_check_doppler(0.0);
 endtask

@@ -1,10 +1,13 @@
-// review_narrow_reacq: 10 Hz tracking loop, a fade, re-acquisition half a bin off
-// About 2.2e6 clocks.
+// review_narrow_reacq: 10 Hz tracking loop under a 10 kHz/s ramp, a fade, re-acquisition half a
+// bin off, and the steps down to the 10 Hz set twice. About 1.5e8 clocks, so it runs outside CI.
 
 localparam real NARROW_START_HZ = 40.0e3;
-localparam real NARROW_RATE_HZ_S = 1.0e3;
+localparam real NARROW_RATE_HZ_S = 10.0e3;
 localparam real NARROW_BIN_FRACTION = 0.45;
 localparam longint unsigned NARROW_POLL_CLOCKS = 400;
+// the specification's time from the lock flag to a 10 Hz set from a 1 kHz pull-in set, with margin
+localparam longint unsigned NARROW_TRACK_CLOCKS = 72_000_000;
+localparam longint unsigned NARROW_TRACK_POLL_CLOCKS = 20_000;
 
 task automatic test_review_narrow_reacq();
   cpll_setup_t setup;
@@ -24,7 +27,7 @@ task automatic test_review_narrow_reacq();
   bit pull_in_seen;
   bit pull_in_wide;
   int searches_before;
-  set_watchdog(2_600_000);
+  set_watchdog(2_600_000 + 2 * NARROW_TRACK_CLOCKS);
   start_up();
 
   // wide set 1 kHz at d = 3, tracking set 10 Hz at d = 10
@@ -37,10 +40,11 @@ task automatic test_review_narrow_reacq();
   // settle on the narrow set
   start = cycle;
   do begin
-    wait_clocks(NARROW_POLL_CLOCKS);
+    wait_clocks(NARROW_TRACK_POLL_CLOCKS);
     cpll_read_state(state, track_set, d);
-    if (cycle - start > 400_000) break;
+    if (cycle - start > NARROW_TRACK_CLOCKS || !carrier_locked()) break;
   end while (!(track_set && d == 10));
+  $display("10 Hz set reached %0d clocks after lock", cycle - start);
   check(track_set && d == 10, $sformatf("tracking set %0d, d %0d after lock", track_set, d));
   wait_clocks(256_000);
   acq_check_phase_lock();
@@ -125,10 +129,11 @@ task automatic test_review_narrow_reacq();
   // back on the narrow set, tracking the ramp
   start = cycle;
   do begin
-    wait_clocks(NARROW_POLL_CLOCKS);
+    wait_clocks(NARROW_TRACK_POLL_CLOCKS);
     cpll_read_state(state, track_set, d);
-    if (cycle - start > 400_000) break;
+    if (cycle - start > NARROW_TRACK_CLOCKS || !carrier_locked()) break;
   end while (!(track_set && d == 10));
+  $display("10 Hz set reached %0d clocks after lock", cycle - start);
   wait_clocks(128_000);
   check(carrier_locked(), "lock held on the 10 Hz set after the relock");
   acq_check_doppler(NARROW_RATE_HZ_S);

@@ -171,7 +171,7 @@ task automatic test_review_reset_assert();
     shadow_reset = 1'b1;
     for (int w = 0; w < RBX_CPLL_NCFG; w++) begin
       reg_read(u_ref.cfg_addr(RBX_BLK_CPLL, w), data);
-      if (data != '0) shadow_reset = 1'b0;
+      if (data != u_ref.cfg_reset_value(RBX_BLK_CPLL, w)) shadow_reset = 1'b0;
     end
     cpll_read_state(state, track_set, d);
     check(shadow_reset && state == int'(RBX_CPLL_ST_IDLE) && !carrier_locked(), $sformatf(

@@ -3,7 +3,7 @@ rtl/common/rbx_mul.v
 rtl/common/rbx_divu.v
 rtl/common/rbx_sincos_table.v
 rtl/common/rbx_sincos.v
-rtl/units/rbx_cpll_cfg.v
+rtl/common/rbx_cfg_active.v
 rtl/units/rbx_cpll_nco.v
 rtl/units/rbx_cpll_wipe.v
 rtl/units/rbx_cpll_det.v

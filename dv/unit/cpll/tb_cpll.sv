@@ -681,6 +681,168 @@ module tb_cpll;
     if (ack_count != 4) fail($sformatf("%0d commits acknowledged, expected 4", ack_count));
   endtask
 
+
+  // Hand-over steps as the specification lays them out: levels k of the tracking set widened by
+  // 4^k while still narrower than the pull-in set, widest first, the dump doubling from WIDE_D at
+  // each step up to TRACK_D, and each step at a boundary after SETTLE time constants of the set
+  // in use.
+  function automatic real word_gain(input logic [31:0] word);
+    return real'(word[15:0]) * (2.0 ** (16.0 - real'(word[21:16])));
+  endfunction
+
+  function automatic logic [31:0] shifted_word(input logic [31:0] word, input int delta);
+    int shift;
+    shift = int'(word[21:16]) + delta;
+    if (shift < 0) shift = 0;
+    if (shift > 63) shift = 63;
+    return {10'd0, 6'(shift), word[15:0]};
+  endfunction
+
+  task automatic test_handover_steps();
+    localparam int SETTLE = 4;
+    int levels[$];
+    logic [31:0] exp_k1[$];
+    logic [31:0] exp_k2[$];
+    logic [31:0] exp_k3[$];
+    int exp_d[$];
+    int exp_dumps[$];
+    logic [31:0] k1w, k1t, k2t, k3t;
+    int wide_d, track_d, steps, halvings, index, dumps;
+    real kn;
+    logic [65:0] set_before;
+    logic [3:0] d_before;
+    logic was_boundary;
+    carrier_amp  = 8000.0;
+    noise_sigma  = 0.0;
+    carrier_freq = 50.0e3 + 60.0;
+    carrier_rate = 0.0;
+    base_config(50.0e3);
+    wide_d  = 3;
+    track_d = 8;
+    set_loop(2000.0, wide_d, 30.0, track_d, 4);
+    cfg_image[RBX_CPLL_W_HANDOVER] = SETTLE;
+    k1w = cfg_image[RBX_CPLL_W_WIDE_K1];
+    k1t = cfg_image[RBX_CPLL_W_TRACK_K1];
+    k2t = cfg_image[RBX_CPLL_W_TRACK_K2];
+    k3t = cfg_image[RBX_CPLL_W_TRACK_K3];
+    kn  = TWO_PI * FS / 1099511627776.0;
+
+    // expected sets after the pull-in set, and the dumps each set runs before the next step
+    for (int k = 7; k >= 1; k--) if (word_gain(k1t) * (4.0 ** k) < word_gain(k1w)) levels.push_back(k);
+    exp_dumps.push_back($rtoi($ceil(SETTLE * 2.4 / (word_gain(k1w) * kn) /
+                                    ((2.0 ** wide_d) / SAMPLE_RATE))));
+    steps = 0;
+    foreach (levels[i]) begin
+      steps++;
+      exp_d.push_back((wide_d + steps < track_d) ? wide_d + steps : track_d);
+      halvings = track_d - exp_d[$];
+      exp_k1.push_back(shifted_word(k1t, -2 * levels[i]));
+      exp_k2.push_back(shifted_word(k2t, -4 * levels[i] + halvings));
+      exp_k3.push_back(shifted_word(k3t, -6 * levels[i] + 2 * halvings));
+      exp_dumps.push_back($rtoi($ceil(SETTLE * 2.4 / (word_gain(exp_k1[$]) * kn) /
+                                      ((2.0 ** exp_d[$]) / SAMPLE_RATE))));
+    end
+    exp_d.push_back(track_d);
+    exp_k1.push_back(k1t);
+    exp_k2.push_back(k2t);
+    exp_k3.push_back(k3t);
+    if (levels.size() != 3) fail($sformatf("%0d levels from 2 kHz to 30 Hz, 3 expected", levels.size()));
+
+    start_with_image();
+    wait_lock(20.0);
+    index = 0;
+    dumps = 0;
+    while (index < exp_d.size()) begin
+      set_before = dut.cpll_coef_live;
+      d_before = dut.cpll_d;
+      was_boundary = dut.cpll_boundary;
+      @(posedge clk);
+      if (was_boundary) dumps++;
+      if (dut.cpll_coef_live != set_before || dut.cpll_d != d_before) begin
+        if (!was_boundary) fail("set changed off a dump boundary");
+        $display("step %0d after %0d dumps (%0d expected): d %0d, K1 0x%06h K2 0x%06h K3 0x%06h",
+                 index + 1, dumps, exp_dumps[index], dut.cpll_d, dut.cpll_coef_live[21:0],
+                 dut.cpll_coef_live[43:22], dut.cpll_coef_live[65:44]);
+        if (dumps < exp_dumps[index] || dumps > exp_dumps[index] + 1)
+          fail($sformatf("step %0d after %0d dumps, %0d expected", index + 1, dumps,
+                         exp_dumps[index]));
+        if (dut.cpll_d != 4'(exp_d[index]) || dut.cpll_coef_live[21:0] != exp_k1[index][21:0] ||
+            dut.cpll_coef_live[43:22] != exp_k2[index][21:0] ||
+            dut.cpll_coef_live[65:44] != exp_k3[index][21:0])
+          fail($sformatf("step %0d: d %0d, set 0x%017h", index + 1, dut.cpll_d,
+                         dut.cpll_coef_live));
+        if (stat_data[32*RBX_CPLL_S_STATE+RBX_CPLL_STATE_STEP_LSB+:3] != 3'(index + 1))
+          fail("STATE step count");
+        if (stat_data[32*RBX_CPLL_S_STATE+RBX_CPLL_STATE_TRACK_SET] != (index == exp_d.size() - 1))
+          fail("TRACK_SET before the last step or missing after it");
+        if (!cpll_lock) fail("lock flag dropped during the hand-over");
+        index++;
+        dumps = 0;
+      end
+    end
+    run_ms(4.0);
+    if (!cpll_lock || loss_events != 0 || lock_events != 1) fail("lock not held on the 30 Hz set");
+    if (fabs(word_hz(cpll_freq) - carrier_freq) > 5.0) fail("NCO off the carrier on the 30 Hz set");
+  endtask
+
+  // The rate average replaces r on a set change only after 2^19 samples since the last preset,
+  // step or set change. The testbench counts the samples itself.
+  longint unsigned avg_age = 0;
+  int young_changes = 0;
+  int old_changes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || dut.u_filt.preset_req || dut.u_filt.step_req) begin
+      avg_age <= 0;
+    end else if (dut.u_filt.filt_state_q == 3'd7) begin
+      if (dut.u_filt.filt_coef_change_q) begin
+        avg_age <= 0;
+      end else begin
+        avg_age <= avg_age + (64'd1 << dut.u_filt.filt_dump_log2_q);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_filt.filt_state_q == 3'd7 && dut.u_filt.filt_coef_change_q &&
+        !dut.u_filt.preset_req) begin
+      logic signed [55:0] r_before;
+      longint unsigned age;
+      r_before = dut.u_filt.filt_r_q;
+      age = avg_age;
+      @(posedge clk);
+      if (age >= 64'd524288) begin
+        old_changes++;
+        if (dut.u_filt.filt_r_q != dut.u_filt.filt_r_avg_q) fail("old average not loaded");
+      end else begin
+        young_changes++;
+        if (dut.u_filt.filt_r_q != r_before) fail("young average loaded");
+      end
+    end
+  end
+
+  task automatic test_rate_average();
+    carrier_amp  = 8000.0;
+    noise_sigma  = 400.0;
+    carrier_freq = 80.0e3 + 100.0;
+    carrier_rate = 10.0e3;
+    base_config(80.0e3);
+    set_loop(1000.0, 3, 300.0, 6, 4);
+    cfg_image[RBX_CPLL_W_HANDOVER] = 32'd0;
+    start_with_image();
+    wait_lock(20.0);
+    young_changes = 0;
+    old_changes = 0;
+    run_ms(2.0);
+    if (young_changes != 1 || old_changes != 0) fail("hand-over step did not keep r");
+    run_ms(70.0);
+    set_loop(1000.0, 3, 200.0, 6, 4);
+    commit_image(20000);
+    run_ms(2.0);
+    if (old_changes != 1) fail("commit after 70 ms did not load the average");
+    if (!cpll_lock || loss_events != 0) fail("lock lost");
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     trace_on = $test$plusargs("trace");
@@ -717,6 +879,14 @@ module tb_cpll;
       "cpll_commit": begin
         watchdog_limit = 64'd3_200_000;
         test_commit();
+      end
+      "cpll_handover_steps": begin
+        watchdog_limit = 64'd12_000_000;
+        test_handover_steps();
+      end
+      "cpll_rate_average": begin
+        watchdog_limit = 64'd6_000_000;
+        test_rate_average();
       end
       default: fail("unknown test");
     endcase
