@@ -14,7 +14,7 @@ offset p is the sum over j of fold[j] c[(j + p) mod L]. After WINDOW chips the b
 are read out one a clock, and 64 accumulators add or subtract each bin according to the component's
 sequence register, which rotates by one chip per bin. The correlations then stream out of the first
 accumulator while the best and runner-up values are kept. One component after another is handled
-this way, so a window costs about 2 L + 8 clocks per component after its last chip.
+this way, so a window costs about 2 L + 15 clocks per component after its last chip.
 
 For example, with the bins of a length-7 component holding fold[0..6], the seven accumulators end
 with corr[p] = sum fold[j] c[(j + p) mod 7], and a best corr at p = 3 means the uplink chip with
@@ -23,8 +23,13 @@ generator phase j carries c[(j + 3) mod 7].
 Tests and phases
 ----------------
 
-A component other than the range clock passes when its best correlation is positive and
-best x 256 > RATIO x runner-up. The test uses a multiplication only. The range clock (length 2)
+A component other than the range clock is tested on its correlations less their mean over all L
+phases. A DC offset in Q adds the same amount to every phase of a component whose sequence has
+more ones than zeros, and so does the mean of the composite itself. A carrier phase error e puts
+A cos(index) sin(e) into Q, so while the carrier loop settles this offset can pull the runner-up
+to half of the best. With the sum S of the L correlations, the component passes when
+L x best - S is positive and (L x best - S) x 256 > RATIO x (L x runner-up - S). Scaling by L
+avoids a divide, and the test uses one multiplier three times. The range clock (length 2)
 has two correlations that are exact negatives, so a ratio test would always fail. Its best phase
 is taken from the sign and it passes when the best correlation reaches CLK_THR, which software
 sets from the noise (about ten times the noise deviation of the clock correlation).
@@ -36,10 +41,11 @@ chip end, at least 30 clocks later, and switches to the composite. The first chi
 the load still belongs to the old phases and is dropped. Because the fold index is the generator's
 own phase, the phases handed over already include every chip counted since the window ended.
 
-In code tracking the unit keeps folding and checks every window. racq_ok is high only when every
-component passes with a best offset of zero. Any other result ends code lock in the DLL, which
-returns to clock tracking. A window that fails on noise alone therefore also drops lock, so WINDOW
-must be long enough for the weakest component at the lowest expected C/N0.
+In code tracking the unit keeps folding and checks every window. A window passes only when every
+component passes with a best offset of zero. A failed window raises evt_fail, and when LOSS_WIN
+windows in a row have failed (3 when the field is 0), racq_ok goes low with racq_done and the DLL
+ends code lock and returns to clock tracking. A single window that fails on noise therefore keeps
+lock, and a component whose phase really moved ends it after LOSS_WIN windows.
 
 Widths and rounding
 -------------------
@@ -64,10 +70,14 @@ Widths and rounding
      - signed 30 bits
      - exact
      - 64 bins of 24 bits, cannot overflow
-   * - runner-up product
-     - 31 x 17 bits in one rbx_mul
+   * - sum of the correlations
+     - signed 38 bits
      - exact
-     - compared with best x 2^8
+     - up to 64 correlations of 30 bits
+   * - L x best, L x runner-up, ratio product
+     - 38 x 17 bits in one rbx_mul, used three times
+     - exact
+     - L x best - sum compared after a shift by 2^8
 
 SHIFT should bring one chip integral to about 2^11, for example SHIFT = 4 at 2 Mchip/s with a ranging
 amplitude of 8000 on Q. A bin of the range clock holds WINDOW / 2 chips, so windows below 2^13 chips
@@ -92,14 +102,16 @@ with it at 1/16 only, so the window is eight times longer.
    * - case
      - result
    * - six components, lengths 2, 7, 11, 15, 19, 23, weights 2, 1, 1, 1, 1, 1, WINDOW 2048
-     - code lock after 84091 clocks, first window, every phase right, later windows confirm
+     - code lock after 84155 clocks, first window, every phase right, later windows confirm
+   * - one uplink component moved by four chips for one window length (1536 chips) while tracking
+     - one failed window, code lock kept
    * - one uplink component moved by four chips while tracking
-     - code lock dropped after 49345 clocks, reacquired with every phase right
+     - code lock dropped after 149025 clocks (three windows at LOSS_WIN 0), reacquired with every phase right
    * - the same lengths with weights 4, 1, 1, 1, 1, 1, WINDOW 16384, SHIFT 6
-     - code lock after 535935 clocks, first window, every phase right
+     - code lock after 535967 clocks, first window, every phase right
    * - lengths 2, 3, 5, 7 (period 210 chips), WINDOW 1000
      - code lock on the first window, every phase right
    * - core reset during tracking, then the committed words reloaded
-     - outputs quiet in the reset clock, code lock again after 48506 clocks, every phase right
+     - outputs quiet in the reset clock, code lock again after 48154 clocks, every phase right
    * - noise alone (sigma 8000 on Q), DLL held in acquisition
      - 7 failed windows in 500000 clocks, no load

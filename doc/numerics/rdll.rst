@@ -82,7 +82,10 @@ After each dump the loop computes, in this order,
    aid  = cpll_freq AID 2^-32          (zero unless AID_EN)
 
 with K = mantissa x 2^(24 - shift) in the integrator scale, that is mantissa x 2^-shift frequency
-word LSB per error LSB. The integrator holds a frequency, so a coefficient commit changes nothing
+word LSB per error LSB. The steps are spread over the clocks after the dump so that no clock holds
+more than one wide sum. The new A is ready three clocks after the dump, so e takes the sign of the
+previous A, and F is written 13 clocks after the dump, well before the next one (64 clocks at
+d = 3). The integrator holds a frequency, so a coefficient commit changes nothing
 until the next error arrives. Code lock and the strong-prompt test compare abs(A) >> 8 with
 LOCK_THR.
 
@@ -101,7 +104,7 @@ w_n = 6000 rad/s and z = 1 at d = 3 give K1 = 1311 with shift 0 and K2 = 64389 w
 
 The sign of A is part of the normalization, so a DLL that settled on the inverted range clock still
 pulls toward its null. When racq's phases are loaded the composite replica correlates positively,
-and A is made positive on that clock.
+and A is made positive within three clocks, as soon as no update of A is in flight.
 
 Choose the dump length so that a dump covers about one chip or more at low chip rates (d = 10 at
 100 kchip/s). With 1 us dumps at 100 kchip/s the early and late edge regions fall in different

@@ -28,6 +28,10 @@ Configuration words
      -
      - 7:4
      - SHIFT. Each per-chip Q integral is scaled by 2^-SHIFT before it is folded.
+   * -
+     -
+     - 11:8
+     - LOSS_WIN. Failed windows in a row in code tracking that end code lock. 0 selects 3.
    * - 1
      - WINDOW
      - 23:0
@@ -35,7 +39,8 @@ Configuration words
    * - 2
      - RATIO
      - 15:0
-     - Runner-up ratio, unsigned with 8 fraction bits (512 is 2.0).
+     - Runner-up ratio, unsigned with 8 fraction bits (512 is 2.0), applied to the correlations
+       less their mean over all phases of the component.
    * - 3
      - CLK_THR
      - 28:0
@@ -65,6 +70,10 @@ Status words
      -
      - 13:8
      - Components that passed their test in the last window.
+   * -
+     -
+     - 19:16
+     - Current run of failed windows, up to 15.
    * - 33
      - OFFSET_A
      - 5:0, 13:8, 21:16, 29:24
@@ -92,5 +101,8 @@ Operation
 The unit folds one window, correlates every component and reports with racq_done and racq_ok. In
 code acquisition a good window is followed by racq_load with the phases for the next chip
 boundary, and evt_done is raised. A failed window raises evt_fail and a new window starts at once.
-In code tracking racq_ok is only high when every component passed and every best offset is zero,
-so any other result raises evt_fail and ends code lock in the DLL.
+In code tracking a window passes only when every component passed and every best offset is zero.
+Every failed window raises evt_fail. Code lock ends when LOSS_WIN windows in a row have failed
+(three at the default), because racq_ok is then low with racq_done. For example, at 2 Mchip/s
+with WINDOW 2048 and the default, a component phase that really moved ends code lock about 3 ms
+later, and one noisy window alone never does.

@@ -23,7 +23,7 @@ module rbx_racq_chk #(
 
   // status bits named in the register section, words 32 to 37
   localparam logic [32*6-1:0] STAT_FIELDS = {
-    32'h00ff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'h0000_3f3f, 32'h3f3f_3f3f, 32'h0000_3f37
+    32'h00ff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'h0000_3f3f, 32'h3f3f_3f3f, 32'h000f_3f37
   };
 
   default clocking cb @(posedge clk);

@@ -40,6 +40,7 @@ module rbx_rgen_chk #(
   logic held;
   logic [47:0] offset;
   int unsigned fail_count = 0;
+  longint unsigned check_count = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,7 +55,8 @@ module rbx_rgen_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && held && locked) begin
+    if (chk_reset_seen && rst_n && held && locked) begin
+      check_count <= check_count + 1;
       assert (offset_now == offset)
       else begin
         fail_count <= fail_count + 1;

@@ -9,6 +9,9 @@ localparam integer RBX_RACQ_W_CTRL = 0;
 localparam integer RBX_RACQ_CTRL_EN = 0;
 localparam integer RBX_RACQ_CTRL_SHIFT_LSB = 4;
 localparam integer RBX_RACQ_SHIFT_W = 4;
+localparam integer RBX_RACQ_CTRL_LOSS_WIN_LSB = 8;
+localparam integer RBX_RACQ_LOSS_WIN_W = 4;
+localparam integer RBX_RACQ_LOSS_WIN_DEFAULT = 3;
 
 // word 1: window length in chips, at least RBX_RACQ_WINDOW_MIN
 localparam integer RBX_RACQ_W_WINDOW = 1;
@@ -42,6 +45,7 @@ localparam integer RBX_RACQ_STATE_LSB = 0;
 localparam integer RBX_RACQ_STATE_OK = 4;
 localparam integer RBX_RACQ_STATE_SAT = 5;
 localparam integer RBX_RACQ_STATE_PASS_LSB = 8;
+localparam integer RBX_RACQ_STATE_MISS_LSB = 16;
 
 // sequencer states
 localparam [2:0] RBX_RACQ_ST_IDLE = 3'd0;

@@ -2,10 +2,11 @@
 //
 // Each chip's Q integral from the DLL is added into one fold bin per component, at the generator's
 // own phase of that component, so the composite may wrap at any time. After a window the bins of each
-// component are correlated with every rotation of its sequence by 64 parallel accumulators, and the
-// best phase must beat the runner-up by a set ratio (the range clock a threshold instead). In code
-// acquisition the corrected phases go to the DLL at a chip boundary, and in code tracking every
-// window checks that the generator still has the best phase of every component.
+// component are correlated with every rotation of its sequence by 64 parallel accumulators. Less the
+// mean over all phases, the best phase must beat the runner-up by a set ratio (the range clock a
+// threshold instead). In code acquisition the corrected phases go to the DLL at a chip boundary. In
+// code tracking every window checks that the generator still has the best phase of every component,
+// and a set number of failed windows in a row ends code lock.
 module rbx_racq #(
     parameter integer NCFG  = 4,
     parameter integer NSTAT = 6
@@ -48,7 +49,8 @@ module rbx_racq #(
   localparam integer BW = RBX_RACQ_BIN_W;
   localparam integer CW = RBX_RACQ_CORR_W;
   localparam integer AW = 9;
-  localparam integer MUL_A = CW + 1;
+  localparam integer EW = CW + PW + 2;
+  localparam integer MUL_A = EW;
   localparam integer MUL_B = RBX_RACQ_RATIO_W + 1;
   localparam integer MUL_P = MUL_A + MUL_B;
 
@@ -58,39 +60,42 @@ module rbx_racq #(
   localparam [2:0] EV_TEST = 3'd3;
   localparam [2:0] EV_NEXT = 3'd4;
 
-  // active configuration
-  reg [32*NCFG-1:0] cfg_active_q;
-  reg cfg_run_q;
+  // active configuration, taken at the end of a window
+  wire [32*NCFG-1:0] racq_cfg;
   reg [2:0] racq_st_q;
   reg racq_report_q;
-  wire racq_en = cfg_active_q[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_EN];
-  wire cfg_idle = ~racq_en | ~cfg_shadow[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_EN] | (racq_st_q == RBX_RACQ_ST_IDLE);
 
-  assign cfg_ack = cfg_run_q & cfg_pending & ~cfg_reload & (racq_report_q | cfg_idle);
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_RACQ_CFG_RESET),
+      .EN_BIT   (32 * RBX_RACQ_W_CTRL + RBX_RACQ_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (racq_report_q),
+      .idle         (racq_st_q == RBX_RACQ_ST_IDLE),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      // the unit reads its settings from the active copy alone
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (racq_cfg)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_run_q <= 1'b0;
-    end else begin
-      cfg_run_q <= 1'b1;
-    end
-  end
+  wire racq_en = racq_cfg[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_EN];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_active_q <= {32 * NCFG{1'b0}};
-    end else if (cfg_reload) begin
-      cfg_active_q <= cfg_committed;
-    end else if (cfg_ack) begin
-      cfg_active_q <= cfg_shadow;
-    end
-  end
-
-  wire [3:0] racq_shift = cfg_active_q[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_SHIFT_LSB+:RBX_RACQ_SHIFT_W];
-  wire [23:0] racq_window_raw = cfg_active_q[32*RBX_RACQ_W_WINDOW+:RBX_RACQ_WINDOW_W];
+  wire [3:0] racq_shift = racq_cfg[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_SHIFT_LSB+:RBX_RACQ_SHIFT_W];
+  wire [23:0] racq_window_raw = racq_cfg[32*RBX_RACQ_W_WINDOW+:RBX_RACQ_WINDOW_W];
   wire [23:0] racq_window = (racq_window_raw < RBX_RACQ_WINDOW_MIN[23:0]) ? RBX_RACQ_WINDOW_MIN[23:0] : racq_window_raw;
-  wire [15:0] racq_ratio = cfg_active_q[32*RBX_RACQ_W_RATIO+:RBX_RACQ_RATIO_W];
-  wire [RBX_RACQ_THR_W-1:0] racq_thr = cfg_active_q[32*RBX_RACQ_W_CLK_THR+:RBX_RACQ_THR_W];
+  wire [15:0] racq_ratio = racq_cfg[32*RBX_RACQ_W_RATIO+:RBX_RACQ_RATIO_W];
+  wire [RBX_RACQ_THR_W-1:0] racq_thr = racq_cfg[32*RBX_RACQ_W_CLK_THR+:RBX_RACQ_THR_W];
+  wire [RBX_RACQ_LOSS_WIN_W-1:0] racq_loss_raw = racq_cfg[32*RBX_RACQ_W_CTRL+RBX_RACQ_CTRL_LOSS_WIN_LSB+:RBX_RACQ_LOSS_WIN_W];
+  wire [RBX_RACQ_LOSS_WIN_W-1:0] racq_loss_win = (racq_loss_raw == {RBX_RACQ_LOSS_WIN_W{1'b0}}) ?
+      RBX_RACQ_LOSS_WIN_DEFAULT[RBX_RACQ_LOSS_WIN_W-1:0] : racq_loss_raw;
 
   // component words padded to eight entries for the 3-bit indices
   wire [8*LW-1:0] racq_len_pad = {{(2 * LW) {1'b0}}, rdll_comp_len};
@@ -153,12 +158,17 @@ module rbx_racq #(
   reg [2:0] racq_k_q;
   reg [6:0] racq_j_q;
   reg racq_rd_valid_q;
+  reg racq_rd_valid_s2;
+  reg [BW-1:0] racq_rd_data_s2;
   reg [63:0] racq_rot_q;
   reg signed [CW-1:0] racq_acc_q[0:63];
   reg signed [CW-1:0] racq_best_q;
   reg signed [CW-1:0] racq_second_q;
   reg [PW-1:0] racq_best_idx_q;
-  reg [2:0] racq_test_q;
+  reg [3:0] racq_test_q;
+  reg signed [EW-1:0] racq_corr_sum_q;
+  reg signed [EW-1:0] racq_best_c_q;
+  reg signed [EW-1:0] racq_second_c_q;
   reg [NCOMP-1:0] racq_pass_q;
   reg [35:0] racq_off_q;
   reg signed [CW-1:0] racq_clock_corr_q;
@@ -166,10 +176,44 @@ module rbx_racq #(
   wire [LW-1:0] racq_len = racq_len_pad[racq_k_q*LW+:LW];
   wire [63:0] racq_seq = racq_seq_pad[racq_k_q*64+:64];
   wire racq_is_clock = (racq_k_q == rdll_rclk_sel);
-  wire signed [CW-1:0] racq_rd_ext = {{(CW - BW) {racq_ram_rdata[BW-1]}}, racq_ram_rdata};
+  wire signed [CW-1:0] racq_rd_ext = {{(CW - BW) {racq_rd_data_s2[BW-1]}}, racq_rd_data_s2};
 
-  // runner-up ratio product
-  wire signed [MUL_P-1:0] racq_ratio_p;
+  // The fold RAM word is registered before the 64 accumulators, because its output alone cannot
+  // drive them within the clock.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      racq_rd_valid_s2 <= 1'b0;
+      racq_rd_data_s2  <= {BW{1'b0}};
+    end else begin
+      racq_rd_valid_s2 <= racq_rd_valid_q;
+      racq_rd_data_s2  <= racq_ram_rdata;
+    end
+  end
+
+  // Ratio test on the correlations less their mean, scaled by L to avoid a divide: L x best - sum
+  // against the ratio times L x second - sum. A DC in Q (a carrier phase error leaks cos(index)
+  // sin(error) into it) and the composite's own mean add the same amount to every phase, which
+  // would otherwise pull the runner-up towards the best.
+  reg signed [MUL_A-1:0] racq_mul_a;
+  reg signed [MUL_B-1:0] racq_mul_b;
+  wire signed [MUL_P-1:0] racq_mul_p;
+
+  always @(*) begin
+    case (racq_test_q)
+      4'd0: begin
+        racq_mul_a = {{(EW - CW) {racq_best_q[CW-1]}}, racq_best_q};
+        racq_mul_b = {{(MUL_B - LW) {1'b0}}, racq_len};
+      end
+      4'd1: begin
+        racq_mul_a = {{(EW - CW) {racq_second_q[CW-1]}}, racq_second_q};
+        racq_mul_b = {{(MUL_B - LW) {1'b0}}, racq_len};
+      end
+      default: begin
+        racq_mul_a = racq_second_c_q;
+        racq_mul_b = {1'b0, racq_ratio};
+      end
+    endcase
+  end
 
   rbx_mul #(
       .A_W(MUL_A),
@@ -179,25 +223,30 @@ module rbx_racq #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(1'b0),
-      .a({racq_second_q[CW-1], racq_second_q}),
-      .b({1'b0, racq_ratio}),
+      .a(racq_mul_a),
+      .b(racq_mul_b),
       // verilator lint_off PINCONNECTEMPTY
       .out_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .p(racq_ratio_p)
+      .p(racq_mul_p)
   );
 
+  // verilator lint_off UNUSEDSIGNAL
+  // L x best and L x second take no more than EW + 1 bits
+  wire signed [MUL_P-1:0] racq_centred = racq_mul_p - {{(MUL_P - EW) {racq_corr_sum_q[EW-1]}}, racq_corr_sum_q};
+  // verilator lint_on UNUSEDSIGNAL
   wire signed [MUL_P-1:0] racq_best_scaled = {
-    {(MUL_P - CW - RBX_RACQ_RATIO_FRAC) {racq_best_q[CW-1]}},
-    racq_best_q,
+    {(MUL_P - EW - RBX_RACQ_RATIO_FRAC) {racq_best_c_q[EW-1]}},
+    racq_best_c_q,
     {RBX_RACQ_RATIO_FRAC{1'b0}}
   };
-  wire racq_ratio_pass = (racq_best_q > 0) && (racq_best_scaled > racq_ratio_p);
+  wire racq_ratio_pass = (racq_best_c_q > 0) && (racq_best_scaled > racq_mul_p);
   wire racq_clock_pass = (racq_best_q >= $signed({1'b0, racq_thr}));
 
   // report: all components passed, and in tracking no offset
   wire racq_all_pass = &racq_pass_q;
   wire racq_no_offset = (racq_off_q == 36'd0);
+  wire racq_window_ok = racq_all_pass & (racq_dll_acq | racq_no_offset);
 
   // load phases: generator phase of the next chip plus the offset, modulo the length
   reg [35:0] racq_target;
@@ -225,6 +274,8 @@ module rbx_racq #(
   reg racq_last_ok_q;
   reg [15:0] racq_windows_q;
   reg [15:0] racq_fails_q;
+  reg [RBX_RACQ_LOSS_WIN_W-1:0] racq_miss_q;
+  wire racq_loss_reached = ({1'b0, racq_miss_q} + 5'd1 >= {1'b0, racq_loss_win});
   integer p;
 
   always @(posedge clk or negedge rst_n) begin
@@ -246,7 +297,10 @@ module rbx_racq #(
       racq_best_q <= {CW{1'b0}};
       racq_second_q <= {CW{1'b0}};
       racq_best_idx_q <= {PW{1'b0}};
-      racq_test_q <= 3'd0;
+      racq_test_q <= 4'd0;
+      racq_corr_sum_q <= {EW{1'b0}};
+      racq_best_c_q <= {EW{1'b0}};
+      racq_second_c_q <= {EW{1'b0}};
       racq_pass_q <= {NCOMP{1'b0}};
       racq_off_q <= 36'd0;
       racq_clock_corr_q <= {CW{1'b0}};
@@ -260,6 +314,7 @@ module rbx_racq #(
       racq_last_ok_q <= 1'b0;
       racq_windows_q <= 16'd0;
       racq_fails_q <= 16'd0;
+      racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
       racq_report_q <= 1'b0;
       for (p = 0; p < 64; p = p + 1) racq_acc_q[p] <= {CW{1'b0}};
     end else begin
@@ -275,6 +330,7 @@ module rbx_racq #(
         racq_st_q <= RBX_RACQ_ST_IDLE;
         racq_rmw_busy_q <= 1'b0;
         racq_load_step_q <= 2'd0;
+        racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
       end else begin
         case (racq_st_q)
           RBX_RACQ_ST_IDLE: begin
@@ -327,6 +383,7 @@ module rbx_racq #(
                 racq_best_q <= {1'b1, {(CW - 1) {1'b0}}};
                 racq_second_q <= {1'b1, {(CW - 1) {1'b0}}};
                 racq_best_idx_q <= {PW{1'b0}};
+                racq_corr_sum_q <= {EW{1'b0}};
                 for (p = 0; p < 64; p = p + 1) racq_acc_q[p] <= {CW{1'b0}};
                 if (racq_len < 7'd2) begin
                   racq_pass_q[racq_k_q] <= 1'b1;
@@ -343,7 +400,7 @@ module rbx_racq #(
                   racq_j_q <= racq_j_q + 7'd1;
                   racq_rd_valid_q <= 1'b1;
                 end
-                if (racq_rd_valid_q) begin
+                if (racq_rd_valid_s2) begin
                   for (p = 0; p < 64; p = p + 1) begin
                     if (p < racq_len) begin
                       if (racq_rot_q[p]) racq_acc_q[p] <= racq_acc_q[p] + racq_rd_ext;
@@ -352,7 +409,7 @@ module rbx_racq #(
                       else racq_rot_q[p] <= racq_rot_q[(p+1)&63];
                     end
                   end
-                end else if (racq_j_q != 7'd0) begin
+                end else if (racq_j_q != 7'd0 && !racq_rd_valid_q) begin
                   racq_j_q  <= 7'd0;
                   racq_ev_q <= EV_SCAN;
                 end
@@ -361,6 +418,7 @@ module rbx_racq #(
               // correlations stream out of accumulator 0, phase index in racq_j_q
               EV_SCAN: begin
                 for (p = 0; p < 63; p = p + 1) racq_acc_q[p] <= racq_acc_q[p+1];
+                racq_corr_sum_q <= racq_corr_sum_q + {{(EW - CW) {racq_acc_q[0][CW-1]}}, racq_acc_q[0]};
                 if (racq_acc_q[0] > racq_best_q) begin
                   racq_second_q <= racq_best_q;
                   racq_best_q <= racq_acc_q[0];
@@ -370,14 +428,17 @@ module rbx_racq #(
                 end
                 if (racq_j_q + 7'd1 >= racq_len) begin
                   racq_ev_q   <= EV_TEST;
-                  racq_test_q <= 3'd0;
+                  racq_test_q <= 4'd0;
                 end
                 racq_j_q <= racq_j_q + 7'd1;
               end
 
+              // L x best at test 3, L x second at test 4, the ratio product at test 8
               EV_TEST: begin
-                racq_test_q <= racq_test_q + 3'd1;
-                if (racq_test_q == 3'd3) begin
+                racq_test_q <= racq_test_q + 4'd1;
+                if (racq_test_q == 4'd3) racq_best_c_q <= racq_centred[EW-1:0];
+                if (racq_test_q == 4'd4) racq_second_c_q <= racq_centred[EW-1:0];
+                if (racq_test_q == 4'd8) begin
                   racq_pass_q[racq_k_q] <= racq_is_clock ? racq_clock_pass : racq_ratio_pass;
                   racq_off_q[racq_k_q*PW+:PW] <= racq_best_idx_q;
                   if (racq_is_clock) racq_clock_corr_q <= racq_best_q;
@@ -414,6 +475,7 @@ module rbx_racq #(
                   racq_evt_done_q <= 1'b1;
                   racq_last_ok_q <= 1'b1;
                   racq_windows_q <= racq_windows_q + 16'd1;
+                  racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
                   racq_report_q <= 1'b1;
                   racq_load_step_q <= 2'd0;
                   racq_chips_q <= 24'd0;
@@ -422,12 +484,13 @@ module rbx_racq #(
               endcase
             end else begin
               racq_done_q <= 1'b1;
-              racq_ok_q <= racq_all_pass & (racq_dll_acq | racq_no_offset);
-              racq_evt_fail_q <= ~(racq_all_pass & (racq_dll_acq | racq_no_offset));
-              racq_last_ok_q <= racq_all_pass & (racq_dll_acq | racq_no_offset);
+              racq_ok_q <= racq_window_ok | (racq_dll_track & ~racq_loss_reached);
+              racq_evt_fail_q <= ~racq_window_ok;
+              racq_last_ok_q <= racq_window_ok;
               racq_windows_q <= racq_windows_q + 16'd1;
-              if (!(racq_all_pass & (racq_dll_acq | racq_no_offset)))
-                racq_fails_q <= racq_fails_q + 16'd1;
+              if (racq_window_ok) racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
+              else if (racq_miss_q != {RBX_RACQ_LOSS_WIN_W{1'b1}}) racq_miss_q <= racq_miss_q + 4'd1;
+              if (!racq_window_ok) racq_fails_q <= racq_fails_q + 16'd1;
               racq_report_q <= 1'b1;
               racq_chips_q <= 24'd0;
               racq_st_q <= RBX_RACQ_ST_FOLD;
@@ -463,6 +526,7 @@ module rbx_racq #(
     racq_stat[32*RBX_RACQ_S_STATE+RBX_RACQ_STATE_OK] = racq_last_ok_q;
     racq_stat[32*RBX_RACQ_S_STATE+RBX_RACQ_STATE_SAT] = racq_sat_seen_q;
     racq_stat[32*RBX_RACQ_S_STATE+RBX_RACQ_STATE_PASS_LSB+:NCOMP] = racq_pass_q;
+    racq_stat[32*RBX_RACQ_S_STATE+RBX_RACQ_STATE_MISS_LSB+:RBX_RACQ_LOSS_WIN_W] = racq_miss_q;
     for (k = 0; k < 4; k = k + 1) begin
       racq_stat[32*RBX_RACQ_S_OFFSET_A+8*k+:PW] = racq_off_q[k*PW+:PW];
     end

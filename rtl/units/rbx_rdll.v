@@ -60,34 +60,34 @@ module rbx_rdll #(
   wire [15:0] rdll_unused_i = wo_i;
   // verilator lint_on UNUSEDSIGNAL
 
-  // active configuration
-  reg [32*NCFG-1:0] cfg_active_q;
-  reg cfg_run_q;
+  // active configuration, taken at the end of a dump
+  wire [32*NCFG-1:0] rdll_cfg;
   wire rdll_dump_valid;
-  wire rdll_en = cfg_active_q[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_EN];
-  wire cfg_idle = ~rdll_en | ~cfg_shadow[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_EN];
 
-  assign cfg_ack = cfg_run_q & cfg_pending & ~cfg_reload & (rdll_dump_valid | cfg_idle);
+  rbx_cfg_active #(
+      .NCFG     (NCFG),
+      .CFG_RESET(RBX_RDLL_CFG_RESET),
+      .EN_BIT   (32 * RBX_RDLL_W_CTRL + RBX_RDLL_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (rdll_dump_valid),
+      .idle         (1'b0),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      // the unit reads its settings from the active copy alone
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (rdll_cfg)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_run_q <= 1'b0;
-    end else begin
-      cfg_run_q <= 1'b1;
-    end
-  end
+  wire rdll_en = rdll_cfg[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_EN];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_active_q <= {32 * NCFG{1'b0}};
-    end else if (cfg_reload) begin
-      cfg_active_q <= cfg_committed;
-    end else if (cfg_ack) begin
-      cfg_active_q <= cfg_shadow;
-    end
-  end
-
-  wire [31:0] rdll_ctrl = cfg_active_q[32*RBX_RDLL_W_CTRL+:32];
+  wire [31:0] rdll_ctrl = rdll_cfg[32*RBX_RDLL_W_CTRL+:32];
   wire rdll_quarter = rdll_ctrl[RBX_RDLL_CTRL_QUARTER];
   wire rdll_aid_en = rdll_ctrl[RBX_RDLL_CTRL_AID_EN];
   wire [2:0] rdll_sel = rdll_ctrl[RBX_RDLL_CTRL_RCLK_LSB+:RBX_RDLL_SEL_W];
@@ -98,9 +98,9 @@ module rbx_rdll #(
   wire [7:0] rdll_lock_cnt = rdll_ctrl[RBX_RDLL_CTRL_LOCK_CNT_LSB+:RBX_RDLL_CNT_W];
   wire [7:0] rdll_loss_cnt = rdll_ctrl[RBX_RDLL_CTRL_LOSS_CNT_LSB+:RBX_RDLL_CNT_W];
   wire [39:0] rdll_nominal = {
-    cfg_active_q[32*RBX_RDLL_W_FREQ_HI+:8], cfg_active_q[32*RBX_RDLL_W_FREQ_LO+:32]
+    rdll_cfg[32*RBX_RDLL_W_FREQ_HI+:8], rdll_cfg[32*RBX_RDLL_W_FREQ_LO+:32]
   };
-  wire [19:0] rdll_lock_thr = cfg_active_q[32*RBX_RDLL_W_LOCK_THR+:RBX_RDLL_AMP_W];
+  wire [19:0] rdll_lock_thr = rdll_cfg[32*RBX_RDLL_W_LOCK_THR+:RBX_RDLL_AMP_W];
 
   reg [41:0] rdll_len;
   reg [47:0] rdll_weight;
@@ -109,10 +109,10 @@ module rbx_rdll #(
 
   always @(*) begin
     for (k = 0; k < NCOMP; k = k + 1) begin
-      rdll_len[k*LW+:LW] = cfg_active_q[32*(RBX_RDLL_W_COMP0+k)+RBX_RDLL_COMP_LEN_LSB+:LW];
+      rdll_len[k*LW+:LW] = rdll_cfg[32*(RBX_RDLL_W_COMP0+k)+RBX_RDLL_COMP_LEN_LSB+:LW];
       if (rdll_len[k*LW+:LW] > 7'd64) rdll_len[k*LW+:LW] = 7'd64;
-      rdll_weight[k*WW+:WW] = cfg_active_q[32*(RBX_RDLL_W_COMP0+k)+RBX_RDLL_COMP_WEIGHT_LSB+:WW];
-      rdll_seq[k*64+:64] = cfg_active_q[32*(RBX_RDLL_W_SEQ0+2*k)+:64];
+      rdll_weight[k*WW+:WW] = rdll_cfg[32*(RBX_RDLL_W_COMP0+k)+RBX_RDLL_COMP_WEIGHT_LSB+:WW];
+      rdll_seq[k*64+:64] = rdll_cfg[32*(RBX_RDLL_W_SEQ0+2*k)+:64];
     end
   end
 
@@ -197,13 +197,13 @@ module rbx_rdll #(
       .dump_prompt(rdll_prompt),
       .dump_late(rdll_late),
       .loop_nominal(rdll_nominal),
-      .loop_k1(cfg_active_q[32*RBX_RDLL_W_K1+:22]),
-      .loop_k2(cfg_active_q[32*RBX_RDLL_W_K2+:22]),
+      .loop_k1(rdll_cfg[32*RBX_RDLL_W_K1+:22]),
+      .loop_k2(rdll_cfg[32*RBX_RDLL_W_K2+:22]),
       .loop_aid_en(rdll_aid_en),
-      .loop_aid_ratio(cfg_active_q[32*RBX_RDLL_W_AID+:RBX_RDLL_AID_W]),
+      .loop_aid_ratio(rdll_cfg[32*RBX_RDLL_W_AID+:RBX_RDLL_AID_W]),
       .cpll_freq(cpll_freq),
       .loop_amp_shift(rdll_amp_shift),
-      .loop_amp_floor(cfg_active_q[32*RBX_RDLL_W_AMP_FLOOR+:RBX_RDLL_AMP_W]),
+      .loop_amp_floor(rdll_cfg[32*RBX_RDLL_W_AMP_FLOOR+:RBX_RDLL_AMP_W]),
       .loop_freq(rdll_freq),
       .loop_update(rdll_update),
       .loop_amplitude(rdll_amp),

@@ -122,13 +122,18 @@ module rbx_rdll_loop (
     end
   endfunction
 
-  // prompt amplitude filter, 8 fraction bits below the dump LSB
+  // Prompt amplitude filter, 8 fraction bits below the dump LSB. The difference, the rounded shift
+  // and the sum take a clock each, three clocks after the dump and well before the next one.
   reg signed [A_W-1:0] loop_amp_q;
+  reg signed [A_W:0] loop_amp_diff_s1;
+  reg signed [A_W:0] loop_amp_step_s2;
+  reg loop_amp_s1;
+  reg loop_amp_s2;
+  reg loop_amp_neg_q;
   wire signed [A_W:0] loop_amp_diff = {dump_prompt[DW-1], dump_prompt, {AF{1'b0}}} - {loop_amp_q[A_W-1], loop_amp_q};
-  wire signed [A_W:0] loop_amp_step = amp_round(loop_amp_diff, loop_amp_shift);
   // verilator lint_off UNUSEDSIGNAL
   // the filter output lies between its old value and the prompt, so the top bits repeat the sign
-  wire signed [A_W+1:0] loop_amp_next = {{2{loop_amp_q[A_W-1]}}, loop_amp_q} + {loop_amp_step[A_W], loop_amp_step};
+  wire signed [A_W+1:0] loop_amp_next = {{2{loop_amp_q[A_W-1]}}, loop_amp_q} + {loop_amp_step_s2[A_W], loop_amp_step_s2};
   // verilator lint_on UNUSEDSIGNAL
 
   reg signed [DW:0] loop_el_q;
@@ -136,17 +141,37 @@ module rbx_rdll_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_amp_q <= {A_W{1'b0}};
-      loop_el_q  <= {(DW + 1) {1'b0}};
+      loop_amp_q       <= {A_W{1'b0}};
+      loop_amp_diff_s1 <= {(A_W + 1) {1'b0}};
+      loop_amp_step_s2 <= {(A_W + 1) {1'b0}};
+      loop_amp_s1      <= 1'b0;
+      loop_amp_s2      <= 1'b0;
+      loop_amp_neg_q   <= 1'b0;
+      loop_el_q        <= {(DW + 1) {1'b0}};
     end else if (!loop_en) begin
-      loop_amp_q <= {A_W{1'b0}};
-      loop_el_q  <= {(DW + 1) {1'b0}};
-    end else if (dump_valid) begin
-      loop_amp_q <= loop_amp_next[A_W-1:0];
-      loop_el_q  <= {dump_early[DW-1], dump_early} - {dump_late[DW-1], dump_late};
-    end else if (loop_amp_abs && loop_amp_q[A_W-1]) begin
-      // The loaded composite correlates positively, so the estimate is not left to swing through zero.
-      loop_amp_q <= -loop_amp_q;
+      loop_amp_q     <= {A_W{1'b0}};
+      loop_amp_s1    <= 1'b0;
+      loop_amp_s2    <= 1'b0;
+      loop_amp_neg_q <= 1'b0;
+      loop_el_q      <= {(DW + 1) {1'b0}};
+    end else begin
+      loop_amp_s1 <= dump_valid;
+      loop_amp_s2 <= loop_amp_s1;
+      if (dump_valid) begin
+        loop_amp_diff_s1 <= loop_amp_diff;
+        loop_el_q <= {dump_early[DW-1], dump_early} - {dump_late[DW-1], dump_late};
+      end
+      if (loop_amp_s1) loop_amp_step_s2 <= amp_round(loop_amp_diff_s1, loop_amp_shift);
+
+      // The loaded composite correlates positively, so the estimate is not left to swing through
+      // zero. The sign flip waits until no update is in flight.
+      if (loop_amp_abs) loop_amp_neg_q <= 1'b1;
+      if (loop_amp_s2) begin
+        loop_amp_q <= loop_amp_next[A_W-1:0];
+      end else if (loop_amp_neg_q && !dump_valid && !loop_amp_s1) begin
+        loop_amp_neg_q <= 1'b0;
+        if (loop_amp_q[A_W-1]) loop_amp_q <= -loop_amp_q;
+      end
     end
   end
 
@@ -202,7 +227,7 @@ module rbx_rdll_loop (
     end else if (dump_valid) begin
       loop_step_q <= 4'd1;
     end else if (loop_step_q != 4'd0) begin
-      loop_step_q <= (loop_step_q == 4'd12) ? 4'd0 : loop_step_q + 4'd1;
+      loop_step_q <= (loop_step_q == 4'd13) ? 4'd0 : loop_step_q + 4'd1;
     end
   end
 
@@ -306,11 +331,12 @@ module rbx_rdll_loop (
     end
   endfunction
 
-  // Shifted terms, the integrator sum and the output word each get a clock of their own, because the
-  // variable shifts and the wide sums do not fit one clock together.
+  // Shifted terms, the integrator sum, the control sum, its rounding and the output word each get a
+  // clock of their own, because the variable shifts and the wide sums do not fit one clock together.
   // The terms are below 2^63 (a 16-bit mantissa times an error below 2^23, times at most 2^24), and the
   // output word is below 2^41.
   reg signed [IW:0] loop_term_q;
+  reg signed [MUL_P+IF:0] loop_ctrl_sum_q;
   reg signed [41:0] loop_ctrl_q;
   wire signed [TW-1:0] loop_term_ext = {loop_term_q[IW], loop_term_q};
   wire signed [TW-1:0] loop_int_sum = {{2{loop_int_q[IW-1]}}, loop_int_q} + loop_term_ext;
@@ -318,7 +344,7 @@ module rbx_rdll_loop (
       {{(MUL_P + IF + 1 - IW) {loop_prop_q[IW-1]}}, loop_prop_q};
   // verilator lint_off UNUSEDSIGNAL
   // (I + p) 2^-24 fits 41 bits
-  wire signed [MUL_P+IF:0] loop_ctrl_word = shift_round(loop_ctrl_sum, IF);
+  wire signed [MUL_P+IF:0] loop_ctrl_word = shift_round(loop_ctrl_sum_q, IF);
   // verilator lint_on UNUSEDSIGNAL
   wire signed [MUL_P+IF:0] loop_freq_sum = {{(MUL_P + IF - 41) {loop_ctrl_q[41]}}, loop_ctrl_q} + {{(MUL_P + IF - 41) {loop_aid_q[41]}}, loop_aid_q} +
       {{(MUL_P + IF - 40) {1'b0}}, loop_nominal};
@@ -327,6 +353,7 @@ module rbx_rdll_loop (
     if (!rst_n) begin
       loop_err_q    <= {EW{1'b0}};
       loop_term_q   <= {(IW + 1) {1'b0}};
+      loop_ctrl_sum_q <= {(MUL_P + IF + 1) {1'b0}};
       loop_ctrl_q   <= 42'd0;
       loop_prop_q   <= {IW{1'b0}};
       loop_int_q    <= {IW{1'b0}};
@@ -369,9 +396,12 @@ module rbx_rdll_loop (
           loop_sat_q <= over_int(loop_int_sum);
         end
         4'd11: begin
-          loop_ctrl_q <= loop_ctrl_word[41:0];
+          loop_ctrl_sum_q <= loop_ctrl_sum;
         end
         4'd12: begin
+          loop_ctrl_q <= loop_ctrl_word[41:0];
+        end
+        4'd13: begin
           loop_update_q <= 1'b1;
           if (loop_freq_sum < 0) begin
             loop_freq_q <= 40'd0;

@@ -203,7 +203,29 @@ task automatic rng_uplink_code(input real chip_rate);
 endtask
 
 // Carrier, coherent downlink with ranging, DLL, code acquisition and regeneration from reset.
+// The start and the delay measurement run in processes of their own, which the tasks of the same
+// names call, so that Verilator keeps one copy of each instead of one in every test.
+real rng_start_doppler_hz;
+real rng_start_cn0_dbhz;
+bit rng_start_ranging;
+bit rng_start_req = 1'b0;
+
+always begin
+  wait (rng_start_req);
+  rng_start_now(rng_start_doppler_hz, rng_start_cn0_dbhz, rng_start_ranging);
+  rng_start_req = 1'b0;
+end
+
 task automatic rng_start(input real doppler_hz, input real cn0_dbhz, input bit ranging_on);
+  wait (!rng_start_req);
+  rng_start_doppler_hz = doppler_hz;
+  rng_start_cn0_dbhz = cn0_dbhz;
+  rng_start_ranging = ranging_on;
+  rng_start_req = 1'b1;
+  wait (!rng_start_req);
+endtask
+
+task automatic rng_start_now(input real doppler_hz, input real cn0_dbhz, input bit ranging_on);
   cpll_setup_t setup;
   longint unsigned lock_clocks;
   void'($value$plusargs("RNG_NOMINAL=%f", rng_nominal_clocks));
@@ -430,11 +452,35 @@ task automatic rng_zero(input real lag0, input real lag1, input real half, input
   total = (sum1 == sum0) ? lag0 : lag0 - sum0 * (lag1 - lag0) / (sum1 - sum0);
 endtask
 
+int rng_measure_clocks;
+int rng_measure_segments;
+real rng_measure_mean_ns;
+real rng_measure_spread_ns;
+bit rng_measure_req = 1'b0;
+
+always begin
+  wait (rng_measure_req);
+  rng_measure_delay_now(rng_measure_clocks, rng_measure_segments, rng_measure_mean_ns,
+                        rng_measure_spread_ns);
+  rng_measure_req = 1'b0;
+end
+
+task automatic rng_measure_delay(input int clocks, input int segments, output real mean_ns,
+                                 output real spread_ns);
+  wait (!rng_measure_req);
+  rng_measure_clocks = clocks;
+  rng_measure_segments = segments;
+  rng_measure_req = 1'b1;
+  wait (!rng_measure_req);
+  mean_ns = rng_measure_mean_ns;
+  spread_ns = rng_measure_spread_ns;
+endtask
+
 // Turnaround delay from one recording: coarse peak on a grid of lags, then two passes of the
 // early-minus-late zero, the second within one clock of the first. Returns the delay of the
 // whole recording, the spread of the segment delays (max - min) and the coarse peak.
-task automatic rng_measure_delay(input int clocks, input int segments, output real mean_ns,
-                                 output real spread_ns);
+task automatic rng_measure_delay_now(input int clocks, input int segments, output real mean_ns,
+                                     output real spread_ns);
   string dump_file;
   real chip_clocks;
   int step;

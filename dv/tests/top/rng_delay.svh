@@ -38,7 +38,30 @@ task automatic rng_check_locked(input string what);
   check(!flags[RBX_FLAG_RDLL_LOSS], $sformatf("%s: no loss of code lock", what));
   check(!flags[RBX_FLAG_RDLL_SAT], $sformatf("%s: no DLL saturation", what));
   check(carrier_locked(), $sformatf("%s: carrier lock held", what));
+  check(u_dut.u_rgen_chk.check_count != 0, $sformatf(
+        "%s: regenerated chip count checked in code lock", what));
 endtask
+
+// Doppler and chip rate of a name rng_delay_<doppler>_<rate>, for example rng_delay_m200k_500k
+real rng_point_doppler_hz;
+real rng_point_rate;
+
+function automatic bit rng_delay_point(input string name);
+  string doppler_names[5] = '{"m200k", "m100k", "0", "p100k", "p200k"};
+  real doppler_hz[5] = '{-200.0e3, -100.0e3, 0.0, 100.0e3, 200.0e3};
+  string rate_names[4] = '{"2m", "1m", "500k", "100k"};
+  real rate[4] = '{2.0e6, 1.0e6, 500.0e3, 100.0e3};
+  for (int d = 0; d < 5; d++) begin
+    for (int r = 0; r < 4; r++) begin
+      if (name == {"rng_delay_", doppler_names[d], "_", rate_names[r]}) begin
+        rng_point_doppler_hz = doppler_hz[d];
+        rng_point_rate = rate[r];
+        return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
 
 task automatic test_rng_delay(input real doppler_hz, input real chip_rate);
   longint unsigned lock_clocks;

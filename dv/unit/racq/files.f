@@ -2,6 +2,7 @@
 +incdir+dv/unit/rdll
 rtl/common/rbx_mul.v
 rtl/common/rbx_divu.v
+rtl/common/rbx_cfg_active.v
 rtl/common/rbx_ram_sp.v
 rtl/common/sim/rbx_sram_1p_model.v
 rtl/common/sim/RM_IHPSG13_1P_1024x32_c2_bm_bist.v

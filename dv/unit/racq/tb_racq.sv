@@ -1,4 +1,4 @@
-// rbx_racq with rbx_rdll: six-component acquisition, wrong phase, composite wrap, noise alone, core reset, saturated bins (1.6 M clocks)
+// rbx_racq with rbx_rdll: six-component acquisition, short disturbance, wrong phase, composite wrap, noise alone, core reset, saturated bins (1.8 M clocks)
 module tb_racq;
 
   // verilator lint_off UNUSEDPARAM
@@ -407,6 +407,21 @@ module tb_racq;
       failures++;
     end else begin
       $display("commit in tracking: taken at the end of a window");
+    end
+
+    // A component moved for one window length fails at most two windows in a row, which the
+    // default of three failed windows before loss rides through.
+    clear_counts();
+    sig_offset[3] = sig_offset[3] + 4;
+    repeat (1536 * 32) @(posedge clk);
+    sig_offset[3] = sig_offset[3] - 4;
+    repeat (3 * 1536 * 32) @(posedge clk);
+    if (n_fail == 0 || n_loss != 0 || !rdll_code_lock) begin
+      $display("short disturbance: %0d failed windows, %0d losses, lock %0d", n_fail, n_loss,
+               rdll_code_lock);
+      failures++;
+    end else begin
+      $display("short disturbance: %0d failed windows, code lock kept", n_fail);
     end
 
     // the uplink moves one component by four chips: the tracking check must drop code lock

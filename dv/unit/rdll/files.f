@@ -2,6 +2,7 @@
 +incdir+dv/unit/rdll
 rtl/common/rbx_mul.v
 rtl/common/rbx_divu.v
+rtl/common/rbx_cfg_active.v
 rtl/units/rbx_rdll_edge_rom.v
 rtl/units/rbx_rdll_gen.v
 rtl/units/rbx_rdll_corr.v
