@@ -1,0 +1,21 @@
+# Telecommand bench at full length (outside CI)
+#
+#   make -C dv/bench/tcd full    every run of full.list in the simulator
+#   make -C dv/bench/tcd cases   regenerate the case table from BPSK theory and the loop numerics
+
+ROOT := $(abspath ../../..)
+OUT ?= $(ROOT)/build/bench-tcd
+ENGINES ?= sim
+FULL_TIMEOUT ?= 14400
+
+include $(ROOT)/tools/flow.mk
+
+.PHONY: full cases
+
+full:
+	cd $(ROOT) && TEST_LIST=dv/bench/tcd/full.list TEST_OUT=$(OUT)/full \
+	  TEST_TIMEOUT=$(FULL_TIMEOUT) ENGINES="$(ENGINES)" dv/tests/run.sh
+	grep -h '^TCD_' $(OUT)/full/*/*.log
+
+cases:
+	cd $(ROOT)/dv/model && python3 tcd_bench_cases.py --write $(ROOT)/dv/tests/cases/tcd_bench_cases.svh

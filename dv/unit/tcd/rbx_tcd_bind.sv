@@ -1,0 +1,26 @@
+// rbx_tcd checker for the unit testbenches
+bind rbx_tcd rbx_tcd_chk u_tcd_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_reload  (cfg_reload),
+    .cfg_pending (cfg_pending),
+    .cfg_ack     (cfg_ack),
+    .active_en   (tcd_en_bit),
+    .shadow_en   (cfg_shadow[0]),
+    .range_err   (tcd_range_err),
+    .sym_start   (tcd_sym_start),
+    .run         (tcd_run),
+    .bit_lock    (tcd_bit_lock),
+    .soft_valid  (tcd_soft_valid),
+    .fifo_count  (tcd_fifo_count),
+    .tc_tdata    (tc_tdata),
+    .tc_tvalid   (tc_tvalid),
+    .tc_tready   (tc_tready),
+    .tc_bit      (tc_bit),
+    .tc_clk      (tc_clk),
+    .tc_lock     (tc_lock),
+    .evt_lock    (evt_lock),
+    .evt_loss    (evt_loss),
+    .evt_fifo_ovf(evt_fifo_ovf),
+    .evt_sat     (evt_sat)
+);

@@ -1,0 +1,200 @@
+// rbx_tcd_loop: error, soft value, integrator and frequency word against an integer model (60 k clocks)
+module tb_tcd_loop;
+
+  localparam int TRIALS = 300;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  reg loop_en = 1'b0;
+  reg dump_valid = 1'b0;
+  reg dump_amp_update = 1'b1;
+  reg [24:0] dump_error = '0;
+  reg [23:0] dump_amp = '0;
+  reg [23:0] dump_scale = '0;
+  reg [39:0] loop_nominal = '0;
+  reg [21:0] loop_k1 = '0;
+  reg [21:0] loop_k2 = '0;
+  reg loop_aid_en = 1'b0;
+  reg [23:0] loop_aid_ratio = '0;
+  reg [39:0] cpll_freq = '0;
+  reg [3:0] loop_amp_shift = 4'd0;
+  reg [23:0] loop_amp_floor = 24'd0;
+  wire [39:0] loop_freq;
+  wire loop_update;
+  wire [23:0] loop_amplitude;
+  wire [23:0] loop_error;
+  wire [23:0] loop_recip;
+  wire [63:0] loop_integ;
+  wire [5:0] loop_soft;
+  wire loop_soft_valid;
+  wire loop_sat;
+
+  rbx_tcd_loop dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .loop_en(loop_en),
+      .dump_valid(dump_valid),
+      .dump_amp_update(dump_amp_update),
+      .dump_error(dump_error),
+      .dump_amp(dump_amp),
+      .dump_scale(dump_scale),
+      .loop_nominal(loop_nominal),
+      .loop_k1(loop_k1),
+      .loop_k2(loop_k2),
+      .loop_aid_en(loop_aid_en),
+      .loop_aid_ratio(loop_aid_ratio),
+      .cpll_freq(cpll_freq),
+      .loop_amp_shift(loop_amp_shift),
+      .loop_amp_floor(loop_amp_floor),
+      .loop_freq(loop_freq),
+      .loop_update(loop_update),
+      .loop_amplitude(loop_amplitude),
+      .loop_error(loop_error),
+      .loop_recip(loop_recip),
+      .loop_integ(loop_integ),
+      .loop_soft(loop_soft),
+      .loop_soft_valid(loop_soft_valid),
+      .loop_sat(loop_sat)
+  );
+
+  int errors = 0;
+
+  // round half to even of value / 2^shift
+  function automatic longint round_div(input longint value, input int shift);
+    longint quo;
+    longint rem;
+    longint half;
+    begin
+      if (shift <= 0) return value <<< (-shift);
+      quo  = value >>> shift;
+      rem  = value - (quo <<< shift);
+      half = 64'sd1 <<< (shift - 1);
+      if (rem > half || (rem == half && quo[0])) quo = quo + 1;
+      return quo;
+    end
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint lo, input longint hi);
+    return (value < lo) ? lo : (value > hi) ? hi : value;
+  endfunction
+
+  // 128-bit product rounding for the aid term
+  function automatic longint aid_model(input logic signed [39:0] freq, input logic signed [23:0] ratio);
+    logic signed [127:0] p;
+    logic signed [127:0] quo;
+    logic signed [127:0] rem;
+    begin
+      p   = 128'(freq) * 128'(ratio);
+      quo = p >>> 32;
+      rem = p - (quo <<< 32);
+      if (rem > (128'sd1 <<< 31) || (rem == (128'sd1 <<< 31) && quo[0])) quo = quo + 1;
+      return longint'(quo);
+    end
+  endfunction
+
+  function automatic longint term_model(input longint product, input int shift);
+    return (shift <= 24) ? (product <<< (24 - shift)) : round_div(product, shift - 24);
+  endfunction
+
+  longint model_int = 0;
+  longint model_freq;
+  longint recip;
+  longint err_model;
+  longint soft_model;
+  longint prop;
+  longint aid;
+  longint den;
+  int amp_value;
+  int k1_mant;
+  int k1_shift;
+  int k2_mant;
+  int k2_shift;
+  int checked = 0;
+
+  task automatic dump(input int error_value, input int amp_in, input int scale_value);
+    begin
+      @(negedge clk);
+      dump_error = 25'(error_value);
+      dump_amp   = 24'(amp_in);
+      dump_scale = 24'(scale_value);
+      dump_valid = 1'b1;
+      @(negedge clk);
+      dump_valid = 1'b0;
+    end
+  endtask
+
+  initial begin
+    int e_value;
+    int s_value;
+    void'($urandom(11));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    loop_nominal = 40'd1099511628;
+    loop_en = 1'b1;
+    for (int t = 0; t < TRIALS; t++) begin
+      // amplitude from 16 to 2^22 with a log-uniform spread, floor sometimes above it
+      amp_value = 16 << $urandom_range(0, 18);
+      amp_value = amp_value + $urandom_range(0, amp_value - 1);
+      loop_amp_floor = (t % 5 == 0) ? 24'($urandom_range(0, 4000)) : 24'd0;
+      k1_mant = $urandom_range(1, 65535);
+      k1_shift = $urandom_range(0, 40);
+      k2_mant = $urandom_range(1, 65535);
+      k2_shift = $urandom_range(10, 48);
+      loop_k1 = {6'(k1_shift), 16'(k1_mant)};
+      loop_k2 = {6'(k2_shift), 16'(k2_mant)};
+      loop_aid_en = (t % 3 != 0);
+      loop_aid_ratio = 24'($urandom());
+      cpll_freq = {8'($urandom()), 32'($urandom())};
+      // first dump sets the amplitude, the second is checked
+      dump(0, amp_value, 0);
+      repeat (132) @(posedge clk);
+      e_value = $signed(25'($urandom())) >>> $urandom_range(0, 20);
+      s_value = $signed(24'($urandom())) >>> $urandom_range(0, 20);
+      den = clamp(amp_value, (loop_amp_floor < 64) ? 64 : loop_amp_floor, 1 << 30);
+      recip = (64'sd1 <<< 29) / den;
+      if (recip > 24'h7FFFFF) recip = 24'h7FFFFF;
+      err_model = clamp(round_div(longint'(e_value) * recip, 13), -(1 << 17), 1 << 17);
+      soft_model = clamp(round_div(longint'(s_value) * recip, 26), -31, 31);
+      if (soft_model == 0) soft_model = (s_value < 0) ? -1 : 1;
+      prop = term_model(longint'(k1_mant) * err_model, k1_shift);
+      model_int = model_int + term_model(longint'(k2_mant) * err_model, k2_shift);
+      aid = loop_aid_en ? aid_model($signed(cpll_freq), $signed(loop_aid_ratio)) : 0;
+      model_freq = clamp(longint'(loop_nominal) + aid + round_div(model_int + prop, 24), 0,
+                         (64'sd1 <<< 40) - 1);
+      dump(e_value, amp_value, s_value);
+      fork
+        begin
+          @(posedge clk iff loop_soft_valid);
+          if (loop_soft !== 6'(soft_model)) begin
+            errors++;
+            if (errors < 8) $display("trial %0d: soft %0d, model %0d", t, $signed(loop_soft), soft_model);
+          end
+        end
+        begin
+          @(posedge clk iff loop_update);
+          @(posedge clk);
+          if ($signed(loop_error) != err_model || $signed(loop_integ) != model_int || loop_freq != 40'(model_freq)) begin
+            errors++;
+            if (errors < 8)
+              $display("trial %0d: error %0d/%0d integ %0d/%0d freq %0d/%0d", t, $signed(loop_error), err_model,
+                       $signed(loop_integ), model_int, loop_freq, model_freq);
+          end
+        end
+      join
+      // the integrator keeps growing across trials; restart it before it nears its limit
+      if (model_int > (64'sd1 <<< 60) || model_int < -(64'sd1 <<< 60)) begin
+        loop_en = 1'b0;
+        repeat (2) @(posedge clk);
+        loop_en = 1'b1;
+        model_int = 0;
+      end
+      checked++;
+    end
+    if (errors == 0) $display("TEST PASSED: tcd_loop");
+    else $display("TEST FAILED: tcd_loop: %0d of %0d trials differ from the model", errors, checked);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,249 @@
+// Symbol NCO, integrate-and-dump and DTTL of the telecommand demodulator
+//
+// The 40-bit symbol NCO advances on every clock, and a symbol starts with the first 1 Msps arm sample
+// after it wraps. The I arm is summed over the symbol and from mid-symbol to mid-symbol, the Q arm over
+// the symbol for the lock detector. At each symbol end the dumps are scaled by 2^-sym_shift, and the
+// DTTL error (mid-symbol dump times half the sign change) goes to the loop, which also forms the soft bit.
+module rbx_tcd_dttl (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        dttl_en,
+    input  wire        arm_valid,
+    input  wire [16:0] arm_i,
+    input  wire [16:0] arm_q,
+    input  wire [39:0] dttl_nominal,
+    input  wire [ 3:0] dttl_shift,
+    input  wire [21:0] dttl_k1,
+    input  wire [21:0] dttl_k2,
+    input  wire [ 3:0] dttl_amp_shift,
+    input  wire [23:0] dttl_amp_floor,
+    output wire        sym_start,
+    output wire        sym_half,
+    output wire        dump_valid,
+    output wire [23:0] dump_i,
+    output wire [23:0] dump_q,
+    output wire [ 5:0] soft_bit,
+    output wire        soft_valid,
+    output wire [39:0] dttl_freq,
+    output wire [23:0] dttl_amplitude,
+    output wire        dttl_sat
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the include file defines more names than this module uses
+  `include "rbx_tcd_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer AW = RBX_TCD_ARM_W;
+  localparam integer SW = RBX_TCD_SYM_ACC_W;
+  localparam integer DW = RBX_TCD_DUMP_W;
+  localparam signed [SW-1:0] DUMP_MAX = (1 <<< (DW - 1)) - 1;
+  localparam signed [SW-1:0] DUMP_MIN = -(1 <<< (DW - 1));
+
+  // convergent right shift by 3 to 9
+  function automatic signed [SW-1:0] dump_round(input signed [SW-1:0] value,
+                                                input [3:0] shift_code);
+    reg signed [SW-1:0] quo;
+    reg [SW-1:0] rem;
+    reg [SW-1:0] half;
+    integer shift;
+    begin
+      shift = {28'd0, shift_code};
+      quo   = value >>> shift;
+      rem   = value & ((({{(SW - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
+      half  = {{(SW - 1) {1'b0}}, 1'b1} << (shift - 1);
+      if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
+      dump_round = quo;
+    end
+  endfunction
+
+  // symbol NCO
+  wire [39:0] dttl_freq_now;
+  reg [39:0] dttl_phase_q;
+  wire [40:0] dttl_phase_sum = {1'b0, dttl_phase_q} + {1'b0, dttl_freq_now};
+  wire dttl_wrap = dttl_phase_sum[40];
+  wire dttl_mid = ~dttl_phase_q[39] & dttl_phase_sum[39];
+  reg dttl_wrap_pend_q;
+  reg dttl_mid_pend_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_phase_q     <= 40'd0;
+      dttl_wrap_pend_q <= 1'b0;
+      dttl_mid_pend_q  <= 1'b0;
+    end else if (!dttl_en) begin
+      dttl_phase_q     <= 40'd0;
+      dttl_wrap_pend_q <= 1'b0;
+      dttl_mid_pend_q  <= 1'b0;
+    end else begin
+      dttl_phase_q     <= dttl_phase_sum[39:0];
+      dttl_wrap_pend_q <= ~arm_valid & (dttl_wrap_pend_q | dttl_wrap);
+      dttl_mid_pend_q  <= ~arm_valid & (dttl_mid_pend_q | dttl_mid);
+    end
+  end
+
+  wire dttl_start = dttl_en & arm_valid & (dttl_wrap_pend_q | dttl_wrap);
+  wire dttl_mid_start = dttl_en & arm_valid & (dttl_mid_pend_q | dttl_mid);
+
+  // integrate and dump
+  wire signed [SW-1:0] dttl_arm_i = {{(SW - AW) {arm_i[AW-1]}}, arm_i};
+  wire signed [SW-1:0] dttl_arm_q = {{(SW - AW) {arm_q[AW-1]}}, arm_q};
+  reg signed [SW-1:0] dttl_acc_i_q;
+  reg signed [SW-1:0] dttl_acc_q_q;
+  reg signed [SW-1:0] dttl_acc_m_q;
+  reg signed [SW-1:0] dttl_sum_i_q;
+  reg signed [SW-1:0] dttl_sum_q_q;
+  reg signed [SW-1:0] dttl_sum_m_q;
+  reg dttl_dump_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_acc_i_q <= {SW{1'b0}};
+      dttl_acc_q_q <= {SW{1'b0}};
+      dttl_acc_m_q <= {SW{1'b0}};
+      dttl_sum_i_q <= {SW{1'b0}};
+      dttl_sum_q_q <= {SW{1'b0}};
+      dttl_sum_m_q <= {SW{1'b0}};
+      dttl_dump_q  <= 1'b0;
+    end else if (!dttl_en) begin
+      dttl_acc_i_q <= {SW{1'b0}};
+      dttl_acc_q_q <= {SW{1'b0}};
+      dttl_acc_m_q <= {SW{1'b0}};
+      dttl_sum_i_q <= {SW{1'b0}};
+      dttl_sum_q_q <= {SW{1'b0}};
+      dttl_sum_m_q <= {SW{1'b0}};
+      dttl_dump_q  <= 1'b0;
+    end else begin
+      dttl_dump_q <= dttl_start;
+      if (dttl_start) begin
+        dttl_sum_i_q <= dttl_acc_i_q;
+        dttl_sum_q_q <= dttl_acc_q_q;
+        dttl_acc_i_q <= dttl_arm_i;
+        dttl_acc_q_q <= dttl_arm_q;
+      end else if (arm_valid) begin
+        dttl_acc_i_q <= dttl_acc_i_q + dttl_arm_i;
+        dttl_acc_q_q <= dttl_acc_q_q + dttl_arm_q;
+      end
+      if (dttl_mid_start) begin
+        dttl_sum_m_q <= dttl_acc_m_q;
+        dttl_acc_m_q <= dttl_arm_i;
+      end else if (arm_valid) begin
+        dttl_acc_m_q <= dttl_acc_m_q + dttl_arm_i;
+      end
+    end
+  end
+
+  // scaled dumps
+  wire signed [SW-1:0] dttl_round_i = dump_round(dttl_sum_i_q, dttl_shift);
+  wire signed [SW-1:0] dttl_round_q = dump_round(dttl_sum_q_q, dttl_shift);
+  wire signed [SW-1:0] dttl_round_m = dump_round(dttl_sum_m_q, dttl_shift);
+
+  function automatic signed [DW-1:0] dump_limit(input signed [SW-1:0] value);
+    begin
+      if (value > DUMP_MAX) dump_limit = DUMP_MAX[DW-1:0];
+      else if (value < DUMP_MIN) dump_limit = DUMP_MIN[DW-1:0];
+      else dump_limit = value[DW-1:0];
+    end
+  endfunction
+
+  function automatic over_dump(input signed [SW-1:0] value);
+    begin
+      over_dump = (value > DUMP_MAX) || (value < DUMP_MIN);
+    end
+  endfunction
+
+  reg signed [DW-1:0] dttl_i_q;
+  reg signed [DW-1:0] dttl_q_q;
+  reg signed [DW-1:0] dttl_m_q;
+  reg dttl_scaled_q;
+  reg dttl_dump_sat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_i_q        <= {DW{1'b0}};
+      dttl_q_q        <= {DW{1'b0}};
+      dttl_m_q        <= {DW{1'b0}};
+      dttl_scaled_q   <= 1'b0;
+      dttl_dump_sat_q <= 1'b0;
+    end else begin
+      dttl_scaled_q   <= dttl_dump_q & dttl_en;
+      dttl_dump_sat_q <= 1'b0;
+      if (dttl_dump_q) begin
+        dttl_i_q <= dump_limit(dttl_round_i);
+        dttl_q_q <= dump_limit(dttl_round_q);
+        dttl_m_q <= dump_limit(dttl_round_m);
+        dttl_dump_sat_q <= dttl_en & (over_dump(
+            dttl_round_i
+        ) | over_dump(
+            dttl_round_q
+        ) | over_dump(
+            dttl_round_m
+        ));
+      end
+    end
+  end
+
+  // timing error: mid-symbol dump times half the sign change
+  reg dttl_sign_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_sign_prev_q <= 1'b0;
+    end else if (dttl_scaled_q) begin
+      dttl_sign_prev_q <= dttl_i_q[DW-1];
+    end
+  end
+
+  wire [DW:0] dttl_m_ext = {dttl_m_q[DW-1], dttl_m_q};
+  wire [DW:0] dttl_error = (dttl_i_q[DW-1] == dttl_sign_prev_q) ? {(DW + 1) {1'b0}} :
+      dttl_i_q[DW-1] ? -dttl_m_ext : dttl_m_ext;
+  wire [DW-1:0] dttl_abs_i = dttl_i_q[DW-1] ? -dttl_i_q : dttl_i_q;
+  wire [DW-1:0] dttl_amp_in = (dttl_i_q == DUMP_MIN[DW-1:0]) ? DUMP_MAX[DW-1:0] : dttl_abs_i;
+
+  // loop
+  wire dttl_loop_sat;
+  // verilator lint_off UNUSEDSIGNAL
+  // the error, reciprocal and integrator are only observed by the testbench
+  wire dttl_update;
+  wire [23:0] dttl_err;
+  wire [23:0] dttl_recip;
+  wire [63:0] dttl_integ;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rbx_tcd_loop u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .loop_en        (dttl_en),
+      .dump_valid     (dttl_scaled_q),
+      .dump_amp_update(1'b1),
+      .dump_error     (dttl_error),
+      .dump_amp       (dttl_amp_in),
+      .dump_scale     (dttl_i_q),
+      .loop_nominal   (dttl_nominal),
+      .loop_k1        (dttl_k1),
+      .loop_k2        (dttl_k2),
+      .loop_aid_en    (1'b0),
+      .loop_aid_ratio (24'd0),
+      .cpll_freq      (40'd0),
+      .loop_amp_shift (dttl_amp_shift),
+      .loop_amp_floor (dttl_amp_floor),
+      .loop_freq      (dttl_freq_now),
+      .loop_update    (dttl_update),
+      .loop_amplitude (dttl_amplitude),
+      .loop_error     (dttl_err),
+      .loop_recip     (dttl_recip),
+      .loop_integ     (dttl_integ),
+      .loop_soft      (soft_bit),
+      .loop_soft_valid(soft_valid),
+      .loop_sat       (dttl_loop_sat)
+  );
+
+  assign sym_start  = dttl_start;
+  assign sym_half   = dttl_phase_q[39];
+  assign dump_valid = dttl_scaled_q;
+  assign dump_i     = dttl_i_q;
+  assign dump_q     = dttl_q_q;
+  assign dttl_freq  = dttl_freq_now;
+  assign dttl_sat   = dttl_loop_sat | dttl_dump_sat_q;
+
+endmodule
