@@ -85,5 +85,73 @@ steps and compares every output with the formula above, 5 clocks later. Over 770
 about 830 edge clocks the largest edge error was 1 LSB, the delay was 5 clocks throughout, muting
 followed code lock within the same delay, and the chip-count checker never fired.
 
-The transparent build (BUILD = 1) is not built yet. With that value the unit stays disabled and
-its outputs are zero.
+Transparent build
+-----------------
+
+In the transparent build the angle of each 8 Msps wipe-off sample is filtered and scaled instead.
+rbx_cordic takes the angle in 16 vectoring stages on 29-bit x and y (ten guard bits below the
+input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle for every
+vector of magnitude 256 or more. The FIR coefficients are 18-bit words with 17 fraction bits,
+generated and checked by ``dv/model/gen_rgen_transp.py``, which also writes the expected tone
+response of the unit test. Their absolute sum is 3.18, so the FIR output stays below 2^16.7
+phase LSB and no FIR word can overflow. The CIC works modulo 2^31 throughout, which is exact
+because its output is bounded by its input limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 26 26
+
+   * - point
+     - mode
+     - added error
+     - range
+   * - angle to 2^-16 cycle
+     - half even, from 2^-22 cycle
+     - 1 LSB peak, including the CORDIC residue
+     - full cycle, wraps at plus or minus pi
+   * - FIR sum to 2 fraction bits
+     - half even
+     - 0.125 phase LSB
+     - below 2^18.7 in quarter LSB
+   * - gain product to 1/16 rng_data LSB (drop 12)
+     - half even, then saturation at plus or minus 2047 x 16
+     - 1/32 rng_data LSB, or the clipping counted in STATE.SAT
+     - 16 bits
+   * - interpolator output to rng_data (drop 19)
+     - half even
+     - 0.5 rng_data LSB
+     - plus or minus 2047
+
+All four roundings are unbiased and none of them sits inside a loop, so they only add white noise
+to the turnaround and cannot move its delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - step
+   * - t
+     - wo_valid, wo_i and wo_q
+   * - t + 1 to t + 18
+     - angle (turn into the right half-plane, 16 stages, rounding)
+   * - t + 19 to t + 26
+     - FIR, three products a clock on the pre-added taps
+   * - t + 22 to t + 30
+     - products summed, FIR output rounded
+   * - t + 31 to t + 34
+     - gain product, rounding and saturation
+   * - t + 35 to t + 40
+     - six combs at the sample rate
+   * - t + 41 to t + 47
+     - six integrators at 64 MHz, rounding and the gate, rng_data
+
+The first output that a sample reaches is in clock t + 47 (RBX_RGEN_T_LAT). The FIR centre is 23
+samples (184 clocks) back and the CIC centre 21 clocks on, so the response to the sample in clock t
+is centred on clock t + 252 (RBX_RGEN_T_DELAY).
+
+tb_rgen_transp checks the angle of every sample against atan2 within 1 LSB, every rng_data value
+against an integer model of the FIR, gain, saturation and CIC driven by the unit's angles, and the
+response to eight tones against the generator's model. In the passband (62.5 kHz to 2 MHz) the
+gains agree with the model within 0.03% and the measured delay is 252.000 clocks at every tone,
+and the tones at 3 and 3.5 MHz are below the output LSB. ``tb_cordic_random`` checks 41000
+random and corner vectors, whose worst angle error was 1 LSB.

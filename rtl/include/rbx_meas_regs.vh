@@ -33,3 +33,16 @@ localparam integer RBX_MEAS_SEQ_NUM_LSB = 0;
 localparam integer RBX_MEAS_SEQ_NUM_W = 16;
 localparam integer RBX_MEAS_SEQ_PPS = 16;
 localparam integer RBX_MEAS_SEQ_SW = 17;
+localparam integer RBX_MEAS_SEQ_LOST = 18;
+
+// STATE word fields
+localparam integer RBX_MEAS_STATE_EN = 0;
+localparam integer RBX_MEAS_STATE_PPS_EN = 1;
+localparam integer RBX_MEAS_STATE_UNREAD = 2;
+localparam integer RBX_MEAS_STATE_BUILD_LSB = 4;
+
+// snapshot widths, and the clocks from the edge that samples pps high to the latch clock
+localparam integer RBX_MEAS_CYCLES_W = 32;
+localparam integer RBX_MEAS_TAG_W = 48;
+localparam integer RBX_MEAS_CHIP_FRAC_LSB = 8;
+localparam integer RBX_MEAS_PPS_DELAY = 2;

@@ -1,12 +1,17 @@
 // rbx_rgen configuration and status words
 
-localparam integer RBX_RGEN_NCFG = 1;
+localparam integer RBX_RGEN_NCFG = 2;
 localparam integer RBX_RGEN_NSTAT = 3;
 localparam [32*RBX_RGEN_NCFG-1:0] RBX_RGEN_CFG_RESET = {32 * RBX_RGEN_NCFG{1'b0}};
 
 // word 0: control
 localparam integer RBX_RGEN_W_CTRL = 0;
 localparam integer RBX_RGEN_CTRL_EN = 0;
+
+// word 1: transparent gain, rng_data = phase x GAIN / 2^14 with the phase in 2^-16 cycle
+localparam integer RBX_RGEN_W_GAIN = 1;
+localparam integer RBX_RGEN_GAIN_LSB = 0;
+localparam integer RBX_RGEN_GAIN_W = 16;
 
 // pipeline delay from the DLL outputs to rng_data, clocks
 localparam integer RBX_RGEN_LAT = 5;
@@ -26,4 +31,21 @@ localparam integer RBX_RGEN_S_COUNT_HI = 2;
 // status word 0 fields
 localparam integer RBX_RGEN_STATE_EN = 0;
 localparam integer RBX_RGEN_STATE_GATE = 1;
+localparam integer RBX_RGEN_STATE_SAT = 2;
 localparam integer RBX_RGEN_STATE_BUILD_LSB = 4;
+
+// transparent turnaround: phase, FIR at 8 Msps, gain, CIC interpolator to 64 Msps
+localparam integer RBX_RGEN_T_PHASE_W = 16;
+localparam integer RBX_RGEN_T_CORDIC_ITER = 16;
+localparam integer RBX_RGEN_T_TAPS = 47;
+localparam integer RBX_RGEN_T_COEF_W = 18;
+localparam integer RBX_RGEN_T_COEF_FRAC = 17;
+localparam integer RBX_RGEN_T_FIR_FRAC = 2;
+localparam integer RBX_RGEN_T_GAIN_SHIFT = 12;
+localparam integer RBX_RGEN_T_CIC_IN_W = 16;
+localparam integer RBX_RGEN_T_CIC_GUARD = 4;
+localparam integer RBX_RGEN_T_CIC_ORDER = 6;
+localparam integer RBX_RGEN_T_CIC_RATE_LOG2 = 3;
+// wipe-off sample to rng_data: pipeline, and pipeline plus both group delays
+localparam integer RBX_RGEN_T_LAT = 47;
+localparam integer RBX_RGEN_T_DELAY = 252;

@@ -1,13 +1,13 @@
-// Regenerated ranging chips at 64 MHz
+// Ranging turnaround at 64 MHz: regenerated chips, or the transparent filter
 //
-// The DLL's composite chip is sent on at the full clock rate with a fixed delay of RBX_RGEN_LAT
-// clocks. In a clock where a chip ends the output is the mean of the old and new chips over that
-// clock, weighted by the time since the edge (code phase over frequency word, through a reciprocal
-// refreshed continuously). The output is muted without code lock, and only the regenerative build
-// is implemented.
+// In the regenerative build the DLL's composite chip is sent on at the full clock rate with a
+// fixed delay of RBX_RGEN_LAT clocks. In a clock where a chip ends the output is the mean of the
+// old and new chips over that clock, weighted by the time since the edge (code phase over
+// frequency word, through a reciprocal refreshed continuously). The output is muted without code
+// lock. In the transparent build rbx_rgen_transp filters the phase of the wipe-off output instead.
 module rbx_rgen #(
     parameter integer BUILD = 0,
-    parameter integer NCFG  = 1,
+    parameter integer NCFG  = 2,
     parameter integer NSTAT = 3
 ) (
     input  wire                clk,
@@ -24,6 +24,10 @@ module rbx_rgen #(
     input  wire                rdll_chip_next,
     input  wire                rdll_chip_end,
     input  wire                rdll_code_lock,
+    input  wire                cpll_lock,
+    input  wire                wo_valid,
+    input  wire [        15:0] wo_i,
+    input  wire [        15:0] wo_q,
     output wire [        11:0] rng_data,
     output wire                rng_enable,
     output wire [        47:0] rgen_chip_count
@@ -48,31 +52,35 @@ module rbx_rgen #(
   wire [RBX_RGEN_PHASE_DROP-1:0] rgen_unused_phase = rdll_code_phase[RBX_RGEN_PHASE_DROP-1:0];
   // verilator lint_on UNUSEDSIGNAL
 
+  localparam integer IS_TRANSP = (BUILD == RBX_BUILD_TRANSP) ? 1 : 0;
+
   // active configuration
-  reg [32*NCFG-1:0] cfg_active_q;
-  reg cfg_run_q;
-  wire rgen_en = cfg_active_q[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN] & (BUILD == RBX_BUILD_REGEN);
-  wire cfg_idle = ~rgen_en | ~cfg_shadow[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN];
+  wire [32*NCFG-1:0] cfg_active;
+  wire cfg_boundary = (BUILD == RBX_BUILD_REGEN) ? rdll_chip_end : (IS_TRANSP != 0) ? wo_valid : 1'b0;
+  wire cfg_no_unit = (BUILD != RBX_BUILD_REGEN) && (IS_TRANSP == 0);
+  wire rgen_active_en = cfg_active[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN];
+  wire rgen_en = rgen_active_en & (BUILD == RBX_BUILD_REGEN);
+  wire transp_en = rgen_active_en & (IS_TRANSP != 0);
 
-  assign cfg_ack = cfg_run_q & cfg_pending & ~cfg_reload & (rdll_chip_end | cfg_idle);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_run_q <= 1'b0;
-    end else begin
-      cfg_run_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_active_q <= {32 * NCFG{1'b0}};
-    end else if (cfg_reload) begin
-      cfg_active_q <= cfg_committed;
-    end else if (cfg_ack) begin
-      cfg_active_q <= cfg_shadow;
-    end
-  end
+  rbx_cfg_active #(
+      .NCFG(NCFG),
+      .CFG_RESET(RBX_RGEN_CFG_RESET),
+      .EN_BIT(32 * RBX_RGEN_W_CTRL + RBX_RGEN_CTRL_EN)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (cfg_boundary),
+      .idle         (cfg_no_unit),
+      .cfg_ack      (cfg_ack),
+      // verilator lint_off PINCONNECTEMPTY
+      .cfg_load     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .cfg_active   (cfg_active)
+  );
 
   // reciprocal of the frequency word
   reg  [     39:0] rgen_freq_q;
@@ -220,21 +228,65 @@ module rbx_rgen #(
     end
   end
 
+  // transparent turnaround
+  wire [11:0] transp_data;
+  wire transp_enable;
+  wire transp_sat_evt;
+  reg transp_sat_q;
+
+  generate
+    if (IS_TRANSP != 0) begin : g_transp
+      rbx_rgen_transp u_transp (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .enable    (transp_en),
+          .gain      (cfg_active[32*RBX_RGEN_W_GAIN+RBX_RGEN_GAIN_LSB+:RBX_RGEN_GAIN_W]),
+          .cpll_lock (cpll_lock),
+          .wo_valid  (wo_valid),
+          .wo_i      (wo_i),
+          .wo_q      (wo_q),
+          .rng_data  (transp_data),
+          .rng_enable(transp_enable),
+          .evt_sat   (transp_sat_evt)
+      );
+    end else begin : g_no_transp
+      // verilator lint_off UNUSEDSIGNAL
+      // the wipe-off output, the carrier lock and the gain word feed only the transparent filter
+      wire transp_unused = &{1'b0, cpll_lock, wo_valid, wo_i, wo_q, cfg_active[32*RBX_RGEN_W_GAIN+:32]};
+      // verilator lint_on UNUSEDSIGNAL
+      assign transp_data = 12'd0;
+      assign transp_enable = 1'b0;
+      assign transp_sat_evt = 1'b0;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transp_sat_q <= 1'b0;
+    end else if (!transp_en) begin
+      transp_sat_q <= 1'b0;
+    end else if (transp_sat_evt) begin
+      transp_sat_q <= 1'b1;
+    end
+  end
+
   // status
   reg [32*NSTAT-1:0] rgen_stat;
+  wire rgen_gate = (IS_TRANSP != 0) ? transp_enable : rgen_gate_q;
 
   always @(*) begin
     rgen_stat = {32 * NSTAT{1'b0}};
-    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_EN] = rgen_en;
-    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_GATE] = rgen_gate_q;
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_EN] = rgen_active_en & ~cfg_no_unit;
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_GATE] = rgen_gate;
+    rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_SAT] = transp_sat_q;
     rgen_stat[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_BUILD_LSB+:2] = BUILD[1:0];
     rgen_stat[32*RBX_RGEN_S_COUNT_LO+:32] = rgen_count_q[31:0];
     rgen_stat[32*RBX_RGEN_S_COUNT_HI+:16] = rgen_count_q[47:32];
   end
 
   assign stat_data       = rgen_stat;
-  assign rng_data        = rgen_data_q;
-  assign rng_enable      = rgen_gate_q;
+  assign rng_data        = (IS_TRANSP != 0) ? transp_data : rgen_data_q;
+  assign rng_enable      = rgen_gate;
   assign rgen_chip_count = rgen_count_q;
 
 endmodule

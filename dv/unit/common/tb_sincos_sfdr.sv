@@ -9,7 +9,6 @@ module tb_sincos_sfdr;
   localparam integer N = 1 << LOG_N;
   localparam integer TONES = 2;
   localparam integer WATCHDOG = TONES * (N + 100) + 100;
-  localparam real TWO_PI = 6.283185307179586;
   localparam real MIN_SFDR_16 = 90.0;
   localparam real MIN_SFDR_14 = 80.0;
 
@@ -41,60 +40,7 @@ module tb_sincos_sfdr;
     end
   end
 
-  real re[0:N-1];
-  real im[0:N-1];
-
-  // in-place radix-2 FFT of re + j im
-  task automatic fft;
-    integer s, m, half, k, j, b, r;
-    real wr, wi, tr, ti, ang, t;
-    begin
-      for (j = 0; j < N; j = j + 1) begin
-        r = 0;
-        for (b = 0; b < LOG_N; b = b + 1) r = r | (((j >> b) & 1) << (LOG_N - 1 - b));
-        if (r > j) begin
-          t = re[j];
-          re[j] = re[r];
-          re[r] = t;
-          t = im[j];
-          im[j] = im[r];
-          im[r] = t;
-        end
-      end
-      for (s = 1; s <= LOG_N; s = s + 1) begin
-        m = 1 << s;
-        half = m >> 1;
-        for (j = 0; j < half; j = j + 1) begin
-          ang = -TWO_PI * j / m;
-          wr  = $cos(ang);
-          wi  = $sin(ang);
-          for (k = j; k < N; k = k + m) begin
-            tr = wr * re[k+half] - wi * im[k+half];
-            ti = wr * im[k+half] + wi * re[k+half];
-            re[k+half] = re[k] - tr;
-            im[k+half] = im[k] - ti;
-            re[k] = re[k] + tr;
-            im[k] = im[k] + ti;
-          end
-        end
-      end
-    end
-  endtask
-
-  // carrier over the largest other bin of a real record, in dB
-  function automatic real sfdr(input integer carrier_bin);
-    integer k;
-    real p, carrier, spur;
-    begin
-      carrier = re[carrier_bin] * re[carrier_bin] + im[carrier_bin] * im[carrier_bin];
-      spur = 1.0e-30;
-      for (k = 0; k <= N / 2; k = k + 1) begin
-        p = re[k] * re[k] + im[k] * im[k];
-        if (k != carrier_bin && p > spur) spur = p;
-      end
-      sfdr = 10.0 * $log10(carrier / spur);
-    end
-  endfunction
+  `include "rbx_sfdr.svh"
 
   // 14-bit full-scale DAC word, rounded half to even
   function automatic integer dac14(input integer value);
@@ -115,6 +61,10 @@ module tb_sincos_sfdr;
   real s16, s14;
   real worst16 = 1000.0;
   real worst14 = 1000.0;
+  real record[];
+  int none[$];
+  int peak_bin;
+  int spur_bin;
 
   initial begin
     tone_bin[0] = 5003;
@@ -132,19 +82,12 @@ module tb_sincos_sfdr;
         if (n >= RBX_SINCOS_LAT - 1) cos16[n-RBX_SINCOS_LAT+1] = 32'(cos_out);
       end
 
-      for (n = 0; n < N; n = n + 1) begin
-        re[n] = cos16[n];
-        im[n] = 0.0;
-      end
-      fft();
-      s16 = sfdr(tone_bin[t]);
+      record = new[N];
+      for (n = 0; n < N; n = n + 1) record[n] = cos16[n];
+      sfdr_measure(record, 1'b0, tone_bin[t], 0, none, s16, peak_bin, spur_bin);
 
-      for (n = 0; n < N; n = n + 1) begin
-        re[n] = dac14(cos16[n]);
-        im[n] = 0.0;
-      end
-      fft();
-      s14 = sfdr(tone_bin[t]);
+      for (n = 0; n < N; n = n + 1) record[n] = dac14(cos16[n]);
+      sfdr_measure(record, 1'b0, tone_bin[t], 0, none, s14, peak_bin, spur_bin);
 
       $display("sincos tone bin %0d of %0d, offset %0d: SFDR %f dBc at 16 bits, %f dBc at 14 bits",
                tone_bin[t], N, tone_offset[t], s16, s14);

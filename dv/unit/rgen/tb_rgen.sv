@@ -66,6 +66,10 @@ module tb_rgen;
       .rdll_chip_next(chip_next),
       .rdll_chip_end(chip_end),
       .rdll_code_lock(lock),
+      .cpll_lock(1'b0),
+      .wo_valid(1'b0),
+      .wo_i(16'd0),
+      .wo_q(16'd0),
       .rng_data(rng_data),
       .rng_enable(rng_enable),
       .rgen_chip_count(rgen_chip_count)

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+dv/unit/rgen
+rtl/common/rbx_mul.v
+rtl/common/rbx_divu.v
+rtl/common/rbx_cfg_active.v
+rtl/common/rbx_cordic.v
+rtl/units/rbx_rgen_fir_rom.v
+rtl/units/rbx_rgen_transp.v
+rtl/units/rbx_rgen.v
+dv/unit/rgen/tb_rgen_transp.sv
