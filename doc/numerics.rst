@@ -810,11 +810,9 @@ These figures or statements are missing from the unit sections, or do not agree 
 - rgen: the truncation of the NCO phase is described as part of a fixed 1.9 ps shift, but its mean
   of 2^13 / F clock depends on the chip rate (0.07 ps at 100 kchip/s). It is far too small to
   matter. The width of the chip count is not stated.
-- rgen: the transparent build's turnaround filter is not built, so its rounding points are not in
-  this budget.
 - common: the divider table lists the turnaround ratio only, while the reciprocals of cpll, rdll
   and rgen also use ``rbx_divu``.
-- tcd and meas have no sections yet.
+- tcd has no section yet.
 - dlmod: the SFDR was measured on an unmodulated carrier only, and the amplitude at which the
   75 dBc target applies is not stated.
 
@@ -850,6 +848,12 @@ Unit sections
    :parser: rst
 
 .. include:: numerics/rgen.rst
+   :parser: rst
+
+.. include:: numerics/tcd.rst
+   :parser: rst
+
+.. include:: numerics/meas.rst
    :parser: rst
 
 .. include:: numerics/common.rst

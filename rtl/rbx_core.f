@@ -8,6 +8,7 @@ rtl/common/rbx_ram_sp.v
 rtl/common/rbx_sincos_table.v
 rtl/common/rbx_sincos.v
 rtl/common/rbx_cfg_active.v
+rtl/common/rbx_cordic.v
 rtl/units/rbx_regs_group.v
 rtl/units/rbx_regs.v
 rtl/units/rbx_ddc_cic.v
@@ -23,7 +24,6 @@ rtl/units/rbx_acq_twiddle.v
 rtl/units/rbx_acq_fft.v
 rtl/units/rbx_acq_peak.v
 rtl/units/rbx_acq.v
-rtl/units/rbx_cpll_cfg.v
 rtl/units/rbx_cpll_det.v
 rtl/units/rbx_cpll_filt.v
 rtl/units/rbx_cpll_fldet.v
@@ -32,3 +32,11 @@ rtl/units/rbx_cpll_nco.v
 rtl/units/rbx_cpll_seq.v
 rtl/units/rbx_cpll_wipe.v
 rtl/units/rbx_cpll.v
+rtl/units/rbx_tcd_loop.v
+rtl/units/rbx_tcd_mix.v
+rtl/units/rbx_tcd_costas.v
+rtl/units/rbx_tcd_dttl.v
+rtl/units/rbx_tcd_lock.v
+rtl/units/rbx_tcd_out.v
+rtl/units/rbx_tcd.v
+rtl/units/rbx_meas.v

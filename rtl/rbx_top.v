@@ -44,6 +44,8 @@ module rbx_top #(
   `include "rbx_rdll_regs.vh"
   `include "rbx_racq_regs.vh"
   `include "rbx_rgen_regs.vh"
+  `include "rbx_tcd_regs.vh"
+  `include "rbx_meas_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer HAS_DOWNLINK = (BUILD != RBX_BUILD_CMDRX) ? 1 : 0;
@@ -131,6 +133,20 @@ module rbx_top #(
   wire rgen_cfg_ack;
   wire [32*RBX_RGEN_NSTAT-1:0] rgen_stat_data;
 
+  wire [32*RBX_TCD_NCFG-1:0] tcd_cfg_shadow;
+  wire [32*RBX_TCD_NCFG-1:0] tcd_cfg_committed;
+  wire tcd_cfg_pending;
+  wire tcd_cfg_ack;
+  wire [32*RBX_TCD_NSTAT-1:0] tcd_stat_data;
+
+  wire [32*RBX_MEAS_NCFG-1:0] meas_cfg_shadow;
+  wire [32*RBX_MEAS_NCFG-1:0] meas_cfg_committed;
+  wire meas_cfg_pending;
+  wire meas_cfg_ack;
+  wire [32*RBX_MEAS_NSTAT-1:0] meas_stat_data;
+  wire meas_stat_rd;
+  wire [4:0] meas_stat_rd_index;
+
   // events
   wire ddc_evt_sat;
   wire agc_evt_fullscale;
@@ -148,6 +164,12 @@ module rbx_top #(
   wire racq_evt_done;
   wire racq_evt_fail;
   wire racq_evt_sat;
+  wire tcd_evt_lock;
+  wire tcd_evt_loss;
+  wire tcd_evt_fifo_ovf;
+  wire tcd_evt_sat;
+  wire meas_evt_latch;
+  wire meas_evt_overrun;
   wire [RBX_FLAG_N-1:0] evt;
 
   assign evt[RBX_FLAG_AGC_FULLSCALE] = agc_evt_fullscale;
@@ -160,15 +182,18 @@ module rbx_top #(
   assign evt[RBX_FLAG_CPLL_FALSE_LOCK] = cpll_evt_false_lock;
   assign evt[RBX_FLAG_CPLL_SAT] = cpll_evt_sat;
   assign evt[RBX_FLAG_DDC_SAT] = ddc_evt_sat;
-  assign evt[RBX_FLAG_TCD_SAT:RBX_FLAG_TCD_LOCK] = {(RBX_FLAG_TCD_SAT - RBX_FLAG_TCD_LOCK + 1) {1'b0}};
+  assign evt[RBX_FLAG_TCD_LOCK] = tcd_evt_lock;
+  assign evt[RBX_FLAG_TCD_LOSS] = tcd_evt_loss;
+  assign evt[RBX_FLAG_TCD_FIFO_OVF] = tcd_evt_fifo_ovf;
+  assign evt[RBX_FLAG_TCD_SAT] = tcd_evt_sat;
   assign evt[RBX_FLAG_RACQ_DONE] = racq_evt_done;
   assign evt[RBX_FLAG_RACQ_FAIL] = racq_evt_fail;
   assign evt[RBX_FLAG_RACQ_SAT] = racq_evt_sat;
   assign evt[RBX_FLAG_RDLL_LOCK] = rdll_evt_lock;
   assign evt[RBX_FLAG_RDLL_LOSS] = rdll_evt_loss;
   assign evt[RBX_FLAG_RDLL_SAT] = rdll_evt_sat;
-  assign evt[RBX_FLAG_MEAS_LATCH] = 1'b0;
-  assign evt[RBX_FLAG_MEAS_OVERRUN] = 1'b0;
+  assign evt[RBX_FLAG_MEAS_LATCH] = meas_evt_latch;
+  assign evt[RBX_FLAG_MEAS_OVERRUN] = meas_evt_overrun;
 
   rbx_regs #(
       .BUILD(BUILD)
@@ -232,7 +257,19 @@ module rbx_top #(
       .rgen_cfg_committed (rgen_cfg_committed),
       .rgen_cfg_pending   (rgen_cfg_pending),
       .rgen_cfg_ack       (rgen_cfg_ack),
-      .rgen_stat_data     (rgen_stat_data)
+      .rgen_stat_data     (rgen_stat_data),
+      .tcd_cfg_shadow     (tcd_cfg_shadow),
+      .tcd_cfg_committed  (tcd_cfg_committed),
+      .tcd_cfg_pending    (tcd_cfg_pending),
+      .tcd_cfg_ack        (tcd_cfg_ack),
+      .tcd_stat_data      (tcd_stat_data),
+      .meas_cfg_shadow    (meas_cfg_shadow),
+      .meas_cfg_committed (meas_cfg_committed),
+      .meas_cfg_pending   (meas_cfg_pending),
+      .meas_cfg_ack       (meas_cfg_ack),
+      .meas_stat_data     (meas_stat_data),
+      .meas_stat_rd       (meas_stat_rd),
+      .meas_stat_rd_index (meas_stat_rd_index)
   );
 
   // uplink front end
@@ -368,6 +405,7 @@ module rbx_top #(
   wire        rdll_chip;
   wire        rdll_chip_next;
   wire [47:0] rdll_chip_count;
+  wire [35:0] rdll_comp_phase;
   wire        rdll_code_lock;
   wire [47:0] rgen_chip_count;
 
@@ -377,7 +415,6 @@ module rbx_top #(
       wire [ 35:0] racq_phase;
       wire         racq_done;
       wire         racq_ok;
-      wire [ 35:0] rdll_comp_phase;
       wire         rdll_fold_valid;
       wire [ 23:0] rdll_fold_q;
       wire [ 35:0] rdll_fold_phase;
@@ -468,6 +505,7 @@ module rbx_top #(
       assign rdll_chip = 1'b0;
       assign rdll_chip_next = 1'b0;
       assign rdll_chip_count = 48'd0;
+      assign rdll_comp_phase = 36'd0;
       assign rdll_code_lock = 1'b0;
     end
   endgenerate
@@ -492,6 +530,10 @@ module rbx_top #(
           .rdll_chip_next (rdll_chip_next),
           .rdll_chip_end  (rdll_chip_end),
           .rdll_code_lock (rdll_code_lock),
+          .cpll_lock      (cpll_lock),
+          .wo_valid       (wo_valid),
+          .wo_i           (wo_i),
+          .wo_q           (wo_q),
           .rng_data       (rng_data),
           .rng_enable     (rng_enable),
           .rgen_chip_count(rgen_chip_count)
@@ -504,6 +546,35 @@ module rbx_top #(
       assign rgen_chip_count = 48'd0;
     end
   endgenerate
+
+  // measurement latch
+  wire [63:0] cpll_rate_words = {
+    cpll_stat_data[32*RBX_CPLL_S_RATE_HI+:32], cpll_stat_data[32*RBX_CPLL_S_RATE_LO+:32]
+  };
+
+  rbx_meas #(
+      .BUILD(BUILD)
+  ) u_meas (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .cfg_shadow     (meas_cfg_shadow),
+      .cfg_committed  (meas_cfg_committed),
+      .cfg_reload     (cfg_reload),
+      .cfg_pending    (meas_cfg_pending),
+      .cfg_ack        (meas_cfg_ack),
+      .stat_data      (meas_stat_data),
+      .stat_rd        (meas_stat_rd),
+      .stat_rd_index  (meas_stat_rd_index),
+      .pps_sync       (pps_sync),
+      .cpll_phase     (cpll_phase),
+      .cpll_freq      (cpll_freq),
+      .cpll_rate      (cpll_rate_words),
+      .rdll_comp_phase(rdll_comp_phase),
+      .rdll_code_phase(rdll_code_phase),
+      .rdll_chip_count(rdll_chip_count),
+      .evt_latch      (meas_evt_latch),
+      .evt_overrun    (meas_evt_overrun)
+  );
 
   // downlink
   wire [39:0] xnco_phase;
@@ -569,17 +640,36 @@ module rbx_top #(
   assign dac_data = dlmod_dac_data;
   assign tm_clk = dlmod_tm_clk;
 
-  // telecommand outputs stay idle until the demodulator is in place
-  assign tc_tdata = {RBX_TC_TDATA_W{1'b0}};
-  assign tc_tvalid = 1'b0;
-  assign tc_bit = 1'b0;
-  assign tc_clk = 1'b0;
-  assign tc_lock = 1'b0;
+  // telecommand demodulator
+  rbx_tcd u_tcd (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .cfg_shadow   (tcd_cfg_shadow),
+      .cfg_committed(tcd_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (tcd_cfg_pending),
+      .cfg_ack      (tcd_cfg_ack),
+      .stat_data    (tcd_stat_data),
+      .wo_valid     (wo_valid),
+      .wo_q         (wo_q),
+      .cpll_freq    (cpll_freq),
+      .cpll_lock    (cpll_lock),
+      .tc_tdata     (tc_tdata),
+      .tc_tvalid    (tc_tvalid),
+      .tc_tready    (tc_tready),
+      .tc_bit       (tc_bit),
+      .tc_clk       (tc_clk),
+      .tc_lock      (tc_lock),
+      .evt_lock     (tcd_evt_lock),
+      .evt_loss     (tcd_evt_loss),
+      .evt_fifo_ovf (tcd_evt_fifo_ovf),
+      .evt_sat      (tcd_evt_sat)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
-  // PPS, the telecommand ready and the live phases and counts go to units that are not in this block yet. The other
-  // signals are unused only in the builds that leave out their consumers.
-  wire unused_signals = &{1'b0, pps_sync, tc_tready, cpll_phase, xnco_rem, xnco_m, xnco_n, xnco_exact, rdll_chip_count,
+  // The regenerated chip count goes to no unit in this block yet. The other signals are unused only in the
+  // builds that leave out their consumers.
+  wire unused_signals = &{1'b0, xnco_rem, xnco_m, xnco_n, xnco_exact,
                           rgen_chip_count, tm_data_sync, cpll_freq, cpll_freq_next, cpll_freq_new, cpll_apply, cpll_lock,
                           wo_valid, wo_i, wo_q, xnco_cfg_shadow, xnco_cfg_committed, xnco_cfg_pending, dlmod_cfg_shadow,
                           dlmod_cfg_committed, dlmod_cfg_pending, rdll_cfg_shadow, rdll_cfg_committed, rdll_cfg_pending,

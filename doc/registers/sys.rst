@@ -200,4 +200,4 @@ A flag of a unit that is absent from the build never sets.
      - rbx_meas: a snapshot was taken
    * - 20
      - MEAS_OVERRUN
-     - rbx_meas: a PPS latch came before the previous snapshot was read
+     - rbx_meas: a snapshot replaced one whose SEQ word had not been read

@@ -18,3 +18,53 @@ bind rbx_top rbx_sat_chk u_sat_chk (
     .agc_evt_sat (agc_evt_sat),
     .cpll_evt_sat(cpll_evt_sat)
 );
+
+bind rbx_top rbx_rgen_chk #(
+    .LAT(RBX_RGEN_LAT)
+) u_rgen_chk (
+    .clk            (clk),
+    .rst_n          (core_rst_n),
+    .rgen_en        (rgen_cfg_committed[32*RBX_RGEN_W_CTRL+RBX_RGEN_CTRL_EN]),
+    .rdll_code_lock (rdll_code_lock),
+    .rdll_chip_count(rdll_chip_count),
+    .rgen_chip_count(rgen_chip_count),
+    .cfg_ack        (rgen_cfg_ack),
+    .rng_enable     (rng_enable),
+    .rng_data       (rng_data)
+);
+
+bind rbx_tcd rbx_tcd_chk u_tcd_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_reload  (cfg_reload),
+    .cfg_pending (cfg_pending),
+    .cfg_ack     (cfg_ack),
+    .active_en   (tcd_en_bit),
+    .shadow_en   (cfg_shadow[0]),
+    .range_err   (tcd_range_err),
+    .sym_start   (tcd_sym_start),
+    .run         (tcd_run),
+    .bit_lock    (tcd_bit_lock),
+    .soft_valid  (tcd_soft_valid),
+    .fifo_count  (tcd_fifo_count),
+    .tc_tdata    (tc_tdata),
+    .tc_tvalid   (tc_tvalid),
+    .tc_tready   (tc_tready),
+    .tc_bit      (tc_bit),
+    .tc_clk      (tc_clk),
+    .tc_lock     (tc_lock),
+    .evt_lock    (evt_lock),
+    .evt_loss    (evt_loss),
+    .evt_fifo_ovf(evt_fifo_ovf),
+    .evt_sat     (evt_sat)
+);
+
+bind rbx_meas rbx_meas_chk #(
+    .NSTAT(NSTAT)
+) u_meas_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .stat_data  (stat_data),
+    .evt_latch  (evt_latch),
+    .evt_overrun(evt_overrun)
+);

@@ -116,47 +116,7 @@ module rbx_dac_monitor #(
     wait (!capturing);
   endtask
 
-  // in-place radix-2 decimation-in-time transform
-  task automatic fft(inout real re[], inout real im[]);
-    int n;
-    int bits;
-    int j;
-    n = re.size();
-    bits = $clog2(n);
-    for (int k = 0; k < n; k++) begin
-      j = 0;
-      for (int b = 0; b < bits; b++) if ((k & (1 << b)) != 0) j |= 1 << (bits - 1 - b);
-      if (j > k) begin
-        real t;
-        t = re[k];
-        re[k] = re[j];
-        re[j] = t;
-        t = im[k];
-        im[k] = im[j];
-        im[j] = t;
-      end
-    end
-    for (int span = 2; span <= n; span *= 2) begin
-      int half;
-      half = span / 2;
-      for (int m = 0; m < half; m++) begin
-        real wr;
-        real wi;
-        wr = $cos(-TWO_PI * m / span);
-        wi = $sin(-TWO_PI * m / span);
-        for (int k = m; k < n; k += span) begin
-          real tr;
-          real ti;
-          tr = wr * re[k+half] - wi * im[k+half];
-          ti = wr * im[k+half] + wi * re[k+half];
-          re[k+half] = re[k] - tr;
-          im[k+half] = im[k] - ti;
-          re[k] = re[k] + tr;
-          im[k] = im[k] + ti;
-        end
-      end
-    end
-  endtask
+  `include "rbx_sfdr.svh"
 
   // Spur search over DC to fs/2 with a 4-term Blackman-Harris window. The
   // carrier bin and every frequency in expected_hz are masked by guard_bins
@@ -164,60 +124,15 @@ module rbx_dac_monitor #(
   task automatic measure_sfdr(input int length, input real fs_hz, input real expected_hz[$],
                               input int guard_bins, output real sfdr_dbc, output real carrier_hz,
                               output real spur_hz);
-    real re[];
-    real im[];
-    real power[];
-    bit masked[];
-    int n;
+    int expected_bins[$];
     int peak_bin;
     int spur_bin;
-    real peak;
-    real spur;
     capture(length);
-    n  = capture_len;
-    re = new[n];
-    im = new[n];
-    for (int k = 0; k < n; k++) begin
-      real w;
-      real a;
-      a = TWO_PI * k / n;
-      w = 0.35875 - 0.48829 * $cos(a) + 0.14128 * $cos(2.0 * a) - 0.01168 * $cos(3.0 * a);
-      re[k] = capture_buf[k] * w;
-      im[k] = 0.0;
-    end
-    fft(re, im);
-    power = new[n / 2 + 1];
-    masked = new[n / 2 + 1];
-    peak = 0.0;
-    peak_bin = 0;
-    for (int k = 0; k <= n / 2; k++) begin
-      power[k]  = re[k] * re[k] + im[k] * im[k];
-      masked[k] = (k < guard_bins);
-      if (power[k] > peak && k >= guard_bins) begin
-        peak = power[k];
-        peak_bin = k;
-      end
-    end
-    for (int k = peak_bin - guard_bins; k <= peak_bin + guard_bins; k++)
-      if (k >= 0 && k <= n / 2) masked[k] = 1'b1;
-    foreach (expected_hz[e]) begin
-      int centre;
-      centre = $rtoi($floor(expected_hz[e] / fs_hz * n + 0.5));
-      for (int k = centre - guard_bins; k <= centre + guard_bins; k++)
-      if (k >= 0 && k <= n / 2) masked[k] = 1'b1;
-    end
-    spur = 0.0;
-    spur_bin = 0;
-    for (int k = 0; k <= n / 2; k++) begin
-      if (!masked[k] && power[k] > spur) begin
-        spur = power[k];
-        spur_bin = k;
-      end
-    end
-    carrier_hz = $itor(peak_bin) * fs_hz / n;
-    spur_hz = $itor(spur_bin) * fs_hz / n;
-    if (spur <= 0.0) sfdr_dbc = 400.0;
-    else sfdr_dbc = 10.0 * $log10(peak / spur);
+    foreach (expected_hz[e])
+      expected_bins.push_back($rtoi($floor(expected_hz[e] / fs_hz * capture_len + 0.5)));
+    sfdr_measure(capture_buf, 1'b1, -1, guard_bins, expected_bins, sfdr_dbc, peak_bin, spur_bin);
+    carrier_hz = $itor(peak_bin) * fs_hz / capture_len;
+    spur_hz = $itor(spur_bin) * fs_hz / capture_len;
   endtask
 
 endmodule

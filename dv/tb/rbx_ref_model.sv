@@ -25,6 +25,8 @@ module rbx_ref_model #(
   `include "rbx_racq_regs.vh"
   `include "rbx_rdll_regs.vh"
   `include "rbx_rgen_regs.vh"
+  `include "rbx_meas_regs.vh"
+  `include "rbx_tcd_regs.vh"
 
   localparam real FS_HZ = 64.0e6;
   localparam real PI = 3.141592653589793;
@@ -67,6 +69,32 @@ module rbx_ref_model #(
   endfunction
 
   // ---------------------------------------------------------------------
+  // measurement latch
+
+  // 72-bit phase P (2^-40 cycle) as signed cycles
+  function automatic real meas_phase_cycles(input logic [71:0] phase);
+    logic signed [71:0] value;
+    value = signed'(phase);
+    return $itor(value >>> RBX_NCO_W) + $itor(phase[RBX_NCO_W-1:0]) / NCO_SCALE;
+  endfunction
+
+  // carrier loop rate word (frequency word per dump, 16 fraction bits) in Hz/s
+  function automatic real meas_rate_hz_s(input longint rate_word, input int d);
+    return $itor(rate_word) / 65536.0 * FS_HZ / NCO_SCALE / ((2.0 ** d) * 8.0 / FS_HZ);
+  endfunction
+
+  // Lag of the snapshot's code and carrier fields behind the uplink at the ADC, in clocks counted
+  // from the edge that takes the ADC sample. The code lag is the regenerative turnaround less
+  // regeneration (its fixed latency and the half clock of its edge box) and the modulator.
+  function automatic real meas_code_delay_clocks(input real nominal_clocks);
+    return nominal_clocks - RBX_RGEN_LAT - 0.5 - RBX_DLMOD_LAT;
+  endfunction
+
+  function automatic real meas_carrier_delay_clocks();
+    return 118.5;
+  endfunction
+
+  // ---------------------------------------------------------------------
   // register map
 
   localparam int REG_RESERVED = 0;
@@ -84,11 +112,10 @@ module rbx_ref_model #(
     return {block, 8'h00} + 12'((RBX_STAT_OFFSET + word) * 4);
   endfunction
 
-  // rbx_tcd and rbx_meas are not part of this release, so their blocks
-  // behave as those of absent units
   function automatic bit block_in_build(input logic [3:0] block);
     case (block)
-      RBX_BLK_SYS, RBX_BLK_DDC, RBX_BLK_AGC, RBX_BLK_ACQ, RBX_BLK_CPLL: return 1'b1;
+      RBX_BLK_SYS, RBX_BLK_DDC, RBX_BLK_AGC, RBX_BLK_ACQ, RBX_BLK_CPLL, RBX_BLK_MEAS: return 1'b1;
+      RBX_BLK_TCD: return 1'b1;
       RBX_BLK_XNCO, RBX_BLK_DLMOD, RBX_BLK_RGEN: return BUILD != RBX_BUILD_CMDRX;
       RBX_BLK_RACQ, RBX_BLK_RDLL: return BUILD == RBX_BUILD_REGEN;
       default: return 1'b0;
@@ -107,6 +134,8 @@ module rbx_ref_model #(
       RBX_BLK_RACQ: return RBX_RACQ_NCFG;
       RBX_BLK_RDLL: return RBX_RDLL_NCFG;
       RBX_BLK_RGEN: return RBX_RGEN_NCFG;
+      RBX_BLK_MEAS: return RBX_MEAS_NCFG;
+      RBX_BLK_TCD: return RBX_TCD_NCFG;
       default: return -1;
     endcase
   endfunction
@@ -122,6 +151,8 @@ module rbx_ref_model #(
       RBX_BLK_RACQ: return RBX_RACQ_NSTAT;
       RBX_BLK_RDLL: return RBX_RDLL_NSTAT;
       RBX_BLK_RGEN: return RBX_RGEN_NSTAT;
+      RBX_BLK_MEAS: return RBX_MEAS_NSTAT;
+      RBX_BLK_TCD: return RBX_TCD_NSTAT;
       default: return -1;
     endcase
   endfunction
@@ -185,6 +216,8 @@ module rbx_ref_model #(
       RBX_BLK_RACQ: return RBX_RACQ_CFG_RESET[32*word+:32];
       RBX_BLK_RDLL: return RBX_RDLL_CFG_RESET[32*word+:32];
       RBX_BLK_RGEN: return RBX_RGEN_CFG_RESET[32*word+:32];
+      RBX_BLK_MEAS: return RBX_MEAS_CFG_RESET[32*word+:32];
+      RBX_BLK_TCD: return RBX_TCD_CFG_RESET[32*word+:32];
       default: return '0;
     endcase
   endfunction
@@ -373,5 +406,67 @@ module rbx_ref_model #(
     k2 = 1.1 * (w0 * update_s) ** 2;
     k3 = (w0 * update_s) ** 3;
   endtask
+
+  // ---------------------------------------------------------------------
+  // telecommand
+
+  // Bessel function of the first kind, from its power series (enough terms for x below 3)
+  function automatic real bessel_j(input int order, input real x);
+    real term;
+    real sum;
+    term = 1.0;
+    for (int k = 1; k <= order; k++) term = term * (x / 2.0) / k;
+    sum = term;
+    for (int k = 1; k < 30; k++) begin
+      term = -term * (x / 2.0) * (x / 2.0) / (k * (k + order));
+      sum  = sum + term;
+    end
+    return sum;
+  endfunction
+
+  // Eb/N0 of sine-subcarrier BPSK on a PM uplink. The data sit in the two first-order
+  // sidebands, 2 J1(m)^2 of the total power, and C/N0 is that of the total power, as in the
+  // uplink generator.
+  function automatic real tc_ebn0_db(input real cn0_dbhz, input real index_rad,
+                                     input real bits_per_s);
+    real j1;
+    j1 = bessel_j(1, index_rad);
+    return cn0_dbhz + 10.0 * $log10(2.0 * j1 * j1) - 10.0 * $log10(bits_per_s);
+  endfunction
+
+  // C/N0 that gives a wanted Eb/N0
+  function automatic real tc_cn0_for_ebn0(input real ebn0_db, input real index_rad,
+                                          input real bits_per_s);
+    return ebn0_db - tc_ebn0_db(0.0, index_rad, bits_per_s);
+  endfunction
+
+  // residual carrier power over the total power
+  function automatic real tc_carrier_fraction(input real index_rad);
+    real j0;
+    j0 = bessel_j(0, index_rad);
+    return j0 * j0;
+  endfunction
+
+  // subcarrier aid ratio word, LSB 2^-32
+  function automatic logic [31:0] tc_aid_word(input real sc_hz, input real rf_hz);
+    return 32'($rtoi($floor(sc_hz / rf_hz * 4294967296.0 + 0.5)));
+  endfunction
+
+  // bit period in clocks
+  function automatic real tc_bit_clocks(input real bits_per_s);
+    return FS_HZ / bits_per_s;
+  endfunction
+
+  // NCO word (2^40 per clock) as a frequency
+  function automatic real tc_word_hz(input logic [39:0] word);
+    return $itor(word) * FS_HZ / NCO_SCALE;
+  endfunction
+
+  // settings in range: 4 bit/s to 32 kbit/s, 2 kHz to 64 kHz, subcarrier at least twice the
+  // symbol rate
+  function automatic bit tc_in_range(input logic [39:0] sc_word, input logic [39:0] sym_word);
+    return sym_word >= 40'd68719 && sym_word <= 40'd549755814 && sc_word >= 40'd34359738 &&
+        sc_word <= 40'd1099511628 && {1'b0, sc_word} >= {sym_word, 1'b0};
+  endfunction
 
 endmodule

@@ -90,6 +90,10 @@ module rbx_uplink_gen #(
   real                bit_phase = 0.0;
   real                tc_bit = 1.0;
   longint             bit_count = 0;
+
+  // every telecommand bit in the order sent (1 is +1), with the clock on which it starts
+  bit                 tc_sent                 [$];
+  longint             tc_sent_clock           [$];
   real                chip_phase = 0.0;
   real                pn_state = 0.0;
   real                pn_spare = 0.0;
@@ -318,6 +322,11 @@ module rbx_uplink_gen #(
     return value;
   endfunction
 
+  task automatic log_tc_bit(input longint start_clock);
+    tc_sent.push_back(tc_bit > 0.0);
+    tc_sent_clock.push_back(start_clock);
+  endtask
+
   // sample generation
 
   always @(posedge clk) begin
@@ -360,6 +369,7 @@ module rbx_uplink_gen #(
       taken_count = req_count;
     end
 
+    if (tc_sent.size() == 0) log_tc_bit(clock_index);
     if (clock_index % longint'(stride) == 0) begin
       update_outputs();
     end
@@ -451,6 +461,7 @@ module rbx_uplink_gen #(
         1: tc_bit = (bit_count % 2 == 0) ? 1.0 : -1.0;
         default: tc_bit = 1.0;
       endcase
+      log_tc_bit(clock_index + longint'(stride));
     end
     chip_phase = chip_phase + chip_rate * doppler_scale * step_time;
   endtask

@@ -196,13 +196,31 @@ module tb_top;
   task automatic finish_test();
     int unsigned checker_errors;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
-        u_apb.protocol_errors + u_tc.protocol_errors;
+        u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors;
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));
-    $display("%0d clocks, %0d turnaround checks", cycle, u_dut.u_turnaround_chk.check_count);
+    $display("%0d clocks, %0d turnaround checks, %0d chip-count checks in code lock", cycle,
+             u_dut.u_turnaround_chk.check_count, u_dut.u_rgen_chk.check_count);
     $display("TEST PASSED: %s", test_name);
     $finish;
   endtask
+
+  // Test selection. Verilator inlines a task at every call site, so each test gets a process of
+  // its own, which Verilator turns into a function of its own. `RBX_TEST_IF runs CALL when MATCH
+  // holds, for a task that several test names share with different arguments.
+  bit test_selected = 1'b0;
+  bit test_claimed = 1'b0;
+
+`define RBX_TEST_IF(MATCH, CALL) \
+  initial begin \
+    wait (test_selected); \
+    if (MATCH) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+`define RBX_TEST(NAME, CALL) `RBX_TEST_IF(test_name == NAME, CALL)
 
   always @(posedge clk) begin
     if (cycle == watchdog_cycles) fail($sformatf("watchdog after %0d clocks", watchdog_cycles));
@@ -253,10 +271,34 @@ module tb_top;
   // ---------------------------------------------------------------------
   // register access
 
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+  // Plain accesses are handed to this one process, which makes them on the APB and fails the test
+  // on PSLVERR. Verilator copies a task into every place that calls it, so the APB handshake and
+  // its checks then exist once rather than in every access of every test.
+  logic [11:0] access_addr;
+  logic [31:0] access_data;
+  bit access_write;
+  bit access_req = 1'b0;
+
+  always begin
     bit err;
-    u_apb.write(addr, data, err);
-    if (err) fail($sformatf("PSLVERR on write of 0x%08h to 0x%03h", data, addr));
+    wait (access_req);
+    if (access_write) begin
+      u_apb.write(access_addr, access_data, err);
+      if (err) fail($sformatf("PSLVERR on write of 0x%08h to 0x%03h", access_data, access_addr));
+    end else begin
+      u_apb.read(access_addr, access_data, err);
+      if (err) fail($sformatf("PSLVERR on read of 0x%03h", access_addr));
+    end
+    access_req = 1'b0;
+  end
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    wait (!access_req);
+    access_write = 1'b1;
+    access_addr = addr;
+    access_data = data;
+    access_req = 1'b1;
+    wait (!access_req);
   endtask
 
   task automatic reg_write_expect(input logic [11:0] addr, input logic [31:0] data,
@@ -268,9 +310,12 @@ module tb_top;
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    bit err;
-    u_apb.read(addr, data, err);
-    if (err) fail($sformatf("PSLVERR on read of 0x%03h", addr));
+    wait (!access_req);
+    access_write = 1'b0;
+    access_addr = addr;
+    access_req = 1'b1;
+    wait (!access_req);
+    data = access_data;
   endtask
 
   task automatic cfg_write(input logic [3:0] block, input int word, input logic [31:0] data);
@@ -377,8 +422,25 @@ module tb_top;
     return s;
   endfunction
 
-  // writes the shadow copy of the carrier loop, enabled, preset search
+  // Writes the shadow copy of the carrier loop, enabled, preset search. Like the register
+  // accesses, it runs in a process of its own and exists once in Verilator's code.
+  cpll_setup_t cpll_write_setup;
+  bit cpll_write_req = 1'b0;
+
+  always begin
+    wait (cpll_write_req);
+    cpll_write_now(cpll_write_setup);
+    cpll_write_req = 1'b0;
+  end
+
   task automatic cpll_write(input cpll_setup_t s);
+    wait (!cpll_write_req);
+    cpll_write_setup = s;
+    cpll_write_req = 1'b1;
+    wait (!cpll_write_req);
+  endtask
+
+  task automatic cpll_write_now(input cpll_setup_t s);
     logic [31:0] k1, k2, k3;
     longint preset;
     preset = u_ref.hz_to_fcw(s.preset_hz);
@@ -463,7 +525,25 @@ module tb_top;
                                           2 * TRUE_DELAY_MAX) % TRUE_DELAY_MAX] - nco_unwrapped;
   end
 
+  longint unsigned wait_lock_max;
+  longint unsigned wait_lock_clocks;
+  bit wait_lock_req = 1'b0;
+
+  always begin
+    wait (wait_lock_req);
+    wait_lock_now(wait_lock_max, wait_lock_clocks);
+    wait_lock_req = 1'b0;
+  end
+
   task automatic wait_lock(input longint unsigned max_clocks, output longint unsigned clocks);
+    wait (!wait_lock_req);
+    wait_lock_max = max_clocks;
+    wait_lock_req = 1'b1;
+    wait (!wait_lock_req);
+    clocks = wait_lock_clocks;
+  endtask
+
+  task automatic wait_lock_now(input longint unsigned max_clocks, output longint unsigned clocks);
     longint unsigned start;
     start = cycle;
     while (!carrier_locked()) begin
@@ -594,83 +674,165 @@ module tb_top;
   `include "review_commit_disable.svh"
   `include "review_reset_assert.svh"
 `ifdef RBX_RNG_TESTS
-  // The ranging tests are built apart, because Verilator cannot build them with the rest in the test time.
   `include "rng_common.svh"
   `include "rng_delay.svh"
   `include "rng_acq.svh"
   `include "rng_loss.svh"
   `include "rng_coh_switch.svh"
+  `include "rng_jitter.svh"
+  `RBX_TEST_IF(rng_delay_point(test_name), test_rng_delay(rng_point_doppler_hz, rng_point_rate))
+  `RBX_TEST("rng_phase_sweep", test_rng_phase_sweep())
+  `RBX_TEST("rng_code_acq", test_rng_code_acq())
+  `RBX_TEST("rng_noise", test_rng_noise())
+  `RBX_TEST("rng_wrap", test_rng_wrap())
+  `RBX_TEST("rng_loss", test_rng_loss())
+  `RBX_TEST("rng_coh_switch", test_rng_coh_switch())
+  `RBX_TEST("rng_jitter_top", test_rng_jitter_top())
+`endif
+`ifdef RBX_TC_TESTS
+  // The telecommand tests are built apart, like the ranging tests.
+  int tc_ref_fed = 0;
+  always @(posedge clk) begin
+    while (tc_ref_fed < u_gen.tc_sent.size()) begin
+      u_tc.ref_push(u_gen.tc_sent[tc_ref_fed], u_gen.tc_sent_clock[tc_ref_fed]);
+      tc_ref_fed++;
+    end
+  end
+  `include "tc_common.svh"
+  `include "tc_rates.svh"
+  `include "tc_stream.svh"
+  `include "tc_commit.svh"
+  `include "tc_step.svh"
+  `include "tc_reset.svh"
+  `include "tc_cmdrx.svh"
+`endif
+`ifdef RBX_MEAS_TESTS
+  // The measurement-latch and transparent tests are built apart as well, one list per build.
+  `include "meas_common.svh"
+  `include "meas_latch.svh"
+  `RBX_TEST_IF(test_name == "meas_pps_p150k" || test_name == "meas_pps_transp", test_meas_pps(150.0e3))
+  `RBX_TEST_IF(test_name == "meas_pps_m150k" || test_name == "meas_pps_cmdrx", test_meas_pps(-150.0e3))
+  `RBX_TEST_IF(test_name == "meas_sw" || test_name == "meas_sw_transp" || test_name == "meas_sw_cmdrx", test_meas_sw())
+`endif
+`ifdef RBX_MEAS_CODE_TESTS
+  `include "transp_common.svh"
+  `include "meas_code.svh"
+  `include "transp_coh_switch.svh"
+  `RBX_TEST("meas_code_p60k", test_meas_code(60.0e3))
+  `RBX_TEST("meas_code_m200k", test_meas_code(-200.0e3))
+  `RBX_TEST("regen_coh_switch", test_coh_switch_ranging())
+`endif
+`ifdef RBX_TRANSP_TESTS
+  `include "transp_common.svh"
+  `include "transp_delay.svh"
+  `include "transp_filter.svh"
+  `include "transp_sfdr.svh"
+  `include "transp_coh_switch.svh"
+  `RBX_TEST_IF(transp_delay_point(test_name), test_transp_delay(transp_point_doppler_hz, transp_point_rate, transp_point_code))
+  `RBX_TEST("transp_filter", test_transp_filter())
+  `RBX_TEST("transp_sfdr", test_transp_sfdr())
+  `RBX_TEST("transp_coh_switch", test_coh_switch_ranging())
 `endif
 
   // ---------------------------------------------------------------------
   // test selection
 
+  real point_offset_hz;
+  real point_rate_hz_s;
+  int point_m;
+  int point_n;
+
+  function automatic void set_point(input real offset_hz, input real rate_hz_s, input int m,
+                                    input int n);
+    point_offset_hz = offset_hz;
+    point_rate_hz_s = rate_hz_s;
+    point_m = m;
+    point_n = n;
+  endfunction
+
+  function automatic bit lock_track_point(input string name);
+    case (name)
+      "lock_track_m200k": set_point(-200.0e3, 0.0, 3599, 3344);
+      "lock_track_m100k": set_point(-100.0e3, 0.0, 240, 221);
+      "lock_track_0": set_point(0.0, 0.0, 880, 749);
+      "lock_track_p100k": set_point(100.0e3, 0.0, 3599, 3344);
+      "lock_track_p200k": set_point(200.0e3, 0.0, 240, 221);
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic bit acq_lock_point(input string name);
+    case (name)
+      "acq_lock_0": set_point(0.0, 10.0e3, 0, 0);
+      "acq_lock_p100k": set_point(100.0e3, 10.0e3, 0, 0);
+      "acq_lock_m100k": set_point(-100.0e3, -10.0e3, 0, 0);
+      "acq_lock_p195k": set_point(195.0e3, 10.0e3, 0, 0);
+      "acq_lock_m195k": set_point(-195.0e3, -10.0e3, 0, 0);
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // The base tests are built from dv/tb/top_files.f (RBX_BASE_TESTS) and the acquisition and review
+  // tests from dv/tb/top_acq_files.f (RBX_ACQ_TESTS), so that each build compiles only its own tests.
+`ifdef RBX_BASE_TESTS
+  `RBX_TEST_IF(lock_track_point(test_name), test_lock_track(point_offset_hz, point_m, point_n))
+  `RBX_TEST("lock_mod_d3", test_lock_mod_d3())
+  `RBX_TEST("lock_low_snr", test_lock_low_snr())
+  `RBX_TEST("bw_commit_ramp", test_bw_commit_ramp())
+  `RBX_TEST("reset_core", test_reset_core())
+  `RBX_TEST("reset_apb", test_reset_apb())
+  `RBX_TEST("reset_commit_race", test_reset_commit_race())
+  `RBX_TEST("coh_switch", test_coh_switch())
+  `RBX_TEST("agc_step", test_agc_step())
+  `RBX_TEST_IF(test_name == "sfdr_carrier" || test_name == "sfdr_tm", test_sfdr(test_name == "sfdr_tm"))
+  `RBX_TEST("regs_top", test_regs_top())
+  `RBX_TEST("phase_err_short", test_phase_err_short())
+`endif
+`ifdef RBX_ACQ_TESTS
+  `RBX_TEST_IF(acq_lock_point(test_name), test_acq_lock(point_offset_hz, point_rate_hz_s))
+  `RBX_TEST("acq_reacquire", test_acq_reacquire())
+  `RBX_TEST("acq_readout_snr20", test_acq_readout_snr20())
+  `RBX_TEST("acq_noise_top", test_acq_noise_top())
+  `RBX_TEST("lock_noise_alone", test_lock_noise_alone())
+  `RBX_TEST("review_narrow_reacq", test_review_narrow_reacq())
+  `RBX_TEST("review_false_lock_idle", test_review_false_lock_idle())
+  `RBX_TEST("review_commit_disable", test_review_commit_disable())
+  `RBX_TEST("review_reset_assert", test_review_reset_assert())
+`endif
+
+  // The processes above claim their test in the first time step, and a name that none of them
+  // claims must be one of the case items below.
   initial begin
     int unsigned seed;
     void'($value$plusargs("TEST=%s", test_name));
     if ($test$plusargs("VERBOSE")) verbose = 1'b1;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     $display("test %s, build %0d", test_name, BUILD);
+    test_selected = 1'b1;
+    #1;
     case (test_name)
-      "lock_track_m200k": test_lock_track(-200.0e3, 3599, 3344);
-      "lock_track_m100k": test_lock_track(-100.0e3, 240, 221);
-      "lock_track_0": test_lock_track(0.0, 880, 749);
-      "lock_track_p100k": test_lock_track(100.0e3, 3599, 3344);
-      "lock_track_p200k": test_lock_track(200.0e3, 240, 221);
-      "lock_mod_d3": test_lock_mod_d3();
-      "lock_low_snr": test_lock_low_snr();
-      "bw_commit_ramp": test_bw_commit_ramp();
-      "reset_core": test_reset_core();
-      "reset_apb": test_reset_apb();
-      "reset_commit_race": test_reset_commit_race();
-      "coh_switch": test_coh_switch();
-      "agc_step": test_agc_step();
-      "sfdr_carrier": test_sfdr(1'b0);
-      "sfdr_tm": test_sfdr(1'b1);
-      "regs_top": test_regs_top();
-      "phase_err_short": test_phase_err_short();
-      "acq_lock_0": test_acq_lock(0.0, 10.0e3);
-      "acq_lock_p100k": test_acq_lock(100.0e3, 10.0e3);
-      "acq_lock_m100k": test_acq_lock(-100.0e3, -10.0e3);
-      "acq_lock_p195k": test_acq_lock(195.0e3, 10.0e3);
-      "acq_lock_m195k": test_acq_lock(-195.0e3, -10.0e3);
-      "acq_reacquire": test_acq_reacquire();
-      "acq_noise_top": test_acq_noise_top();
-      "review_narrow_reacq": test_review_narrow_reacq();
-      "review_false_lock_idle": test_review_false_lock_idle();
-      "review_commit_disable": test_review_commit_disable();
-      "review_reset_assert": test_review_reset_assert();
-`ifdef RBX_RNG_TESTS
-      "rng_delay_m200k_2m": test_rng_delay(-200.0e3, 2.0e6);
-      "rng_delay_m100k_2m": test_rng_delay(-100.0e3, 2.0e6);
-      "rng_delay_0_2m": test_rng_delay(0.0, 2.0e6);
-      "rng_delay_p100k_2m": test_rng_delay(100.0e3, 2.0e6);
-      "rng_delay_p200k_2m": test_rng_delay(200.0e3, 2.0e6);
-      "rng_delay_0_1m": test_rng_delay(0.0, 1.0e6);
-      "rng_delay_0_500k": test_rng_delay(0.0, 500.0e3);
-      "rng_delay_0_100k": test_rng_delay(0.0, 100.0e3);
-      "rng_delay_m200k_1m": test_rng_delay(-200.0e3, 1.0e6);
-      "rng_delay_m200k_500k": test_rng_delay(-200.0e3, 500.0e3);
-      "rng_delay_m200k_100k": test_rng_delay(-200.0e3, 100.0e3);
-      "rng_delay_m100k_1m": test_rng_delay(-100.0e3, 1.0e6);
-      "rng_delay_m100k_500k": test_rng_delay(-100.0e3, 500.0e3);
-      "rng_delay_m100k_100k": test_rng_delay(-100.0e3, 100.0e3);
-      "rng_delay_p100k_1m": test_rng_delay(100.0e3, 1.0e6);
-      "rng_delay_p100k_500k": test_rng_delay(100.0e3, 500.0e3);
-      "rng_delay_p100k_100k": test_rng_delay(100.0e3, 100.0e3);
-      "rng_delay_p200k_1m": test_rng_delay(200.0e3, 1.0e6);
-      "rng_delay_p200k_500k": test_rng_delay(200.0e3, 500.0e3);
-      "rng_delay_p200k_100k": test_rng_delay(200.0e3, 100.0e3);
-      "rng_phase_sweep": test_rng_phase_sweep();
-      "rng_code_acq": test_rng_code_acq();
-      "rng_noise": test_rng_noise();
-      "rng_wrap": test_rng_wrap();
-      "rng_loss": test_rng_loss();
-      "rng_coh_switch": test_rng_coh_switch();
+`ifdef RBX_TC_TESTS
+      "tc_32k_64k": test_tc_32k_64k();
+      "tc_1k_16k": test_tc_1k_16k();
+      "tc_idle_32k": test_tc_idle_32k();
+      "tc_4bps_2k": test_tc_4bps(2.0e3, 150.0e3);
+      "tc_4bps_64k": test_tc_4bps(64.0e3, 190.0e3);
+      "tc_stream_random": test_tc_stream_random();
+      "tc_overflow": test_tc_overflow();
+      "tc_lock_drop_queued": test_tc_lock_drop_queued();
+      "tc_carrier_loss": test_tc_carrier_loss();
+      "tc_signal_step": test_tc_signal_step();
+      "tc_commit_running": test_tc_commit_running();
+      "tc_commit_idle": test_tc_commit_idle();
+      "tc_reset_core": test_tc_reset_core();
+      "tc_reset_apb": test_tc_reset_apb();
+      "tc_cmdrx": test_tc_cmdrx();
 `endif
-      default: fail("unknown test name");
+      default: if (!test_claimed) fail("unknown test name");
     endcase
-    finish_test();
+    if (!test_claimed) finish_test();
   end
 
 endmodule

@@ -13,7 +13,12 @@ dv/tb/rbx_pps_model.sv
 dv/tb/rbx_ref_model.sv
 dv/chk/rbx_turnaround_chk.sv
 dv/chk/rbx_sat_chk.sv
+dv/chk/rbx_rgen_chk.sv
+dv/chk/rbx_tcd_chk.sv
+dv/chk/rbx_meas_chk.sv
 dv/chk/rbx_top_bind.sv
+dv/formal/rbx_tcd_out_props.sv
+dv/formal/rbx_tcd_out_bind.sv
 dv/chk/rbx_apb_chk.sv
 dv/chk/rbx_cpll_chk.sv
 dv/chk/rbx_cpll_trig_chk.sv
@@ -23,4 +28,5 @@ dv/unit/acq/rbx_acq_chk.sv
 dv/unit/acq/rbx_acq_bind.sv
 dv/unit/regs/rbx_regs_chk.sv
 dv/unit/regs/rbx_regs_bind.sv
++define+RBX_BASE_TESTS
 dv/tb/tb_top.sv

@@ -13,7 +13,12 @@ dv/tb/rbx_pps_model.sv
 dv/tb/rbx_ref_model.sv
 dv/chk/rbx_turnaround_chk.sv
 dv/chk/rbx_sat_chk.sv
+dv/chk/rbx_rgen_chk.sv
+dv/chk/rbx_tcd_chk.sv
+dv/chk/rbx_meas_chk.sv
 dv/chk/rbx_top_bind.sv
+dv/formal/rbx_tcd_out_props.sv
+dv/formal/rbx_tcd_out_bind.sv
 dv/chk/rbx_apb_chk.sv
 dv/chk/rbx_cpll_chk.sv
 dv/chk/rbx_cpll_trig_chk.sv

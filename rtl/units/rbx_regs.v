@@ -60,11 +60,23 @@ module rbx_regs (
     rgen_cfg_pending,
     rgen_cfg_ack,
     rgen_stat_data,
+    tcd_cfg_shadow,
+    tcd_cfg_committed,
+    tcd_cfg_pending,
+    tcd_cfg_ack,
+    tcd_stat_data,
     dlmod_cfg_shadow,
     dlmod_cfg_committed,
     dlmod_cfg_pending,
     dlmod_cfg_ack,
-    dlmod_stat_data
+    dlmod_stat_data,
+    meas_cfg_shadow,
+    meas_cfg_committed,
+    meas_cfg_pending,
+    meas_cfg_ack,
+    meas_stat_data,
+    meas_stat_rd,
+    meas_stat_rd_index
 );
 
   parameter integer BUILD = 0;
@@ -81,7 +93,9 @@ module rbx_regs (
   `include "rbx_racq_regs.vh"
   `include "rbx_rdll_regs.vh"
   `include "rbx_rgen_regs.vh"
+  `include "rbx_tcd_regs.vh"
   `include "rbx_dlmod_regs.vh"
+  `include "rbx_meas_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   input wire clk;
@@ -153,11 +167,26 @@ module rbx_regs (
   input wire rgen_cfg_ack;
   input wire [32*RBX_RGEN_NSTAT-1:0] rgen_stat_data;
 
+  output wire [32*RBX_TCD_NCFG-1:0] tcd_cfg_shadow;
+  output wire [32*RBX_TCD_NCFG-1:0] tcd_cfg_committed;
+  output wire tcd_cfg_pending;
+  input wire tcd_cfg_ack;
+  input wire [32*RBX_TCD_NSTAT-1:0] tcd_stat_data;
+
   output wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_shadow;
   output wire [32*RBX_DLMOD_NCFG-1:0] dlmod_cfg_committed;
   output wire dlmod_cfg_pending;
   input wire dlmod_cfg_ack;
   input wire [32*RBX_DLMOD_NSTAT-1:0] dlmod_stat_data;
+
+  output wire [32*RBX_MEAS_NCFG-1:0] meas_cfg_shadow;
+  output wire [32*RBX_MEAS_NCFG-1:0] meas_cfg_committed;
+  output wire meas_cfg_pending;
+  input wire meas_cfg_ack;
+  input wire [32*RBX_MEAS_NSTAT-1:0] meas_stat_data;
+  // status-read strobe of the MEAS block, for its snapshot read tracking
+  output wire meas_stat_rd;
+  output wire [4:0] meas_stat_rd_index;
 
   localparam integer WORD_W = RBX_APB_DW;
   localparam integer GRP_N = RBX_GRP_N;
@@ -179,7 +208,7 @@ module rbx_regs (
   localparam [GRP_N-1:0] GRP_BUILT = (GRP_ONE << RBX_GRP_DDC) | (GRP_ONE << RBX_GRP_AGC) |
       (GRP_ONE << RBX_GRP_ACQ) | (GRP_ONE << RBX_GRP_CPLL) | (GRP_ONE << RBX_GRP_XNCO) |
       (GRP_ONE << RBX_GRP_RACQ) | (GRP_ONE << RBX_GRP_RDLL) | (GRP_ONE << RBX_GRP_RGEN) |
-      (GRP_ONE << RBX_GRP_DLMOD);
+      (GRP_ONE << RBX_GRP_DLMOD) | (GRP_ONE << RBX_GRP_MEAS) | (GRP_ONE << RBX_GRP_TCD);
   localparam [GRP_N-1:0] GRP_DOWNLINK = (GRP_ONE << RBX_GRP_XNCO) | (GRP_ONE << RBX_GRP_RGEN) |
       (GRP_ONE << RBX_GRP_DLMOD);
   localparam [GRP_N-1:0] GRP_RANGING = (GRP_ONE << RBX_GRP_RACQ) | (GRP_ONE << RBX_GRP_RDLL);
@@ -419,6 +448,31 @@ module rbx_regs (
   );
 
   rbx_regs_group #(
+      .NCFG(RBX_TCD_NCFG),
+      .NSTAT(RBX_TCD_NSTAT),
+      .CFG_RESET(RBX_TCD_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_TCD])
+  ) u_group_tcd (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_TCD]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_TCD]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_TCD+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_TCD+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_TCD]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_TCD]),
+      .cfg_shadow(tcd_cfg_shadow),
+      .cfg_committed(tcd_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_TCD]),
+      .cfg_ack(tcd_cfg_ack),
+      .stat_data(tcd_stat_data)
+  );
+
+  rbx_regs_group #(
       .NCFG(RBX_DLMOD_NCFG),
       .NSTAT(RBX_DLMOD_NSTAT),
       .CFG_RESET(RBX_DLMOD_CFG_RESET),
@@ -443,6 +497,31 @@ module rbx_regs (
       .stat_data(dlmod_stat_data)
   );
 
+  rbx_regs_group #(
+      .NCFG(RBX_MEAS_NCFG),
+      .NSTAT(RBX_MEAS_NSTAT),
+      .CFG_RESET(RBX_MEAS_CFG_RESET),
+      .PRESENT(GRP_PRESENT[RBX_GRP_MEAS])
+  ) u_group_meas (
+      .clk(clk),
+      .rst_n(apb_rst_n),
+      .core_rst_n(core_rst_n),
+      .wr_en(grp_wr_en[RBX_GRP_MEAS]),
+      .wr_index(addr_index),
+      .wr_data(pwdata),
+      .commit_set(grp_commit_set[RBX_GRP_MEAS]),
+      .rd_index(addr_index),
+      .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_MEAS+:WORD_W]),
+      .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_MEAS+:WORD_W]),
+      .cfg_index_valid(grp_cfg_valid[RBX_GRP_MEAS]),
+      .stat_index_valid(grp_stat_valid[RBX_GRP_MEAS]),
+      .cfg_shadow(meas_cfg_shadow),
+      .cfg_committed(meas_cfg_committed),
+      .cfg_pending(grp_pending[RBX_GRP_MEAS]),
+      .cfg_ack(meas_cfg_ack),
+      .stat_data(meas_stat_data)
+  );
+
   assign ddc_cfg_pending   = grp_pending[RBX_GRP_DDC];
   assign agc_cfg_pending   = grp_pending[RBX_GRP_AGC];
   assign acq_cfg_pending   = grp_pending[RBX_GRP_ACQ];
@@ -452,6 +531,8 @@ module rbx_regs (
   assign rgen_cfg_pending  = grp_pending[RBX_GRP_RGEN];
   assign rdll_cfg_pending  = grp_pending[RBX_GRP_RDLL];
   assign racq_cfg_pending  = grp_pending[RBX_GRP_RACQ];
+  assign meas_cfg_pending  = grp_pending[RBX_GRP_MEAS];
+  assign tcd_cfg_pending   = grp_pending[RBX_GRP_TCD];
 
   // Groups without a unit in this release hold their slots as absent.
   genvar g;
@@ -474,8 +555,10 @@ module rbx_regs (
   reg unit_stat_valid;
   reg [WORD_W-1:0] unit_rd_cfg;
   reg [WORD_W-1:0] unit_rd_stat;
+  reg unit_sel;
   integer i;
 
+  // The selects are one-hot, so an AND-OR tree replaces a chain of priority muxes on the read path.
   always @(*) begin
     unit_present = 1'b0;
     unit_pending = 1'b0;
@@ -484,14 +567,13 @@ module rbx_regs (
     unit_rd_cfg = {WORD_W{1'b0}};
     unit_rd_stat = {WORD_W{1'b0}};
     for (i = 0; i < GRP_N; i = i + 1) begin
-      if (block_unit && unit_group == i[3:0]) begin
-        unit_present = GRP_PRESENT[i];
-        unit_pending = grp_pending[i];
-        unit_cfg_valid = grp_cfg_valid[i];
-        unit_stat_valid = grp_stat_valid[i];
-        unit_rd_cfg = grp_rd_cfg[WORD_W*i+:WORD_W];
-        unit_rd_stat = grp_rd_stat[WORD_W*i+:WORD_W];
-      end
+      unit_sel = block_unit && unit_group == i[3:0];
+      unit_present = unit_present | (unit_sel & GRP_PRESENT[i]);
+      unit_pending = unit_pending | (unit_sel & grp_pending[i]);
+      unit_cfg_valid = unit_cfg_valid | (unit_sel & grp_cfg_valid[i]);
+      unit_stat_valid = unit_stat_valid | (unit_sel & grp_stat_valid[i]);
+      unit_rd_cfg = unit_rd_cfg | ({WORD_W{unit_sel}} & grp_rd_cfg[WORD_W*i+:WORD_W]);
+      unit_rd_stat = unit_rd_stat | ({WORD_W{unit_sel}} & grp_rd_stat[WORD_W*i+:WORD_W]);
     end
   end
 
@@ -602,5 +684,9 @@ module rbx_regs (
   assign pready = apb_rst_n;
   assign pslverr = access & access_error & apb_rst_n;
   assign irq = irq_q;
+
+  // accepted status read of the MEAS block, in its access-phase clock
+  assign meas_stat_rd = rd_ok & apb_rst_n & (addr_block == RBX_BLK_MEAS) & addr_stat;
+  assign meas_stat_rd_index = addr_index;
 
 endmodule

@@ -34,15 +34,15 @@ module rbx_regs_group #(
   assign cfg_index_valid  = PRESENT && ({27'd0, rd_index} < NCFG);
   assign stat_index_valid = PRESENT && ({27'd0, rd_index} < NSTAT);
 
-  // read muxes
+  // read muxes, as AND-OR trees of one-hot selects
   always @(*) begin
     rd_cfg_data  = {WORD_W{1'b0}};
     rd_stat_data = {WORD_W{1'b0}};
     for (k = 0; k < NCFG; k = k + 1) begin
-      if (rd_index == k[4:0]) rd_cfg_data = cfg_shadow[WORD_W*k+:WORD_W];
+      rd_cfg_data = rd_cfg_data | ({WORD_W{rd_index == k[4:0]}} & cfg_shadow[WORD_W*k+:WORD_W]);
     end
     for (k = 0; k < NSTAT; k = k + 1) begin
-      if (rd_index == k[4:0]) rd_stat_data = stat_data[WORD_W*k+:WORD_W];
+      rd_stat_data = rd_stat_data | ({WORD_W{rd_index == k[4:0]}} & stat_data[WORD_W*k+:WORD_W]);
     end
   end
 

@@ -343,6 +343,24 @@
 #define RBX_CPLL_FL_N 4
 #define RBX_CPLL_FL_OFFSET_W 24
 
+/* word 19: lock floor, I^2 2^(w+8) > FLOOR P with P the window's mean total power */
+#define RBX_CPLL_W_FLOOR 19
+#define RBX_CPLL_FLOOR_ADDR (RBX_CPLL_BASE + 4u * 19u)
+#define RBX_CPLL_FLOOR_LSB 0
+#define RBX_CPLL_FLOOR_W 16
+
+/* word 20: hand-over, settling wait per step in loop time constants */
+#define RBX_CPLL_W_HANDOVER 20
+#define RBX_CPLL_HANDOVER_ADDR (RBX_CPLL_BASE + 4u * 20u)
+#define RBX_CPLL_SETTLE_LSB 0
+#define RBX_CPLL_SETTLE_W 8
+
+/* reset values of the words that do not reset to zero */
+#define RBX_CPLL_LOCK_RESET 0x8000000Eu
+#define RBX_CPLL_LOCK_COUNT_RESET 0x00000408u
+#define RBX_CPLL_FLOOR_RESET 0x00000400u
+#define RBX_CPLL_HANDOVER_RESET 0x00000010u
+
 /* loop arithmetic */
 #define RBX_CPLL_ERR_W 24
 #define RBX_CPLL_ERR_FRAC 16
@@ -382,6 +400,8 @@
 #define RBX_CPLL_S_EVENTS_ADDR (RBX_CPLL_BASE + 0x80u + 4u * 13u)
 #define RBX_CPLL_S_RECIP 14
 #define RBX_CPLL_S_RECIP_ADDR (RBX_CPLL_BASE + 0x80u + 4u * 14u)
+#define RBX_CPLL_S_LOCK_POWER 15
+#define RBX_CPLL_S_LOCK_POWER_ADDR (RBX_CPLL_BASE + 0x80u + 4u * 15u)
 
 /* status word 0 fields */
 #define RBX_CPLL_STATE_LSB 0
@@ -391,6 +411,7 @@
 #define RBX_CPLL_STATE_D_LSB 8
 #define RBX_CPLL_STATE_FL_SIDE_LSB 12
 #define RBX_CPLL_STATE_FL_INDEX_LSB 16
+#define RBX_CPLL_STATE_STEP_LSB 20
 
 /* rbx_xnco, block 5 */
 #define RBX_XNCO_NCFG 5
@@ -438,6 +459,124 @@
 #define RBX_XNCO_REM_ACC_LSB 0
 #define RBX_XNCO_REM_STEP_LSB 16
 
+/* rbx_tcd, block 6 */
+#define RBX_TCD_NCFG 16
+#define RBX_TCD_NSTAT 12
+
+/* word 0: control */
+#define RBX_TCD_W_CTRL 0
+#define RBX_TCD_CTRL_ADDR (RBX_TCD_BASE + 4u * 0u)
+#define RBX_TCD_CTRL_EN 0
+#define RBX_TCD_CTRL_AID_EN 1
+#define RBX_TCD_CTRL_LOCK_CNT_LSB 8
+#define RBX_TCD_CTRL_LOSS_CNT_LSB 16
+#define RBX_TCD_CNT_W 8
+#define RBX_TCD_CTRL_AMP_SHIFT_LSB 24
+#define RBX_TCD_AMP_SHIFT_W 4
+
+/* words 1 to 4: subcarrier and symbol-rate words, unsigned 40 bits, 2^40 per 64 MHz */
+#define RBX_TCD_W_SC_FREQ_LO 1
+#define RBX_TCD_SC_FREQ_LO_ADDR (RBX_TCD_BASE + 4u * 1u)
+#define RBX_TCD_W_SC_FREQ_HI 2
+#define RBX_TCD_SC_FREQ_HI_ADDR (RBX_TCD_BASE + 4u * 2u)
+#define RBX_TCD_W_SYM_FREQ_LO 3
+#define RBX_TCD_SYM_FREQ_LO_ADDR (RBX_TCD_BASE + 4u * 3u)
+#define RBX_TCD_W_SYM_FREQ_HI 4
+#define RBX_TCD_SYM_FREQ_HI_ADDR (RBX_TCD_BASE + 4u * 4u)
+#define RBX_TCD_NCO_W 40
+
+/* word 5: subcarrier aid ratio to the carrier word, signed, LSB 2^-32 */
+#define RBX_TCD_W_SC_AID 5
+#define RBX_TCD_SC_AID_ADDR (RBX_TCD_BASE + 4u * 5u)
+#define RBX_TCD_AID_W 24
+#define RBX_TCD_AID_FRAC 32
+
+/* words 6 to 9: Costas and DTTL gains, mantissa and shift */
+#define RBX_TCD_W_COSTAS_K1 6
+#define RBX_TCD_COSTAS_K1_ADDR (RBX_TCD_BASE + 4u * 6u)
+#define RBX_TCD_W_COSTAS_K2 7
+#define RBX_TCD_COSTAS_K2_ADDR (RBX_TCD_BASE + 4u * 7u)
+#define RBX_TCD_W_DTTL_K1 8
+#define RBX_TCD_DTTL_K1_ADDR (RBX_TCD_BASE + 4u * 8u)
+#define RBX_TCD_W_DTTL_K2 9
+#define RBX_TCD_DTTL_K2_ADDR (RBX_TCD_BASE + 4u * 9u)
+#define RBX_TCD_K_MANT_LSB 0
+#define RBX_TCD_K_MANT_W 16
+#define RBX_TCD_K_SHIFT_LSB 16
+#define RBX_TCD_K_SHIFT_W 6
+
+/* word 10: bit-lock threshold (LSB 2^-16), lock window and Eb/N0 window (log2 symbols) */
+#define RBX_TCD_W_LOCK_THR 10
+#define RBX_TCD_LOCK_THR_ADDR (RBX_TCD_BASE + 4u * 10u)
+#define RBX_TCD_THR_LSB 0
+#define RBX_TCD_THR_W 16
+#define RBX_TCD_LOCK_WIN_LSB 16
+#define RBX_TCD_EBN0_WIN_LSB 20
+#define RBX_TCD_WIN_W 4
+#define RBX_TCD_LOCK_WIN_MAX 8
+#define RBX_TCD_EBN0_WIN_MIN 4
+#define RBX_TCD_EBN0_WIN_MAX 12
+
+/* word 11: amplitude floor of both loops, dump LSB */
+#define RBX_TCD_W_AMP_FLOOR 11
+#define RBX_TCD_AMP_FLOOR_ADDR (RBX_TCD_BASE + 4u * 11u)
+#define RBX_TCD_AMP_W 24
+#define RBX_TCD_AMP_FLOOR_MIN 64
+
+/* ranges of the rate words (4 bit/s to 32 kbit/s, 2 kHz to 64 kHz, subcarrier at least twice the rate) */
+#define RBX_TCD_SYM_MIN 68719ull
+#define RBX_TCD_SYM_MAX 549755814ull
+#define RBX_TCD_SC_MIN 34359738ull
+#define RBX_TCD_SC_MAX 1099511628ull
+
+/* status words */
+#define RBX_TCD_S_STATE 0
+#define RBX_TCD_S_STATE_ADDR (RBX_TCD_BASE + 0x80u + 4u * 0u)
+#define RBX_TCD_S_SC_FREQ_LO 1
+#define RBX_TCD_S_SC_FREQ_LO_ADDR (RBX_TCD_BASE + 0x80u + 4u * 1u)
+#define RBX_TCD_S_SC_FREQ_HI 2
+#define RBX_TCD_S_SC_FREQ_HI_ADDR (RBX_TCD_BASE + 0x80u + 4u * 2u)
+#define RBX_TCD_S_SYM_FREQ_LO 3
+#define RBX_TCD_S_SYM_FREQ_LO_ADDR (RBX_TCD_BASE + 0x80u + 4u * 3u)
+#define RBX_TCD_S_SYM_FREQ_HI 4
+#define RBX_TCD_S_SYM_FREQ_HI_ADDR (RBX_TCD_BASE + 0x80u + 4u * 4u)
+#define RBX_TCD_S_EBN0 5
+#define RBX_TCD_S_EBN0_ADDR (RBX_TCD_BASE + 0x80u + 4u * 5u)
+#define RBX_TCD_S_BITS 6
+#define RBX_TCD_S_BITS_ADDR (RBX_TCD_BASE + 0x80u + 4u * 6u)
+#define RBX_TCD_S_DROPS 7
+#define RBX_TCD_S_DROPS_ADDR (RBX_TCD_BASE + 0x80u + 4u * 7u)
+#define RBX_TCD_S_FIFO 8
+#define RBX_TCD_S_FIFO_ADDR (RBX_TCD_BASE + 0x80u + 4u * 8u)
+#define RBX_TCD_S_AMPLITUDE 9
+#define RBX_TCD_S_AMPLITUDE_ADDR (RBX_TCD_BASE + 0x80u + 4u * 9u)
+#define RBX_TCD_S_LOCK_METRIC 10
+#define RBX_TCD_S_LOCK_METRIC_ADDR (RBX_TCD_BASE + 0x80u + 4u * 10u)
+#define RBX_TCD_S_EVENTS 11
+#define RBX_TCD_S_EVENTS_ADDR (RBX_TCD_BASE + 0x80u + 4u * 11u)
+
+/* STATE word fields */
+#define RBX_TCD_STATE_EN 0
+#define RBX_TCD_STATE_BIT_LOCK 1
+#define RBX_TCD_STATE_RANGE 2
+#define RBX_TCD_STATE_PASS_RUN_LSB 8
+#define RBX_TCD_STATE_FAIL_RUN_LSB 16
+
+/* EBN0 word: signed estimate in bits 15:0 (LSB 2^-8 dB), VALID in bit 31 */
+#define RBX_TCD_EBN0_W 16
+#define RBX_TCD_EBN0_VALID 31
+
+/* EVENTS word: bit-lock gains, losses and saturations, 8 bits each */
+#define RBX_TCD_EVENTS_LOCK_LSB 0
+#define RBX_TCD_EVENTS_LOSS_LSB 8
+#define RBX_TCD_EVENTS_SAT_LSB 16
+
+/* soft bits: 6-bit two's complement in tc_tdata[5:0], limited to plus or minus 31 */
+#define RBX_TCD_SOFT_W 6
+#define RBX_TCD_SOFT_MAX 31
+#define RBX_TCD_FIFO_DEPTH 16
+#define RBX_TCD_DROP_W 16
+
 /* rbx_racq, block 7 */
 #define RBX_RACQ_NCFG 4
 #define RBX_RACQ_NSTAT 6
@@ -448,6 +587,9 @@
 #define RBX_RACQ_CTRL_EN 0
 #define RBX_RACQ_CTRL_SHIFT_LSB 4
 #define RBX_RACQ_SHIFT_W 4
+#define RBX_RACQ_CTRL_LOSS_WIN_LSB 8
+#define RBX_RACQ_LOSS_WIN_W 4
+#define RBX_RACQ_LOSS_WIN_DEFAULT 3
 
 /* word 1: window length in chips, at least RBX_RACQ_WINDOW_MIN */
 #define RBX_RACQ_W_WINDOW 1
@@ -490,6 +632,7 @@
 #define RBX_RACQ_STATE_OK 4
 #define RBX_RACQ_STATE_SAT 5
 #define RBX_RACQ_STATE_PASS_LSB 8
+#define RBX_RACQ_STATE_MISS_LSB 16
 
 /* sequencer states */
 #define RBX_RACQ_ST_IDLE 0u
@@ -621,13 +764,19 @@
 #define RBX_RDLL_STATE_LOSS_RUN_LSB 16
 
 /* rbx_rgen, block 9 */
-#define RBX_RGEN_NCFG 1
+#define RBX_RGEN_NCFG 2
 #define RBX_RGEN_NSTAT 3
 
 /* word 0: control */
 #define RBX_RGEN_W_CTRL 0
 #define RBX_RGEN_CTRL_ADDR (RBX_RGEN_BASE + 4u * 0u)
 #define RBX_RGEN_CTRL_EN 0
+
+/* word 1: transparent gain, rng_data = phase x GAIN / 2^14 with the phase in 2^-16 cycle */
+#define RBX_RGEN_W_GAIN 1
+#define RBX_RGEN_GAIN_ADDR (RBX_RGEN_BASE + 4u * 1u)
+#define RBX_RGEN_GAIN_LSB 0
+#define RBX_RGEN_GAIN_W 16
 
 /* pipeline delay from the DLL outputs to rng_data, clocks */
 #define RBX_RGEN_LAT 5
@@ -650,7 +799,13 @@
 /* status word 0 fields */
 #define RBX_RGEN_STATE_EN 0
 #define RBX_RGEN_STATE_GATE 1
+#define RBX_RGEN_STATE_SAT 2
 #define RBX_RGEN_STATE_BUILD_LSB 4
+
+/* transparent turnaround: wipe-off sample to the first rng_data output, and to the response
+   centre, clocks */
+#define RBX_RGEN_T_LAT 47
+#define RBX_RGEN_T_DELAY 252
 
 /* rbx_dlmod, block 10 */
 #define RBX_DLMOD_NCFG 8
@@ -694,4 +849,65 @@
 /* clocks from xnco_phase and rng_data to dac_data, and from the applied telemetry bit */
 #define RBX_DLMOD_LAT 13
 #define RBX_DLMOD_TM_LAT 13
+
+/* rbx_meas, block 11 */
+#define RBX_MEAS_NCFG 1
+#define RBX_MEAS_NSTAT 16
+
+/* word 0: control */
+#define RBX_MEAS_W_CTRL 0
+#define RBX_MEAS_CTRL_ADDR (RBX_MEAS_BASE + 4u * 0u)
+#define RBX_MEAS_CTRL_EN 0
+#define RBX_MEAS_CTRL_PPS_EN 1
+#define RBX_MEAS_CTRL_SW_LATCH 2
+
+/* snapshot words */
+#define RBX_MEAS_S_SEQ 0
+#define RBX_MEAS_S_SEQ_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 0u)
+#define RBX_MEAS_S_CARR_CYCLES 1
+#define RBX_MEAS_S_CARR_CYCLES_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 1u)
+#define RBX_MEAS_S_CARR_FRAC_LO 2
+#define RBX_MEAS_S_CARR_FRAC_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 2u)
+#define RBX_MEAS_S_CARR_FRAC_HI 3
+#define RBX_MEAS_S_CARR_FRAC_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 3u)
+#define RBX_MEAS_S_CODE_PHASE_LO 4
+#define RBX_MEAS_S_CODE_PHASE_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 4u)
+#define RBX_MEAS_S_CODE_PHASE_HI 5
+#define RBX_MEAS_S_CODE_PHASE_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 5u)
+#define RBX_MEAS_S_CHIP_FRAC 6
+#define RBX_MEAS_S_CHIP_FRAC_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 6u)
+#define RBX_MEAS_S_CHIPS_LO 7
+#define RBX_MEAS_S_CHIPS_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 7u)
+#define RBX_MEAS_S_CHIPS_HI 8
+#define RBX_MEAS_S_CHIPS_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 8u)
+#define RBX_MEAS_S_DOPPLER_LO 9
+#define RBX_MEAS_S_DOPPLER_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 9u)
+#define RBX_MEAS_S_DOPPLER_HI 10
+#define RBX_MEAS_S_DOPPLER_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 10u)
+#define RBX_MEAS_S_RATE_LO 11
+#define RBX_MEAS_S_RATE_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 11u)
+#define RBX_MEAS_S_RATE_HI 12
+#define RBX_MEAS_S_RATE_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 12u)
+#define RBX_MEAS_S_TAG_LO 13
+#define RBX_MEAS_S_TAG_LO_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 13u)
+#define RBX_MEAS_S_TAG_HI 14
+#define RBX_MEAS_S_TAG_HI_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 14u)
+#define RBX_MEAS_S_STATE 15
+#define RBX_MEAS_S_STATE_ADDR (RBX_MEAS_BASE + 0x80u + 4u * 15u)
+
+/* SEQ word fields; a read of SEQ marks the snapshot as read */
+#define RBX_MEAS_SEQ_NUM_LSB 0
+#define RBX_MEAS_SEQ_NUM_W 16
+#define RBX_MEAS_SEQ_PPS 16
+#define RBX_MEAS_SEQ_SW 17
+#define RBX_MEAS_SEQ_LOST 18
+
+/* STATE word fields */
+#define RBX_MEAS_STATE_EN 0
+#define RBX_MEAS_STATE_PPS_EN 1
+#define RBX_MEAS_STATE_UNREAD 2
+#define RBX_MEAS_STATE_BUILD_LSB 4
+
+/* clocks from the edge that samples pps high to the latch clock */
+#define RBX_MEAS_PPS_DELAY 2
 #endif /* RBX_REGS_H */

@@ -15,6 +15,8 @@ module tb_rbx_regs #(
   `include "rbx_rdll_regs.vh"
   `include "rbx_rgen_regs.vh"
   `include "rbx_dlmod_regs.vh"
+  `include "rbx_meas_regs.vh"
+  `include "rbx_tcd_regs.vh"
 
   localparam int GRPS = RBX_GRP_N;
   localparam int WORDS = 32;
@@ -80,6 +82,8 @@ module tb_rbx_regs #(
   logic [32*RBX_CPLL_NCFG-1:0] cpll_shadow, cpll_committed;
   logic [32*RBX_XNCO_NCFG-1:0] xnco_shadow, xnco_committed;
   logic [32*RBX_DLMOD_NCFG-1:0] dlmod_shadow, dlmod_committed;
+  logic [32*RBX_MEAS_NCFG-1:0] meas_shadow, meas_committed;
+  logic [32*RBX_TCD_NCFG-1:0] tcd_shadow, tcd_committed;
   logic [32*RBX_DDC_NSTAT-1:0] ddc_stat;
   logic [32*RBX_AGC_NSTAT-1:0] agc_stat;
   logic [32*RBX_RGEN_NSTAT-1:0] rgen_stat;
@@ -89,6 +93,10 @@ module tb_rbx_regs #(
   logic [32*RBX_CPLL_NSTAT-1:0] cpll_stat;
   logic [32*RBX_XNCO_NSTAT-1:0] xnco_stat;
   logic [32*RBX_DLMOD_NSTAT-1:0] dlmod_stat;
+  logic [32*RBX_MEAS_NSTAT-1:0] meas_stat;
+  logic [32*RBX_TCD_NSTAT-1:0] tcd_stat;
+  logic meas_stat_rd;
+  logic [4:0] meas_stat_rd_index;
   logic [GRPS-1:0] pending;
   logic [GRPS-1:0] ack;
 
@@ -154,17 +162,56 @@ module tb_rbx_regs #(
       .dlmod_cfg_committed(dlmod_committed),
       .dlmod_cfg_pending(pending[RBX_GRP_DLMOD]),
       .dlmod_cfg_ack(ack[RBX_GRP_DLMOD]),
-      .dlmod_stat_data(dlmod_stat)
+      .dlmod_stat_data(dlmod_stat),
+      .tcd_cfg_shadow(tcd_shadow),
+      .tcd_cfg_committed(tcd_committed),
+      .tcd_cfg_pending(pending[RBX_GRP_TCD]),
+      .tcd_cfg_ack(ack[RBX_GRP_TCD]),
+      .tcd_stat_data(tcd_stat),
+      .meas_cfg_shadow(meas_shadow),
+      .meas_cfg_committed(meas_committed),
+      .meas_cfg_pending(pending[RBX_GRP_MEAS]),
+      .meas_cfg_ack(ack[RBX_GRP_MEAS]),
+      .meas_stat_data(meas_stat),
+      .meas_stat_rd(meas_stat_rd),
+      .meas_stat_rd_index(meas_stat_rd_index)
   );
 
-  assign pending[RBX_GRP_TCD] = 1'b0;
-  assign pending[RBX_GRP_MEAS] = 1'b0;
   assign pending[GRPS-1] = 1'b0;
-  assign ack[RBX_GRP_TCD] = 1'b0;
-  assign ack[RBX_GRP_MEAS] = 1'b0;
   assign ack[GRPS-1] = 1'b0;
 
   // stand-in units
+  rbx_regs_stub #(
+      .NCFG(RBX_MEAS_NCFG),
+      .NSTAT(RBX_MEAS_NSTAT),
+      .CFG_RESET(RBX_MEAS_CFG_RESET),
+      .TAG(8'h0B)
+  ) u_meas (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(meas_shadow),
+      .cfg_committed(meas_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[RBX_GRP_MEAS]),
+      .cfg_ack(ack[RBX_GRP_MEAS]),
+      .stat_data(meas_stat),
+      .boundary(bnd[RBX_GRP_MEAS])
+  );
+
+  // The MEAS status-read strobe marks exactly the accepted reads of MEAS status words.
+  wire meas_rd_expect = psel && penable && !pwrite && pready && !pslverr &&
+      paddr[11:8] == RBX_BLK_MEAS && paddr[7:2] >= RBX_STAT_OFFSET;
+  int meas_rd_strobes = 0;
+
+  always @(posedge clk) begin
+    if (meas_stat_rd !== meas_rd_expect ||
+        (meas_rd_expect && meas_stat_rd_index !== 5'(paddr[7:2] - RBX_STAT_OFFSET))) begin
+      $fatal(1, "TEST FAILED: meas_stat_rd %b index %0d for paddr 0x%03x", meas_stat_rd,
+             meas_stat_rd_index, paddr);
+    end
+    if (meas_stat_rd) meas_rd_strobes++;
+  end
+
   rbx_regs_stub #(
       .NCFG(RBX_DDC_NCFG),
       .NSTAT(RBX_DDC_NSTAT),
@@ -318,6 +365,23 @@ module tb_rbx_regs #(
       .boundary(bnd[RBX_GRP_DLMOD])
   );
 
+  rbx_regs_stub #(
+      .NCFG(RBX_TCD_NCFG),
+      .NSTAT(RBX_TCD_NSTAT),
+      .CFG_RESET(RBX_TCD_CFG_RESET),
+      .TAG(8'h06)
+  ) u_tcd (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(tcd_shadow),
+      .cfg_committed(tcd_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[RBX_GRP_TCD]),
+      .cfg_ack(ack[RBX_GRP_TCD]),
+      .stat_data(tcd_stat),
+      .boundary(bnd[RBX_GRP_TCD])
+  );
+
   // group tables
   int ncfg[GRPS];
   int nstat[GRPS];
@@ -339,6 +403,7 @@ module tb_rbx_regs #(
     end
     ncfg[RBX_GRP_DDC] = RBX_DDC_NCFG;
     ncfg[RBX_GRP_AGC] = RBX_AGC_NCFG;
+    ncfg[RBX_GRP_TCD] = RBX_TCD_NCFG;
     ncfg[RBX_GRP_RGEN] = RBX_RGEN_NCFG;
     ncfg[RBX_GRP_RDLL] = RBX_RDLL_NCFG;
     ncfg[RBX_GRP_RACQ] = RBX_RACQ_NCFG;
@@ -346,6 +411,7 @@ module tb_rbx_regs #(
     ncfg[RBX_GRP_CPLL] = RBX_CPLL_NCFG;
     ncfg[RBX_GRP_XNCO] = RBX_XNCO_NCFG;
     ncfg[RBX_GRP_DLMOD] = RBX_DLMOD_NCFG;
+    ncfg[RBX_GRP_MEAS] = RBX_MEAS_NCFG;
     nstat[RBX_GRP_DDC] = RBX_DDC_NSTAT;
     nstat[RBX_GRP_AGC] = RBX_AGC_NSTAT;
     nstat[RBX_GRP_RGEN] = RBX_RGEN_NSTAT;
@@ -355,6 +421,8 @@ module tb_rbx_regs #(
     nstat[RBX_GRP_CPLL] = RBX_CPLL_NSTAT;
     nstat[RBX_GRP_XNCO] = RBX_XNCO_NSTAT;
     nstat[RBX_GRP_DLMOD] = RBX_DLMOD_NSTAT;
+    nstat[RBX_GRP_MEAS] = RBX_MEAS_NSTAT;
+    nstat[RBX_GRP_TCD] = RBX_TCD_NSTAT;
     block_of[RBX_GRP_DDC] = RBX_BLK_DDC;
     block_of[RBX_GRP_AGC] = RBX_BLK_AGC;
     block_of[RBX_GRP_ACQ] = RBX_BLK_ACQ;
@@ -375,6 +443,8 @@ module tb_rbx_regs #(
     present[RBX_GRP_CPLL] = 1'b1;
     present[RBX_GRP_XNCO] = (BUILD != RBX_BUILD_CMDRX);
     present[RBX_GRP_DLMOD] = (BUILD != RBX_BUILD_CMDRX);
+    present[RBX_GRP_MEAS] = 1'b1;
+    present[RBX_GRP_TCD] = 1'b1;
     for (int k = 0; k < RBX_DDC_NCFG; k++) reset_word[RBX_GRP_DDC][k] = RBX_DDC_CFG_RESET[32*k+:32];
     for (int k = 0; k < RBX_AGC_NCFG; k++) reset_word[RBX_GRP_AGC][k] = RBX_AGC_CFG_RESET[32*k+:32];
     for (int k = 0; k < RBX_ACQ_NCFG; k++) reset_word[RBX_GRP_ACQ][k] = RBX_ACQ_CFG_RESET[32*k+:32];
@@ -390,6 +460,9 @@ module tb_rbx_regs #(
     reset_word[RBX_GRP_XNCO][k] = RBX_XNCO_CFG_RESET[32*k+:32];
     for (int k = 0; k < RBX_DLMOD_NCFG; k++)
     reset_word[RBX_GRP_DLMOD][k] = RBX_DLMOD_CFG_RESET[32*k+:32];
+    for (int k = 0; k < RBX_MEAS_NCFG; k++)
+    reset_word[RBX_GRP_MEAS][k] = RBX_MEAS_CFG_RESET[32*k+:32];
+    for (int k = 0; k < RBX_TCD_NCFG; k++) reset_word[RBX_GRP_TCD][k] = RBX_TCD_CFG_RESET[32*k+:32];
   end
 
   always_comb begin
@@ -446,6 +519,16 @@ module tb_rbx_regs #(
       dut_committed[RBX_GRP_DLMOD][k] = dlmod_committed[32*k+:32];
       unit_active[RBX_GRP_DLMOD][k] = u_dlmod.active_q[32*k+:32];
     end
+    for (int k = 0; k < RBX_MEAS_NCFG; k++) begin
+      dut_shadow[RBX_GRP_MEAS][k] = meas_shadow[32*k+:32];
+      dut_committed[RBX_GRP_MEAS][k] = meas_committed[32*k+:32];
+      unit_active[RBX_GRP_MEAS][k] = u_meas.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_TCD_NCFG; k++) begin
+      dut_shadow[RBX_GRP_TCD][k] = tcd_shadow[32*k+:32];
+      dut_committed[RBX_GRP_TCD][k] = tcd_committed[32*k+:32];
+      unit_active[RBX_GRP_TCD][k] = u_tcd.active_q[32*k+:32];
+    end
     for (int k = 0; k < RBX_DDC_NSTAT; k++) unit_stat[RBX_GRP_DDC][k] = ddc_stat[32*k+:32];
     for (int k = 0; k < RBX_AGC_NSTAT; k++) unit_stat[RBX_GRP_AGC][k] = agc_stat[32*k+:32];
     for (int k = 0; k < RBX_RGEN_NSTAT; k++) unit_stat[RBX_GRP_RGEN][k] = rgen_stat[32*k+:32];
@@ -455,6 +538,8 @@ module tb_rbx_regs #(
     for (int k = 0; k < RBX_CPLL_NSTAT; k++) unit_stat[RBX_GRP_CPLL][k] = cpll_stat[32*k+:32];
     for (int k = 0; k < RBX_XNCO_NSTAT; k++) unit_stat[RBX_GRP_XNCO][k] = xnco_stat[32*k+:32];
     for (int k = 0; k < RBX_DLMOD_NSTAT; k++) unit_stat[RBX_GRP_DLMOD][k] = dlmod_stat[32*k+:32];
+    for (int k = 0; k < RBX_MEAS_NSTAT; k++) unit_stat[RBX_GRP_MEAS][k] = meas_stat[32*k+:32];
+    for (int k = 0; k < RBX_TCD_NSTAT; k++) unit_stat[RBX_GRP_TCD][k] = tcd_stat[32*k+:32];
   end
 
   // test control
@@ -868,6 +953,7 @@ module tb_rbx_regs #(
     power_up();
     run_test(test_name);
     idle(4);
+    if (test_name == "regs_random" && meas_rd_strobes == 0) fail("no MEAS status read was seen");
     $display("%0d clocks, %0d accesses, %0d refused", cycles, accesses, errors_seen);
     $display("TEST PASSED: %s", test_name);
     $finish;
