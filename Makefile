@@ -17,19 +17,24 @@ include tools/flow.mk
 
 export JOBS TEST_TIMEOUT
 
-.PHONY: help ci check-tools lint elab test mutants mutants-draw mutants-equiv bench-cpll model-check tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants formal mutants-draw mutants-equiv bench-cpll bench-tcd model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
-	@echo "make ci            check-tools, lint, elab, test, mutants and model-check with one summary"
+	@echo "make ci            check-tools, lint, elab, test, coverage, formal, mutants and model-check with one summary"
 	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS))"
 	@echo "make elab          synthesis lint of each build"
 	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
 	@echo "make mutants       dv/mutants/mutants.tsv against the catching tests"
+	@echo "make test-long     Verilator runs of the tests narrowed to the simulator, dv/tests/long.list (outside CI)"
+	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
+	@echo "make formal        proofs of dv/formal/*.sby"
 	@echo "make mutants-draw  UNITS='ddc agc' adds rows for units not drawn yet"
 	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
+	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
+	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
 	@echo "make tool-versions versions of the tools"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
@@ -76,6 +81,26 @@ mutants:
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/mutants.txt
 	@MUTANT_OUT=$(BUILD_DIR)/mutants RESULTS=$(RESULTS)/mutants.txt dv/mutants/run.sh $(MUTANTS)
 
+test-long:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test-long.txt
+	@TEST_LIST=dv/tests/long.list TEST_OUT=$(BUILD_DIR)/test-long RESULTS=$(RESULTS)/test-long.txt \
+	  TEST_TIMEOUT=7200 dv/tests/run.sh $(TESTS)
+
+coverage:
+	@rm -f $(RESULTS)/coverage.txt; mkdir -p $(RESULTS) $(BUILD_DIR)/coverage
+	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/test --exclusions dv/coverage/exclusions.tsv \
+	  --cover-list dv/coverage/cover_points.txt --known dv/tests/known_issues.list \
+	  --results $(RESULTS)/coverage.txt >$(BUILD_DIR)/coverage/report.txt; status=$$?; \
+	cat $(BUILD_DIR)/coverage/report.txt; exit $$status
+
+formal:
+	@rm -f $(RESULTS)/formal.txt; status=0; \
+	for proof in dv/formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  { $(call check,formal,formal $$name,$(BUILD_DIR)/formal/$$name.log,\
+	    cd dv/formal && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name)); } || status=1; \
+	done; exit $$status
+
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "give UNITS='unit ...'"; exit 1; }
 	dv/mutants/draw.sh $(UNITS)
@@ -88,6 +113,22 @@ mutants-equiv:
 bench-cpll:
 	$(MAKE) -C dv/bench/cpll full OUT=$(abspath $(BUILD_DIR))/bench-cpll
 
+bench-tcd:
+	$(MAKE) -C dv/bench/tcd full OUT=$(abspath $(BUILD_DIR))/bench-tcd
+
+# Synthesis keeps these units apart so that their area is reported alone.
+SYNTH_SDC := syn/rbx_synth.sdc
+SYNTH_UNITS := rbx_regs rbx_rst_ctrl rbx_ddc rbx_agc rbx_acq rbx_cpll rbx_xnco rbx_dlmod rbx_rgen rbx_rdll rbx_racq rbx_tcd rbx_meas
+
+synth: $(addprefix synth-,$(BUILDS))
+	@for build in $(BUILDS); do echo; cat $(BUILD_DIR)/synth/$$build/summary.txt; done
+
+synth-%:
+	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@rm -f $(RESULTS)/synth-$*.txt
+	@$(call check,synth-$*,synth $*,$(BUILD_DIR)/synth/$*.log,\
+	  $(call SYNTH_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(BUILD_DIR)/synth/$*,$*))
+
 model-check:
 	@rm -f $(RESULTS)/model.txt
 	@$(call check,model,model cross-check,$(BUILD_DIR)/model/crosscheck.log,\
@@ -99,7 +140,7 @@ ci:
 	@rm -rf $(RESULTS) $(BUILD_DIR)/ci-summary.txt; mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory check-tools || \
 	  { echo "FAIL   tools missing" >>$(RESULTS)/tools.txt; }
-	@$(MAKE) --no-print-directory -k lint elab test mutants model-check; status=$$?; \
+	@$(MAKE) --no-print-directory -k lint elab test coverage formal mutants model-check; status=$$?; \
 	echo; echo "== summary"; \
 	cat $(RESULTS)/*.txt 2>/dev/null | grep -E '^(FAIL|KNOWN)'; \
 	passed=$$(cat $(RESULTS)/*.txt 2>/dev/null | grep -c '^PASS'); \

@@ -111,6 +111,6 @@ module rbx_apb_chk #(
   c_write_error :
   cover property (@(posedge clk) done && pwrite && pslverr);
   c_back_to_back :
-  cover property (@(posedge clk) done ##1 access);
+  cover property (@(posedge clk) done ##1 setup);
 
 endmodule

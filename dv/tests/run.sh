@@ -76,6 +76,8 @@ do_run() {
   [ "$seed" = 0 ] && seed=$(name_seed "$name")
   export filelist top dut seed plusargs
   export cache=$dir/sim-cache
+  export covfile=$dir/vlt-coverage.dat
+  [ "$engine" = vlt ] && rm -f "$covfile"
   export obj=$out/vlt/$(build_key "$filelist" "$top")
   : >"$log"
 
@@ -148,7 +150,7 @@ done
 if [[ " $engines " == *" vlt "* ]]; then
   awk -F'|' -v all="$engines" '{ e = ($6 == "") ? all : $6; if (e ~ /vlt/) print $2 "|" $3 }' <<<"$tests" |
     sort -u | tr '|' '\n' |
-    xargs -d '\n' -n 2 -P "$jobs" "$self" --build
+    xargs -r -d '\n' -n 2 -P "$jobs" "$self" --build
 fi
 # engines of one test: the global list, narrowed by the line's engines= token
 test_engines() {

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 rtl/common/rbx_mul.v
 rtl/common/rbx_divu.v
 rtl/common/rbx_sync.v
@@ -12,6 +13,7 @@ rtl/common/sim/RM_IHPSG13_1P_512x32_c2_bm_bist.v
 rtl/common/sim/RM_IHPSG13_1P_1024x32_c2_bm_bist.v
 rtl/common/sim/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 rtl/common/sim/RM_IHPSG13_1P_4096x16_c3_bm_bist.v
+dv/formal/rbx_fifo_props.sv
 dv/unit/common/tb_sincos_error.sv
 dv/unit/common/tb_sincos_sfdr.sv
 dv/unit/common/tb_divu_random.sv

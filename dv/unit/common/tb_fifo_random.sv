@@ -46,6 +46,27 @@ module tb_fifo_random;
       .empty(empty)
   );
 
+  // the proof's properties, with one tracked push per seed
+  reg [7:0] track_index = 8'd0;
+
+  rbx_fifo_props #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_props (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_ready   (in_ready),
+      .in_data    (in_data),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_data   (out_data),
+      .count      (count),
+      .full       (full),
+      .empty      (empty),
+      .track_index(track_index)
+  );
+
   reg [WIDTH-1:0] model[$];
   integer n;
   integer fill_bias;
@@ -61,6 +82,7 @@ module tb_fifo_random;
   endtask
 
   initial begin
+    track_index = 8'($urandom_range(0, 200));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk) #1;

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/common/rbx_rst_ctrl.v
+rtl/units/rbx_regs_group.v
+rtl/common/rbx_cfg_active.v
+dv/formal/rbx_commit_props.sv
+dv/unit/regs/tb_commit_props.sv

@@ -1,0 +1,136 @@
+// Commit path properties in simulation: random resets, writes, commits and unit boundaries
+`timescale 1ns / 100fs
+
+module tb_commit_props;
+
+  localparam integer NCFG = 2;
+  localparam integer CLOCKS = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic presetn = 1'b0;
+  logic wr_en = 1'b0;
+  logic [4:0] wr_index = '0;
+  logic [31:0] wr_data = '0;
+  logic commit_set = 1'b0;
+  logic boundary = 1'b0;
+  logic idle = 1'b0;
+
+  always #7.8125 clk = ~clk;
+
+  logic core_rst_n;
+  logic apb_rst_n;
+  logic cfg_reload;
+  logic [32*NCFG-1:0] cfg_shadow;
+  logic [32*NCFG-1:0] cfg_committed;
+  logic [32*NCFG-1:0] cfg_active;
+  logic cfg_pending;
+  logic cfg_ack;
+  logic cfg_load;
+
+  rbx_rst_ctrl u_rst (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .core_rst_n(core_rst_n),
+      .apb_rst_n (apb_rst_n),
+      .cfg_reload(cfg_reload)
+  );
+
+  rbx_regs_group #(
+      .NCFG (NCFG),
+      .NSTAT(1)
+  ) u_group (
+      .clk             (clk),
+      .rst_n           (apb_rst_n),
+      .core_rst_n      (core_rst_n),
+      .wr_en           (wr_en),
+      .wr_index        (wr_index),
+      .wr_data         (wr_data),
+      .commit_set      (commit_set),
+      .rd_index        (5'd0),
+      .rd_cfg_data     (),
+      .rd_stat_data    (),
+      .cfg_index_valid (),
+      .stat_index_valid(),
+      .cfg_shadow      (cfg_shadow),
+      .cfg_committed   (cfg_committed),
+      .cfg_pending     (cfg_pending),
+      .cfg_ack         (cfg_ack),
+      .stat_data       (32'd0)
+  );
+
+  rbx_cfg_active #(
+      .NCFG(NCFG)
+  ) u_active (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (cfg_pending),
+      .boundary     (boundary),
+      .idle         (idle),
+      .cfg_ack      (cfg_ack),
+      .cfg_load     (cfg_load),
+      .cfg_active   (cfg_active)
+  );
+
+  rbx_commit_props #(
+      .NCFG(NCFG)
+  ) u_props (
+      .clk          (clk),
+      .apb_rst_n    (apb_rst_n),
+      .core_rst_n   (core_rst_n),
+      .cfg_reload   (cfg_reload),
+      .commit_set   (commit_set),
+      .wr_en        (wr_en),
+      .boundary     (boundary),
+      .idle         (idle),
+      .cfg_shadow   (cfg_shadow),
+      .cfg_committed(cfg_committed),
+      .cfg_pending  (cfg_pending),
+      .cfg_ack      (cfg_ack),
+      .cfg_active   (cfg_active)
+  );
+
+  // stimulus, with writes held off while pending as the register file does
+  int acks = 0;
+  int core_resets = 0;
+  int apb_resets = 0;
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    presetn <= 1'b1;
+    for (int n = 0; n < CLOCKS; n++) begin
+      @(negedge clk);
+      wr_en = ($urandom_range(0, 3) == 0) && !cfg_pending;
+      wr_index = 5'($urandom_range(0, NCFG - 1));
+      wr_data = $urandom;
+      commit_set = ($urandom_range(0, 7) == 0);
+      boundary = ($urandom_range(0, 15) == 0);
+      idle = ($urandom_range(0, 31) == 0);
+      if ($urandom_range(0, 2999) == 0) begin
+        rst_n = 1'b0;
+        core_resets++;
+      end else if ($urandom_range(0, 2999) == 0) begin
+        presetn = 1'b0;
+        apb_resets++;
+      end else if ($urandom_range(0, 19) == 0) begin
+        rst_n = 1'b1;
+        presetn = 1'b1;
+      end
+      if (cfg_ack) acks++;
+    end
+    if (acks < 1000 || core_resets < 10 || apb_resets < 10) begin
+      $display("TEST FAILED: commit_props: too little activity (%0d acks, %0d core and %0d APB resets)",
+               acks, core_resets, apb_resets);
+      $fatal(1);
+    end
+    $display("commit_props: %0d acks, %0d core resets, %0d APB resets", acks, core_resets, apb_resets);
+    $display("TEST PASSED: commit_props");
+    $finish;
+  end
+
+endmodule
