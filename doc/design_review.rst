@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. A row whose unit is not built yet names the test
-that is planned for it.
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 25 were found while the units
+were designed and verified, and were reviewed the same way.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,8 @@ that is planned for it.
      - high
      - The carrier loop raises its own apply strobe 48 clocks after each new word in every build. The turnaround unit
        computes within that latency and loads on the same strobe.
-     - ``cpll_nco_apply`` and ``cpll_acq_handover`` (the carrier loop raises its own apply strobe); the command-receiver top-level test waits for the telecommand demodulator
+     - ``cpll_nco_apply``, ``cpll_acq_handover``, and ``tc_cmdrx`` (the command receiver acquires at -190 kHz on a
+       10 kHz/s ramp, locks and delivers commands on both interfaces)
    * - 2
      - A lock detector on 1 us dumps with ranging at 0.7 rad and a TC subcarrier at 1.0 rad averages to 0.038, and with TC
        alone at 1.3 rad to -0.10, so a locked carrier was torn down.
@@ -48,7 +49,8 @@ that is planned for it.
      - high
      - The register file keeps a committed copy of each group, and the units reload it on one clock when either reset ends.
        An idle unit takes a commit on the next clock. Either reset cancels a pending commit.
-     - ``reset_core``, ``regs_rst_core``, ``regs_commit``, ``review_commit_disable``
+     - ``reset_core``, ``regs_rst_core``, ``regs_commit``, ``review_commit_disable``, ``tc_commit_idle``,
+       ``tc_commit_running``, ``tcd_commit``, ``tcd_range``, and the ``commit`` proof
    * - 6
      - The APB reset alone cleared the registers but not the units' active copies, so the downlink kept modulating while
        software read a disabled unit.
@@ -67,14 +69,13 @@ that is planned for it.
      - medium
      - The subcarrier NCO is aided by the scaled carrier frequency, and the Costas detector integrates over one symbol or
        1 ms, whichever is shorter.
-     - not built yet (telecommand). Planned: a test at 4 bit/s on a 64 kHz subcarrier with full Doppler, bit
-       lock and no bit error.
+     - ``tc_4bps_64k`` (the aid brings in 1.8 Hz, bit lock on one-symbol windows), ``tc_4bps_2k`` (fails, see the known
+       issues), ``tcd_lock_800``. No bit is decided at 4 bit/s within the test length, so bit errors there are not checked.
    * - 9
      - Loss of bit lock with queued soft bits under backpressure forced TVALID to fall without a handshake.
      - medium
      - Bits are gated at the FIFO's write side, and queued bits drain with TVALID held until accepted.
-     - not built yet (telecommand). Planned: loss of bit lock with the FIFO part full under backpressure, with the
-       AXI4-Stream assertions on.
+     - ``tc_lock_drop_queued``, ``tc_carrier_loss``, ``tcd_loss``, ``tcd_overflow``, and the ``tcd_out`` proof
    * - 10
      - The range clock's two correlations are exact negatives, so a runner-up ratio test always failed.
      - medium
@@ -100,7 +101,8 @@ that is planned for it.
      - high
      - Four programmable offsets (the subcarrier, the subcarrier plus and minus half the bit rate, the range clock). When
        several flag, the one with the largest side-power ratio wins, and the loop steps by that offset.
-     - ``review_false_lock_idle``, ``cpll_false_lock``. The top-level test still fails and is listed in the known issues.
+     - ``review_false_lock_idle`` (passes in the simulator, fails its rate readout by 7% in Verilator, listed in the
+       known issues), ``cpll_false_lock``
    * - 14
      - A reset asserted on one pin close to a clock edge cleared a unit's commit acknowledge asynchronously while the register
        file, still running, used it to copy shadow to committed, so the committed copy could mix old and new words.
@@ -111,13 +113,71 @@ that is planned for it.
      - With a 10 Hz tracking bandwidth committed, a fade restarted acquisition, and the loop could not pull in from a bin
        centre up to 244 Hz away.
      - medium
-     - A separate wide pull-in coefficient and dump-length set, used on every restart. The loop changes to the tracking set at
-       a dump boundary after lock.
-     - ``review_narrow_reacq``. The test still fails and is listed in the known issues.
+     - A separate wide pull-in coefficient and dump-length set, used on every restart. After lock the loop narrows in steps
+       of at most a factor of four, each after a settling wait of SETTLE loop time constants, and the last step lands on the
+       tracking set.
+     - ``review_narrow_reacq`` (the 10 Hz set reached 424 ms after lock, in the simulator only), ``cpll_handover_steps``
    * - 16
      - A commit to an enabled unit whose boundary never comes (a zero rate word, or a source unit that is disabled) stayed
        pending for ever, and the group could not even be disabled.
      - medium
      - A commit that clears the enable is taken in the next clock. A unit counts as idle while a rate word that drives its
        boundary is zero or its source unit is disabled. Code acquisition returns to idle when the DLL is disabled.
-     - ``review_commit_disable``, ``regs_commit``. The telecommand case waits for the telecommand demodulator.
+     - ``review_commit_disable``, ``regs_commit``, ``tc_commit_idle``, ``tcd_range``
+   * - 17
+     - The lock detector had no absolute floor, so a window of noise alone passed with probability arccos(c)/pi (1/3 at
+       c = 0.5), and a transponder with no uplink declared lock about once in 6,600 starts at a count of eight windows.
+     - high
+     - A window also needs its coherent power above a floor in units of the window's measured total power. At the reset
+       settings a noise window passes with probability 6.82e-3, and the mean time between false locks is 4.4e14 s.
+     - ``lock_noise_alone`` (100 windows of noise, in the simulator only), ``acq_noise_top``
+   * - 18
+     - Lock was declared while the lightly damped pull-in loop still rang, and the rate average loaded on the set change
+       started from zero at each preset, so the tracking set inherited about 90 Hz and tens of kHz/s of error.
+     - high
+     - The stepped hand-over of row 15, and the rate average is loaded only after it has run 2^19 samples since the last
+       preset or step. The specification states the readout error from 100 ms after the lock flag.
+     - ``acq_lock_0``, ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``acq_lock_m195k``, ``acq_reacquire``,
+       ``acq_readout_snr20``, ``cpll_rate_average``
+   * - 19
+     - While the carrier loop settled after lock, its phase error put a DC offset into Q that, with the composite's own mean,
+       raised every phase of a component alike, so the runner-up test failed for seven windows and code lock dropped.
+     - high
+     - The ratio test works on correlations less their mean over all phases, and code lock ends only after LOSS_WIN failed
+       windows in a row (three by default).
+     - ``rng_wrap``, ``racq``
+   * - 20
+     - A snapshot latched while software was reading the previous one mixed two snapshots, and a PPS and a register latch in
+       one clock could take two sequence numbers.
+     - high
+     - Reading SEQ marks a snapshot read. A latch before that sets LOST in the new snapshot and the overrun flag. Both sources
+       in one clock give one snapshot with both source bits.
+     - ``meas``, ``meas_sw``, ``meas_pps_p150k``, ``meas_pps_m150k``
+   * - 21
+     - Counting carrier cycles from successive NCO phases is ambiguous at frequency words near 2^39.
+     - high
+     - The cycle count takes the carry and borrow of the signed NCO adder.
+     - ``meas`` (cycle wraps in both directions against a 72-bit integer model), ``meas_pps_*``
+   * - 22
+     - A fourth-order interpolator in the transparent path left images of the 2 to 2.75 MHz transition band only about 37 dB
+       down, and two CORDIC guard bits gave 3 LSB errors at magnitude 1000.
+     - medium
+     - A sixth-order CIC with a droop-compensating FIR (50.3 dB), and ten guard bits with a 22-bit angle sum.
+     - ``rgen_transp``, ``cordic_random``, ``transp_filter``, ``transp_sfdr``
+   * - 23
+     - Soft bits that rounded to zero were all decided one way, which cost about 0.2 dB.
+     - medium
+     - A soft bit that rounds to zero takes plus or minus one by the sign of its dump.
+     - ``tcd_loop``, ``tcd_ber_32k``, ``tcd_bench_ber``
+   * - 24
+     - Bit lock can rise while the DTTL is still pulling in, so some of the first bits under ``tc_lock`` are wrong.
+     - medium
+     - No design change. The specification states it and gives the remedy (AMP_SHIFT 6, and discarding the first bits after
+       lock).
+     - ``tcd_bench_ber`` (early-bit count), listed in the known issues
+   * - 25
+     - At 4 bit/s the 1 ms Costas segments lose about 14 dB to squaring, so the loop needs a bandwidth below about 0.02 Hz and
+       pulls in over about a minute.
+     - medium
+     - No design change. The specification recommends acquiring wide and committing a narrow set after lock.
+     - not measured, listed in the known issues

@@ -11,12 +11,12 @@ adc_data ─► rbx_ddc ──8 Msps I/Q──► rbx_agc ──┬──► rbx
  64 Msps    DC removal, fs/4 mix,     │        │     40-bit NCO, PLL     │      code DLL     code acquisition
  real       CIC5, HB1, HB2         agc_gain    │       ▲   │ F, apply    │        │
                                                │       │   ▼             │        ▼
-                        rbx_ddc branch ◄───────┘   rbx_acq  rbx_xnco     │    rbx_rgen (regenerated chips)
-                        CIC4, HB3, 500 ksps ──────►  FFT     exact M/N   │        │
+                        rbx_ddc branch ◄───────┘   rbx_acq  rbx_xnco     │    rbx_rgen (regenerated chips,
+                        CIC4, HB3, 500 ksps ──────►  FFT     exact M/N   │     or transparent filter)
                                                                 ▼        │        ▼
                                             dac_data ◄── rbx_dlmod ◄─────┼── ranging, telemetry ◄── tm_data, ─► tm_clk
-                                                         PM, sin/cos     └──► (telecommand: not built yet)
-rbx_regs ◄─► APB4, irq, shadow and commit          rbx_rst_ctrl: core and APB resets
+                                                         PM, sin/cos     └──► rbx_tcd ─► tc_tdata, tc_bit, tc_clk, tc_lock
+rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live phases     rbx_rst_ctrl: core and APB resets
 ```
 
 ## Features
@@ -27,50 +27,65 @@ rbx_regs ◄─► APB4, irq, shadow and commit          rbx_rst_ctrl: core and 
 - FFT acquisition over plus or minus 200 kHz in 488 Hz bins (1024 points, 1 to 16 non-coherent blocks, two ping-pong sample
   RAMs and a power RAM on IHP SG13G2 single-port macros), handing its estimate to the carrier loop.
 - Third-order carrier PLL on a 40-bit NCO with dumps of 2^d samples (d from 3 to 13), a sine detector normalized by the carrier
-  amplitude, a pull-in and a tracking coefficient set, a coherent lock detector over at least 2^14 samples, a sideband
-  false-lock detector at four programmable offsets, and Doppler and Doppler-rate readout.
+  amplitude, a coherent lock detector over at least 2^14 samples with an absolute power floor, a stepped hand-over from the
+  pull-in set to the tracking set, a sideband false-lock detector at four programmable offsets, and Doppler and Doppler-rate
+  readout.
 - Downlink NCO at exactly M/N times the uplink NCO (M and N from 1 to 4095) by remainder arithmetic, with phase-continuous
   switching between coherent and non-coherent modes.
 - Regenerative PN ranging: a carrier-aided second-order code DLL with band-limited replica edges, folding acquisition of up to six
   components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock.
+- Transparent ranging: phase demodulation of the wipe-off output by a CORDIC, a linear-phase turnaround filter, a gain and
+  interpolation to 64 Msps with a fixed delay.
+- Telecommand demodulator: 3-stage CIC to 1 Msps, a carrier-aided Costas loop on the subcarrier, a DTTL, integrate-and-dump
+  detection, bit lock, an Eb/N0 estimate, 6-bit soft bits on an AXI4-Stream behind a 16-entry FIFO, and a serial bit, clock and
+  lock for the command decoder. Bit rates 4 bit/s to 32 kbit/s on subcarriers of 2 kHz to 64 kHz.
+- Measurement latch: carrier cycles and fraction, code phases, chip count, Doppler, Doppler rate and a time tag taken on one
+  clock on PPS or a register latch, with a sequence number and an overrun flag.
 - PM downlink of ranging and telemetry (direct or on a sine subcarrier) with 10-bit indices, a quarter-wave sin/cos table with
   interpolation and a registered 14-bit DAC word.
 - APB4 register file with shadow, committed and active copies of every unit's settings, sticky flags and a level interrupt, and a
   C header in `sw/include/rbx_regs.h`.
 
 The builds are the regenerative transponder (`BUILD=0`), the transparent-ranging transponder (`BUILD=1`) and the command
-receiver (`BUILD=2`). The telecommand demodulator, the measurement latch and the transparent turnaround filter are not built
-yet, so the telecommand outputs are held low and the transparent build carries no ranging. Everything that is not built yet,
-and every failing test, is listed in [doc/known_issues.rst](doc/known_issues.rst).
+receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and every known weakness is listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
 | target | required | measured | measured by |
 |---|---|---|---|
-| carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.065 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%) | `make bench-cpll` |
-| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.213 (0.2 s and 0.15 s, spread 6.4% and 2.3%) | `make test` (`cpll_pll_*`) |
-| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier | `make test` (`sfdr_carrier`, `sfdr_tm`) |
-| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock | `make test` (`lock_track_*`, `coh_switch`) |
-| mean turnaround delay, Doppler -200 to +200 kHz at 2 Mchip/s and 0.1 to 2 Mchip/s at zero Doppler | within 2 ns of the nominal 150 clocks | 149.97 to 150.06 clocks (at most 0.97 ns off), 1.66 ns range over eight arrival phases in one sample | `make test` (`rng_delay_*`, `rng_phase_sweep`) |
+| carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.065 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), measured before the lock floor and the stepped hand-over were added and not run since | `make bench-cpll` |
+| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%) | `make test` (`cpll_pll_*`) |
+| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 98.3 to 99.9 dBc with transparent ranging | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
+| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `regen_coh_switch`) |
+| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 2 Mchip/s and 0.1 to 2 Mchip/s at zero Doppler | within 2 ns of the nominal 150 clocks | 149.988 to 150.056 clocks (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample | `make test` (`rng_delay_*`, `rng_phase_sweep`) |
+| mean turnaround delay, transparent build, Doppler -200, 0 and +200 kHz, PN at 2 Mchip/s and 100 kchip/s and a tone | within 2 ns of the nominal 396.5 clocks | -1.96 to +0.34 ns at 2 Mchip/s and on the tone; at 100 kchip/s -1.1 ns at 0 Hz, -1.5 ns at +200 kHz and +5.0 ns at -200 kHz (missed, see the known issues) | `make test` (`transp_delay_*`) |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%) | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%) | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
+| the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 and 1.044 in the simulator and Verilator (6.4 M clocks, interval 4.1% and 4.3%) | `make test` (`rng_jitter_top`) |
+| telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.6e-4 at 7.29 dB by the paired estimate (loss 0.04 dB, one-sided 95% bound 0.15 dB) over 100,000 bits | `make bench-tcd` (`tcd_bench_ber_full`) |
+| the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits | `make test` (`tcd_bench_ber`) |
+| the same at 4 bit/s | listed once | not measured (a 95% bound at 1e-3 needs at least 6,400 bits, 1.0e11 clocks) | none |
+| synthesis at 64 MHz, IHP SG13G2 slow corner | no negative slack | worst slack +0.034 ns by the synthesis tool's layout estimate in the regenerative build (229,240 cells, 3.83 mm2 with the SRAM macros); -3.83 ns with ideal clocks and wire loads by fan-out before repair; not placed and routed | `make synth` |
 
-The DLL jitter is measured on a bench of the DLL and regeneration, not yet at the top level, and the telecommand loss target
-waits for the telecommand demodulator.
+The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
+at a shorter length in `make test`. Coverage and the formal proofs are reported by `make coverage` and `make formal`, and
+their figures are in [doc/verification.rst](doc/verification.rst).
 
 ## Using it
 
-`make ci` is the test command. It runs lint (Verilator and slang on each of the three builds), elaboration of each build by the synthesis lint
-with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator (the top-level ranging tests in the
-simulator only) from a random start
-state, the mutants of `dv/mutants/mutants.tsv`, and the model cross-check, and ends with a line `N passed, M failed`.
-`.ci/run` installs what CI needs and calls it. `make help` lists the other targets. The tools, their versions and which one
-runs each step are in [tools/README.rst](tools/README.rst).
+`make ci` is the test command. It runs lint (Verilator and slang on each of the three builds), elaboration of each build by
+the synthesis lint with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator from
+a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
+mutants of `dv/mutants/mutants.tsv`, and the model cross-check, and ends with a line `N passed, M failed`. The few tests that
+run too long in Verilator run there with `make test-long`, outside CI. `.ci/run` installs what CI needs and calls it.
+`make help` lists the other targets, among them `make synth`, `make bench-cpll` and `make bench-tcd`. The tools, their
+versions and which one runs each step are in [tools/README.rst](tools/README.rst).
 
 | folder | contents |
 |---|---|
 | `rtl/` | the RTL, include files in `rtl/include/`, file lists `rbx_regen.f`, `rbx_transp.f` and `rbx_cmdrx.f` (built from `rbx_core.f`, `rbx_downlink.f` and `rbx_ranging.f`), `rbx_ram_models.f` (SRAM simulation models) |
-| `dv/` | unit and top-level testbenches, bound checkers, the uplink generator, the reference model, the NumPy model, benches and mutants |
+| `dv/` | unit and top-level testbenches, bound checkers, the uplink generator, the reference model, the NumPy model, benches, mutants, formal proofs and the coverage report |
 | `doc/` | the [interface specification](doc/interface.rst), [numerics and error budget](doc/numerics.rst), [verification plan](doc/verification.rst), [design review](doc/design_review.rst) and [known issues](doc/known_issues.rst) |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints for synthesis |
 | `sw/include/` | C register header |
