@@ -3,4 +3,5 @@ rtl/common/rbx_rst_ctrl.v
 rtl/units/rbx_regs_group.v
 rtl/common/rbx_cfg_active.v
 dv/formal/rbx_commit_props.sv
+dv/formal/fv_commit.sv
 dv/unit/regs/tb_commit_props.sv

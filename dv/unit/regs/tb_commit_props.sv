@@ -3,7 +3,6 @@
 
 module tb_commit_props;
 
-  localparam integer NCFG = 2;
   localparam integer CLOCKS = 200000;
 
   logic clk = 1'b0;
@@ -18,81 +17,21 @@ module tb_commit_props;
 
   always #7.8125 clk = ~clk;
 
-  logic core_rst_n;
-  logic apb_rst_n;
-  logic cfg_reload;
-  logic [32*NCFG-1:0] cfg_shadow;
-  logic [32*NCFG-1:0] cfg_committed;
-  logic [32*NCFG-1:0] cfg_active;
-  logic cfg_pending;
-  logic cfg_ack;
-  logic cfg_load;
-
-  rbx_rst_ctrl u_rst (
+  // the proof's harness, with its checker in concurrent form
+  fv_commit u_fv (
       .clk       (clk),
       .rst_n     (rst_n),
       .presetn   (presetn),
-      .core_rst_n(core_rst_n),
-      .apb_rst_n (apb_rst_n),
-      .cfg_reload(cfg_reload)
+      .wr_en     (wr_en),
+      .wr_index  (wr_index),
+      .wr_data   (wr_data),
+      .commit_set(commit_set),
+      .boundary  (boundary),
+      .idle      (idle)
   );
 
-  rbx_regs_group #(
-      .NCFG (NCFG),
-      .NSTAT(1)
-  ) u_group (
-      .clk             (clk),
-      .rst_n           (apb_rst_n),
-      .core_rst_n      (core_rst_n),
-      .wr_en           (wr_en),
-      .wr_index        (wr_index),
-      .wr_data         (wr_data),
-      .commit_set      (commit_set),
-      .rd_index        (5'd0),
-      .rd_cfg_data     (),
-      .rd_stat_data    (),
-      .cfg_index_valid (),
-      .stat_index_valid(),
-      .cfg_shadow      (cfg_shadow),
-      .cfg_committed   (cfg_committed),
-      .cfg_pending     (cfg_pending),
-      .cfg_ack         (cfg_ack),
-      .stat_data       (32'd0)
-  );
-
-  rbx_cfg_active #(
-      .NCFG(NCFG)
-  ) u_active (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .cfg_shadow   (cfg_shadow),
-      .cfg_committed(cfg_committed),
-      .cfg_reload   (cfg_reload),
-      .cfg_pending  (cfg_pending),
-      .boundary     (boundary),
-      .idle         (idle),
-      .cfg_ack      (cfg_ack),
-      .cfg_load     (cfg_load),
-      .cfg_active   (cfg_active)
-  );
-
-  rbx_commit_props #(
-      .NCFG(NCFG)
-  ) u_props (
-      .clk          (clk),
-      .apb_rst_n    (apb_rst_n),
-      .core_rst_n   (core_rst_n),
-      .cfg_reload   (cfg_reload),
-      .commit_set   (commit_set),
-      .wr_en        (wr_en),
-      .boundary     (boundary),
-      .idle         (idle),
-      .cfg_shadow   (cfg_shadow),
-      .cfg_committed(cfg_committed),
-      .cfg_pending  (cfg_pending),
-      .cfg_ack      (cfg_ack),
-      .cfg_active   (cfg_active)
-  );
+  wire cfg_pending = u_fv.cfg_pending;
+  wire cfg_ack = u_fv.cfg_ack;
 
   // stimulus, with writes held off while pending as the register file does
   int acks = 0;
@@ -106,7 +45,8 @@ module tb_commit_props;
     for (int n = 0; n < CLOCKS; n++) begin
       @(negedge clk);
       wr_en = ($urandom_range(0, 3) == 0) && !cfg_pending;
-      wr_index = 5'($urandom_range(0, NCFG - 1));
+      // the harness group has two words
+      wr_index = 5'($urandom_range(0, 1));
       wr_data = $urandom;
       commit_set = ($urandom_range(0, 7) == 0);
       boundary = ($urandom_range(0, 15) == 0);
