@@ -35,11 +35,13 @@ Failing tests
      - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
        gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
        the subcarrier word is still 0.19 Hz low 100 ms after enable (limit 0.15 Hz). The later checks pass.
-   * - ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``
-     - The transparent turnaround delay at 100 kchip/s reads 5.0 ns and 4.7 ns above the nominal at -200 kHz and -100 kHz.
-       The carrier loop's phase wander (about 0.01 cycle rms) reaches the downlink with the ranging signal, so a 256-chip
-       record resolves the mean delay to about 15 ns only. A longer record is needed to tell a bias from wander.
-       ``transp_delay_m100k_100k`` runs outside CI (``dv/tests/meas_transp_full.list``).
+   * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``
+     - The transparent turnaround delay at 100 kchip/s reads -4.5 ns, -2.5 ns and -3.2 ns from the nominal at 0, +200 and
+       -200 kHz with the specification's settling count (16), and +4.7 ns at -100 kHz. The carrier loop's phase wander (about
+       0.01 cycle rms) reaches the downlink with the ranging signal, so a 256-chip record resolves the mean delay to about
+       15 ns only, and a longer record is needed to tell a bias from wander. The first two passed before the tests were moved
+       from a settling count of 4, which the specification does not cover, to 16. ``transp_delay_m100k_100k`` runs outside
+       CI (``dv/tests/meas_transp_full.list``).
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -64,8 +66,8 @@ Targets
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at the eight combinations in ``make test`` (the other twelve run with
        ``make -C dv/bench/rdll full``). Across one sample of arrival phase the delay moves by 1.59 ns, which is 80% of the
-       budget. In the transparent build it is missed at 100 kchip/s and -200 kHz (above), and at zero Doppler it is 1.96 ns
-       short of the nominal, within 0.04 ns of the limit. The transparent delay also moves by 0.15 clock (2.3 ns) between
+       budget. In the transparent build it is not resolved at 100 kchip/s (above), and at zero Doppler and 2 Mchip/s it is
+       1.96 ns short of the nominal, within 0.04 ns of the limit. The transparent delay also moves by 0.15 clock (2.3 ns) between
        zero and plus or minus 200 kHz, a shift already present at the CORDIC input, whose cause is not found.
    * - Carrier phase error within 10% of theory
      - The full-length bench (``make bench-cpll``) was last run before the lock floor and the stepped hand-over were added.
@@ -148,8 +150,9 @@ Weaknesses
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the
-       compensation delay (``agc_loop`` does). The Verilator builds of the top-level groups took 5.4 to 8.3 minutes at
-       four jobs under a load average near 25, and the telecommand group 13 to 26 minutes, above the ten-minute aim. The 4
+       compensation delay (``agc_loop`` does). In a full CI run on eight cores the Verilator builds of the top-level
+       groups took 3.1 to 4.4 minutes at four jobs, but the telecommand and command-receiver groups took 9.3 and 10.5
+       minutes, at or above the ten-minute aim, and every test run waits for the slowest build. The 4
        bit/s tests stop before any bit is decided (a bit is 16 M clocks), so no bit error is checked at 4 bit/s in CI.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
