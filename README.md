@@ -66,6 +66,7 @@ receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and 
 | telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.6e-4 at 7.29 dB by the paired estimate (loss 0.04 dB, one-sided 95% bound 0.15 dB) over 100,000 bits | `make bench-tcd` (`tcd_bench_ber_full`) |
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured (a 95% bound at 1e-3 needs at least 6,400 bits, 1.0e11 clocks) | none |
+| line and branch coverage of the RTL by the tests | at least 90% | 98.8% of lines, 97.8% of branches, 14 of 14 cover points | `make coverage` |
 | synthesis at 64 MHz, IHP SG13G2 slow corner | no negative slack | worst slack +0.034 ns by the synthesis tool's layout estimate in the regenerative build (229,240 cells, 3.83 mm2 with the SRAM macros); -3.83 ns with ideal clocks and wire loads by fan-out before repair; not placed and routed | `make synth` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
