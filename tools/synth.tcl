@@ -81,3 +81,35 @@ report_worst_slack -max -digits 3 > $out/worst_slack.txt
 report_check_types > $out/design_rules.txt
 report_memories > $out/memories.txt
 report_self_check > $out/self_check.txt
+
+# The worst path into each failing register group (a register name without its bit index), or port,
+# cell by cell, so that the summary can count its levels and fan-out.
+proc group_of {pin} {
+  regsub {/[A-Za-z0-9_]+$} $pin {} name
+  regsub {\$_.*$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {} name
+  return $name
+}
+set fh [open $out/failing.txt r]
+set failing [split [read $fh] "\n"]
+close $fh
+set worst_pins [dict create]
+foreach line $failing {
+  if {[regexp {^Endpoint (\S+), slack (\S+), from } $line -> pin slack]} {
+    set group [group_of $pin]
+    if {![dict exists $worst_pins $group] || $slack < [lindex [dict get $worst_pins $group] 1]} {
+      dict set worst_pins $group [list $pin $slack]
+    }
+  }
+}
+set fh [open $out/depth.txt w]
+puts $fh "groups [dict size $worst_pins]"
+close $fh
+dict for {group entry} $worst_pins {
+  set pin [lindex $entry 0]
+  if {[string first / $pin] < 0} {
+    report_checks -to [get_ports $pin] >> $out/depth.txt
+  } else {
+    report_checks -to [get_pins $pin] >> $out/depth.txt
+  }
+}

@@ -128,6 +128,79 @@ def parse_estimate(path):
     return sorted(paths, key=lambda path: path[2])
 
 
+FANOUT_HIGH = 8
+
+
+def parse_depth(path):
+    """The worst path of each failing group, cell by cell, as dictionaries."""
+    lines = lines_of(path)
+    header = re.match(r"^groups ([0-9]+)$", lines[0])
+    if not header:
+        raise ReportError(f"{path}: line not understood: {lines[0]!r}")
+    paths = []
+    current = None
+    patterns = [
+        (re.compile(rf"^Endpoint (\S+), slack ({NUMBER})$"), "end"),
+        (re.compile(r"^Startpoint (\S+), rising edge of clk$"), "start"),
+        (re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$"), "skip"),
+        (re.compile(rf"^\s+{NUMBER}\s+{NUMBER}\s+input delay and latency$"), "skip"),
+        (re.compile(rf"^\s+{NUMBER}\s+{NUMBER} [v^]\s+([0-9]+)\s+{NUMBER}\s+{NUMBER}\s+\S+ \(port\) \S+$"),
+         "port"),
+        (re.compile(rf"^\s+({NUMBER})\s+{NUMBER} [v^]\s+([0-9]+)\s+{NUMBER}\s+{NUMBER}\s+"
+                    r"(\S+) -> \S+ \((\S+)\) \S+$"), "cell"),
+        (re.compile(rf"^\s+{NUMBER}\s+arrival at \S+ \(\S+\)$"), "skip"),
+        (re.compile(rf"^\s+{NUMBER}\s+required$"), "skip"),
+        (re.compile(rf"^\s+({NUMBER})\s+slack \((violated|met)\)$"), "slack"),
+    ]
+    for line in lines[1:]:
+        for pattern, kind in patterns:
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{path}: line not understood: {line!r}")
+        if kind == "end":
+            current = {"end": match.group(1), "slack": float(match.group(2)), "start": None,
+                       "stages": [], "closed": False}
+            paths.append(current)
+        elif current is None or current["closed"]:
+            if kind != "skip":
+                raise ReportError(f"{path}: line outside a path: {line!r}")
+        elif kind == "start":
+            current["start"] = match.group(1)
+        elif kind == "cell":
+            current["stages"].append((float(match.group(1)), int(match.group(2)), match.group(3)))
+        elif kind == "slack":
+            current["closed"] = True
+    if len(paths) != int(header.group(1)):
+        raise ReportError(f"{path}: {len(paths)} paths for {header.group(1)} groups")
+    for entry in paths:
+        if entry["start"] is None or not entry["closed"]:
+            raise ReportError(f"{path}: path to {entry['end']} is incomplete")
+        # The launching register's clock-to-output is no level of logic.
+        stages = entry["stages"]
+        if stages and stages[0][2].endswith("/CLK"):
+            stages = stages[1:]
+        entry["levels"] = len(stages)
+        entry["fanout"] = max([stage[1] for stage in stages], default=0)
+        delays = sorted(stage[0] for stage in stages)
+        median = delays[len(delays) // 2] if delays else 0.0
+        # A path fails by fan-out or wire load when its slow high fan-out stages alone, measured
+        # against the median stage of the path, account for the miss. Otherwise it has too many
+        # levels for the clock.
+        excess = sum(max(0.0, stage[0] - median) for stage in stages if stage[1] >= FANOUT_HIGH)
+        entry["excess"] = excess
+        entry["cause"] = "fan-out" if excess >= -entry["slack"] else "depth"
+    return paths
+
+
+def group_of(name):
+    """A register or port without bit indexes, cell suffix or pin."""
+    name = re.sub(r"/[A-Za-z0-9_]+$", "", name)
+    name = re.sub(r"\$_.*$", "", name)
+    return re.sub(r"\[[0-9]+\]", "", name)
+
+
 def parse_instances(path, top):
     """Module of each instance in the top module of the netlist."""
     instances = {}
@@ -171,6 +244,7 @@ def main():
         failing = parse_endpoints(out / "failing.txt")
         worst = parse_endpoints(out / "endpoints.txt")
         estimate = parse_estimate(out / "estimate.txt")
+        depth = parse_depth(out / "depth.txt")
     except ReportError as error:
         print(f"synthesis summary: {error}", file=sys.stderr)
         return 1
@@ -214,6 +288,20 @@ def main():
     rows.append("worst endpoints before repair:")
     for end, slack, start in worst[:10]:
         rows.append(f"  {slack:8.3f}  {end}  from {start}")
+    groups = {group_of(end) for end, _, _ in failing}
+    if len(groups) != len(depth):
+        print(f"synthesis summary: {len(depth)} paths in depth.txt for {len(groups)} failing groups",
+              file=sys.stderr)
+        return 1
+    counts = {"depth": 0, "fan-out": 0}
+    for entry in depth:
+        counts[entry["cause"]] += 1
+    rows.append(f"worst path of each failing group before repair ({counts['depth']} by logic depth, "
+                f"{counts['fan-out']} by fan-out or wire load):")
+    rows.append(f"  {'slack':>8}{'levels':>8}{'fan-out':>9}  {'cause':<9}group, from")
+    for entry in sorted(depth, key=lambda entry: entry["slack"]):
+        rows.append(f"  {entry['slack']:8.3f}{entry['levels']:>8}{entry['fanout']:>9}  "
+                    f"{entry['cause']:<9}{group_of(entry['end'])}, from {entry['start']}")
     (out / "summary.txt").write_text("\n".join(rows) + "\n")
     print("\n".join(rows))
     return 0
