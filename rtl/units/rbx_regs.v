@@ -1,9 +1,11 @@
 // APB4 register file with a shadow and committed copy for every unit's configuration.
 //
-// Accesses complete with zero wait states. The access-phase decode below checks every error
-// case before anything is written, so a refused access never changes state. Event pulses from
-// the units are kept sticky in FLAGS, and irq is a flop that follows FLAGS & IRQ_EN on the same
-// edge as the flags themselves.
+// Accesses complete with zero wait states. The request is decoded from the bus in every clock and
+// registered, so the access phase works from flops that were set in the setup phase, and no path
+// runs from the APB inputs through the decode to prdata or pslverr. Every error case is known
+// before anything is written, so a refused access never changes state. Event pulses from the units
+// are kept sticky in FLAGS, and irq is a flop that follows FLAGS & IRQ_EN on the same edge as the
+// flags themselves.
 module rbx_regs (
     clk,
     apb_rst_n,
@@ -222,11 +224,7 @@ module rbx_regs (
 
   localparam integer XNCO_MN_MSB = RBX_XNCO_MN_LSB + RBX_MN_W - 1;
 
-  // Access phase. The reset is left out here because every flop is held in reset anyway, and
-  // only the outputs below need it.
-  wire access = psel & penable;
-  wire wr_access = access & pwrite;
-
+  // request decode, from the bus alone
   wire [3:0] addr_block = paddr[RBX_APB_AW-1:RBX_BLOCK_AW];
   wire [5:0] addr_word = paddr[RBX_BLOCK_AW-1:2];
   wire addr_stat = addr_word >= RBX_STAT_OFFSET[5:0];
@@ -238,7 +236,8 @@ module rbx_regs (
   wire block_unit = (addr_block != RBX_BLK_SYS) && (addr_block <= BLK_UNIT_LAST);
   wire [3:0] unit_group = addr_block - 4'd1;
 
-  // group instances
+  // group instances, written from the bus and read through the registered index
+  reg [INDEX_W-1:0] req_index_q;
   wire [GRP_N-1:0] grp_wr_en;
   wire [GRP_N-1:0] grp_commit_set;
   wire [GRP_N-1:0] grp_pending;
@@ -260,7 +259,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_DDC]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_DDC+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_DDC+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_DDC]),
@@ -285,7 +284,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_AGC]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_AGC+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_AGC+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_AGC]),
@@ -310,7 +309,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_ACQ]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_ACQ+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_ACQ+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_ACQ]),
@@ -335,7 +334,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_CPLL]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_CPLL+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_CPLL+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_CPLL]),
@@ -360,7 +359,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_XNCO]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_XNCO+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_XNCO+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_XNCO]),
@@ -385,7 +384,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_RACQ]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RACQ+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RACQ+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_RACQ]),
@@ -410,7 +409,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_RDLL]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RDLL+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RDLL+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_RDLL]),
@@ -435,7 +434,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_RGEN]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_RGEN+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_RGEN+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_RGEN]),
@@ -460,7 +459,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_TCD]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_TCD+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_TCD+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_TCD]),
@@ -485,7 +484,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_DLMOD]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_DLMOD+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_DLMOD+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_DLMOD]),
@@ -510,7 +509,7 @@ module rbx_regs (
       .wr_index(addr_index),
       .wr_data(pwdata),
       .commit_set(grp_commit_set[RBX_GRP_MEAS]),
-      .rd_index(addr_index),
+      .rd_index(req_index_q),
       .rd_cfg_data(grp_rd_cfg[WORD_W*RBX_GRP_MEAS+:WORD_W]),
       .rd_stat_data(grp_rd_stat[WORD_W*RBX_GRP_MEAS+:WORD_W]),
       .cfg_index_valid(grp_cfg_valid[RBX_GRP_MEAS]),
@@ -548,32 +547,22 @@ module rbx_regs (
     end
   endgenerate
 
-  // selected unit block
+  // request of the unit blocks
   reg unit_present;
-  reg unit_pending;
   reg unit_cfg_valid;
   reg unit_stat_valid;
-  reg [WORD_W-1:0] unit_rd_cfg;
-  reg [WORD_W-1:0] unit_rd_stat;
-  reg unit_sel;
+  reg [GRP_N-1:0] unit_sel;
   integer i;
 
-  // The selects are one-hot, so an AND-OR tree replaces a chain of priority muxes on the read path.
   always @(*) begin
     unit_present = 1'b0;
-    unit_pending = 1'b0;
     unit_cfg_valid = 1'b0;
     unit_stat_valid = 1'b0;
-    unit_rd_cfg = {WORD_W{1'b0}};
-    unit_rd_stat = {WORD_W{1'b0}};
     for (i = 0; i < GRP_N; i = i + 1) begin
-      unit_sel = block_unit && unit_group == i[3:0];
-      unit_present = unit_present | (unit_sel & GRP_PRESENT[i]);
-      unit_pending = unit_pending | (unit_sel & grp_pending[i]);
-      unit_cfg_valid = unit_cfg_valid | (unit_sel & grp_cfg_valid[i]);
-      unit_stat_valid = unit_stat_valid | (unit_sel & grp_stat_valid[i]);
-      unit_rd_cfg = unit_rd_cfg | ({WORD_W{unit_sel}} & grp_rd_cfg[WORD_W*i+:WORD_W]);
-      unit_rd_stat = unit_rd_stat | ({WORD_W{unit_sel}} & grp_rd_stat[WORD_W*i+:WORD_W]);
+      unit_sel[i] = block_unit && unit_group == i[3:0];
+      unit_present = unit_present | (unit_sel[i] & GRP_PRESENT[i]);
+      unit_cfg_valid = unit_cfg_valid | (unit_sel[i] & grp_cfg_valid[i]);
+      unit_stat_valid = unit_stat_valid | (unit_sel[i] & grp_stat_valid[i]);
     end
   end
 
@@ -584,12 +573,11 @@ module rbx_regs (
   wire xnco_mn_zero = xnco_block && !addr_stat && xnco_mn_word &&
       (pwdata[XNCO_MN_MSB:RBX_XNCO_MN_LSB] == {RBX_MN_W{1'b0}});
 
-  // unit block errors
-  wire unit_cfg_error = !unit_cfg_valid || (pwrite && (unit_pending || xnco_mn_zero));
+  // errors known from the request, pending and core reset are added in the access phase
+  wire unit_cfg_error = !unit_cfg_valid || (pwrite && xnco_mn_zero);
   wire unit_stat_error = !unit_stat_valid || pwrite;
   wire unit_error = !unit_present || (addr_stat ? unit_stat_error : unit_cfg_error);
 
-  // system block errors
   reg sys_known;
   reg sys_read_only;
   always @(*) begin
@@ -607,26 +595,60 @@ module rbx_regs (
     endcase
   end
 
-  wire sys_commit_in_reset = pwrite && (addr_word == SYS_W_COMMIT) && !core_rst_n;
-  wire sys_error = !sys_known || (pwrite && sys_read_only) || sys_commit_in_reset;
-
-  wire access_error = addr_misaligned || strobe_bad ||
+  wire sys_error = !sys_known || (pwrite && sys_read_only);
+  wire req_error = addr_misaligned || strobe_bad ||
       (block_sys ? sys_error : (block_unit ? unit_error : 1'b1));
+  wire sys_write_req = pwrite && block_sys;
 
-  wire wr_ok = wr_access & ~access_error;
-  wire rd_ok = access & ~pwrite & ~access_error;
+  // Request registers. They load in every clock and have no reset, because APB holds the request
+  // from the setup phase to the end of the access phase, and a transfer that waits in its access
+  // phase through presetn must find its own decode in the first clock after the reset.
+  reg [GRP_N-1:0] req_unit_q;
+  reg [GRP_N-1:0] req_cfg_write_q;
+  reg [5:0] req_word_q;
+  reg req_sys_q;
+  reg req_stat_q;
+  reg req_error_q;
+  reg req_commit_q;
+  reg req_flags_q;
+  reg req_irq_en_q;
+  reg req_scratch_q;
+  reg req_read_q;
+  reg req_meas_stat_q;
+
+  always @(posedge clk) begin
+    req_unit_q      <= unit_sel;
+    req_cfg_write_q <= {GRP_N{pwrite && !addr_stat}} & unit_sel;
+    req_word_q      <= addr_word;
+    req_index_q     <= addr_index;
+    req_sys_q       <= block_sys;
+    req_stat_q      <= addr_stat;
+    req_error_q     <= req_error;
+    req_commit_q    <= sys_write_req && (addr_word == SYS_W_COMMIT);
+    req_flags_q     <= sys_write_req && (addr_word == SYS_W_FLAGS);
+    req_irq_en_q    <= sys_write_req && (addr_word == SYS_W_IRQ_EN);
+    req_scratch_q   <= sys_write_req && (addr_word == SYS_W_SCRATCH);
+    req_read_q      <= !pwrite;
+    req_meas_stat_q <= !pwrite && (addr_block == RBX_BLK_MEAS) && addr_stat;
+  end
+
+  // access phase
+  wire access = psel & penable;
+  wire pending_error = |(req_cfg_write_q & grp_pending);
+  wire commit_in_reset = req_commit_q & ~core_rst_n;
+  wire access_error = req_error_q | pending_error | commit_in_reset;
+  wire access_ok = access & ~access_error;
+  wire rd_ok = access_ok & req_read_q;
 
   // write strobes
-  wire unit_cfg_write = wr_ok & block_unit & ~addr_stat;
-  wire sys_write = wr_ok & block_sys;
-  wire commit_write = sys_write & (addr_word == SYS_W_COMMIT);
-  wire flags_write = sys_write & (addr_word == SYS_W_FLAGS);
-  wire irq_en_write = sys_write & (addr_word == SYS_W_IRQ_EN);
-  wire scratch_write = sys_write & (addr_word == SYS_W_SCRATCH);
+  wire commit_write = access_ok & req_commit_q;
+  wire flags_write = access_ok & req_flags_q;
+  wire irq_en_write = access_ok & req_irq_en_q;
+  wire scratch_write = access_ok & req_scratch_q;
 
   generate
     for (g = 0; g < GRP_N; g = g + 1) begin : g_strobe
-      assign grp_wr_en[g] = unit_cfg_write && (unit_group == g);
+      assign grp_wr_en[g] = access_ok & req_cfg_write_q[g];
       assign grp_commit_set[g] = commit_write & pwdata[g] & GRP_PRESENT[g];
     end
   endgenerate
@@ -661,11 +683,23 @@ module rbx_regs (
     end
   end
 
-  // read data
+  // read data, as AND-OR trees of the registered one-hot selects
+  reg [WORD_W-1:0] unit_rd_data;
+  integer j;
+
+  always @(*) begin
+    unit_rd_data = {WORD_W{1'b0}};
+    for (j = 0; j < GRP_N; j = j + 1) begin
+      unit_rd_data = unit_rd_data | ({WORD_W{req_unit_q[j] & req_stat_q}} &
+          grp_rd_stat[WORD_W*j+:WORD_W]) | ({WORD_W{req_unit_q[j] & ~req_stat_q}} &
+          grp_rd_cfg[WORD_W*j+:WORD_W]);
+    end
+  end
+
   reg [WORD_W-1:0] sys_rd_data;
   always @(*) begin
     sys_rd_data = {WORD_W{1'b0}};
-    case (addr_word)
+    case (req_word_q)
       SYS_W_ID: sys_rd_data = ID_WORD;
       SYS_W_COMMIT: sys_rd_data[GRP_N-1:0] = grp_pending;
       SYS_W_FLAGS: sys_rd_data[RBX_FLAG_N-1:0] = flags_q;
@@ -677,8 +711,7 @@ module rbx_regs (
     endcase
   end
 
-  wire [WORD_W-1:0] unit_rd_data = addr_stat ? unit_rd_stat : unit_rd_cfg;
-  wire [WORD_W-1:0] rd_data = block_sys ? sys_rd_data : unit_rd_data;
+  wire [WORD_W-1:0] rd_data = req_sys_q ? sys_rd_data : unit_rd_data;
 
   assign prdata = (rd_ok & apb_rst_n) ? rd_data : {WORD_W{1'b0}};
   assign pready = apb_rst_n;
@@ -686,7 +719,7 @@ module rbx_regs (
   assign irq = irq_q;
 
   // accepted status read of the MEAS block, in its access-phase clock
-  assign meas_stat_rd = rd_ok & apb_rst_n & (addr_block == RBX_BLK_MEAS) & addr_stat;
-  assign meas_stat_rd_index = addr_index;
+  assign meas_stat_rd = rd_ok & apb_rst_n & req_meas_stat_q;
+  assign meas_stat_rd_index = req_index_q;
 
 endmodule

@@ -31,8 +31,9 @@ module rbx_regs_group #(
   localparam integer WORD_W = 32;
 
   integer k;
-  assign cfg_index_valid  = PRESENT && ({27'd0, rd_index} < NCFG);
-  assign stat_index_valid = PRESENT && ({27'd0, rd_index} < NSTAT);
+  // The valid flags take the index of the request on the bus, the read muxes the registered one.
+  assign cfg_index_valid  = PRESENT && ({27'd0, wr_index} < NCFG);
+  assign stat_index_valid = PRESENT && ({27'd0, wr_index} < NSTAT);
 
   // read muxes, as AND-OR trees of one-hot selects
   always @(*) begin
