@@ -38,6 +38,7 @@ module rbx_ddc #(
 
   localparam integer MIX_W = RBX_ADC_W + 1;
   localparam integer DC_W = RBX_ADC_W + RBX_DDC_DC_FRAC;
+  localparam [4:0] DC_FRAC_BITS = RBX_DDC_DC_FRAC[4:0];
   localparam integer HB_W = 18;
   localparam integer COUNT_W = 32;
   localparam signed [RBX_ADC_W-1:0] ADC_MAX = (1 <<< (RBX_ADC_W - 1)) - 1;
@@ -87,15 +88,22 @@ module rbx_ddc #(
 
   assign ddc_fullscale = ddc_fullscale_s0 && ddc_en_q;
 
-  // DC removal by a leaky mean
+  // DC removal by a leaky mean, m + ((x << FRAC) - m) >>> s. We add x << (FRAC - s) and the
+  // floor of -m >>> s, which is ~(m >>> s) plus one when the s bits shifted out of m are zero. That
+  // is bit for bit the same sum with one carry chain in the loop instead of two.
   reg signed [DC_W-1:0] ddc_dc_q;
-  wire signed [DC_W-1:0] ddc_adc_scaled = {ddc_adc_s0, {RBX_DDC_DC_FRAC{1'b0}}};
-  wire signed [DC_W:0] ddc_dc_diff = {ddc_adc_scaled[DC_W-1], ddc_adc_scaled} -
-      {ddc_dc_q[DC_W-1], ddc_dc_q};
-  wire signed [DC_W:0] ddc_dc_step = ddc_dc_diff >>> ddc_dc_shift_q;
+  wire signed [DC_W:0] ddc_dc_wide = {ddc_dc_q[DC_W-1], ddc_dc_q};
+  wire signed [DC_W:0] ddc_adc_wide = {
+    {(DC_W + 1 - RBX_ADC_W) {ddc_adc_s0[RBX_ADC_W-1]}}, ddc_adc_s0
+  };
+  wire signed [DC_W:0] ddc_adc_step = ddc_adc_wide <<< (DC_FRAC_BITS - {1'b0, ddc_dc_shift_q});
+  wire signed [DC_W:0] ddc_dc_leak = ~(ddc_dc_wide >>> ddc_dc_shift_q);
+  wire [RBX_DDC_DC_FRAC-1:0] ddc_dc_out_mask = ~({RBX_DDC_DC_FRAC{1'b1}} << ddc_dc_shift_q);
+  wire ddc_dc_out_zero = ~|(ddc_dc_q[RBX_DDC_DC_FRAC-1:0] & ddc_dc_out_mask);
   // verilator lint_off UNUSEDSIGNAL
   // the mean moves a fraction of the way to the sample, so the sum never leaves DC_W bits
-  wire signed [DC_W:0] ddc_dc_next = {ddc_dc_q[DC_W-1], ddc_dc_q} + ddc_dc_step;
+  wire signed [DC_W:0] ddc_dc_next = ddc_dc_wide + ddc_adc_step + ddc_dc_leak +
+      {{DC_W{1'b0}}, ddc_dc_out_zero};
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
