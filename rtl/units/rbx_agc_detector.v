@@ -20,6 +20,7 @@ module rbx_agc_detector (
 
   localparam integer SQ_W = 32;
   localparam integer SUM_W = 47;
+  localparam integer HIGH_W = SUM_W - SQ_W;
   localparam integer POS_W = 6;
   localparam integer LOG_FRAC = 10;
   localparam integer LOG_W = 18;
@@ -83,47 +84,64 @@ module rbx_agc_detector (
     end
   end
 
-  // window sums
-  wire [      3:0] det_window = (window < WINDOW_MIN) ? WINDOW_MIN : window;
-  reg  [     14:0] det_count_q;
-  wire [     14:0] det_count_last = (15'd1 << det_window) - 15'd1;
-  reg  [SUM_W-1:0] det_sum_q;
-  reg  [SUM_W-1:0] det_total_q;
-  reg  [      3:0] det_total_window_q;
-  reg              det_end_q;
-  reg  [     15:0] det_fs_run_q;
-  reg  [     15:0] det_fs_count_q;
-  wire [SUM_W-1:0] det_sum_next = det_sum_q + {{(SUM_W - SQ_W) {1'b0}}, det_power_q};
-  wire             det_last = det_power_valid_q && (det_count_q == det_count_last);
+  // Window sums. The sum is kept as a low word and a high word, and the carry out of the low word
+  // reaches the high word one clock later, so no carry chain runs through all 47 bits. A power
+  // comes at most every second clock, so the carry always lands before the next one. The total
+  // picks the high word with or without the last carry, as a carry-select adder does.
+  wire [3:0] det_window = (window < WINDOW_MIN) ? WINDOW_MIN : window;
+  reg [14:0] det_count_q;
+  wire [14:0] det_count_last = (15'd1 << det_window) - 15'd1;
+  reg [SQ_W-1:0] det_sum_low_q;
+  reg [HIGH_W-1:0] det_sum_high_q;
+  reg det_carry_q;
+  reg [SUM_W-1:0] det_total_q;
+  reg [3:0] det_total_window_q;
+  reg det_end_q;
+  reg [15:0] det_fs_run_q;
+  reg [15:0] det_fs_count_q;
+  wire [SQ_W:0] det_low_next = {1'b0, det_sum_low_q} + {1'b0, det_power_q};
+  wire [HIGH_W-1:0] det_high_next = det_sum_high_q + {{(HIGH_W - 1) {1'b0}}, det_carry_q};
+  wire [HIGH_W-1:0] det_high_up = det_sum_high_q + {{(HIGH_W - 2) {1'b0}}, det_carry_q, !det_carry_q};
+  wire [HIGH_W-1:0] det_high_last = det_low_next[SQ_W] ? det_high_up : det_high_next;
+  wire det_last = det_power_valid_q && (det_count_q == det_count_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_count_q        <= 15'd0;
-      det_sum_q          <= {SUM_W{1'b0}};
+      det_sum_low_q      <= {SQ_W{1'b0}};
+      det_sum_high_q     <= {HIGH_W{1'b0}};
+      det_carry_q        <= 1'b0;
       det_total_q        <= {SUM_W{1'b0}};
       det_total_window_q <= WINDOW_MIN;
       det_end_q          <= 1'b0;
       det_fs_run_q       <= 16'd0;
       det_fs_count_q     <= 16'd0;
     end else if (!run) begin
-      det_count_q  <= 15'd0;
-      det_sum_q    <= {SUM_W{1'b0}};
-      det_end_q    <= 1'b0;
-      det_fs_run_q <= 16'd0;
+      det_count_q    <= 15'd0;
+      det_sum_low_q  <= {SQ_W{1'b0}};
+      det_sum_high_q <= {HIGH_W{1'b0}};
+      det_carry_q    <= 1'b0;
+      det_end_q      <= 1'b0;
+      det_fs_run_q   <= 16'd0;
     end else begin
       det_end_q <= 1'b0;
       if (det_last) begin
         det_count_q        <= 15'd0;
-        det_sum_q          <= {SUM_W{1'b0}};
-        det_total_q        <= det_sum_next;
+        det_sum_low_q      <= {SQ_W{1'b0}};
+        det_sum_high_q     <= {HIGH_W{1'b0}};
+        det_carry_q        <= 1'b0;
+        det_total_q        <= {det_high_last, det_low_next[SQ_W-1:0]};
         det_total_window_q <= det_window;
         det_end_q          <= 1'b1;
         det_fs_count_q     <= det_fs_run_q + {15'd0, fullscale && !(&det_fs_run_q)};
         det_fs_run_q       <= 16'd0;
       end else begin
+        det_sum_high_q <= det_high_next;
+        det_carry_q    <= 1'b0;
         if (det_power_valid_q) begin
-          det_count_q <= det_count_q + 15'd1;
-          det_sum_q   <= det_sum_next;
+          det_count_q   <= det_count_q + 15'd1;
+          det_sum_low_q <= det_low_next[SQ_W-1:0];
+          det_carry_q   <= det_low_next[SQ_W];
         end
         if (fullscale && !(&det_fs_run_q)) det_fs_run_q <= det_fs_run_q + 16'd1;
       end

@@ -44,6 +44,7 @@ module rbx_agc_loop (
   localparam integer ERR_W = 19;
   localparam integer DELTA_W = ERR_W + 5;
   localparam integer WIDE_W = GAIN_W + 2;
+  localparam integer MARGIN_W = GAIN_W + 3;
   localparam integer SETTLE = 16;
   // clocks from the analog part to the gain at the multiplier
   localparam [11:0] GAIN_PIPE = 12'd3;
@@ -199,22 +200,40 @@ module rbx_agc_loop (
     {(WIDE_W - GAIN_W) {loop_analog_max_q[GAIN_W-1]}}, loop_analog_max_q
   };
   wire signed [WIDE_W-1:0] loop_top_raw = loop_max_wide + DIG_MAX - 26'sd1;
-  wire signed [WIDE_W-1:0] loop_top = (loop_top_raw > GAIN_MAX) ? GAIN_MAX : loop_top_raw;
+
+  // The limits and thresholds follow the conversions one clock late, well inside the settling
+  // time after a load, so that no carry chain of theirs lies in the loop updates.
+  reg signed [WIDE_W-1:0] loop_top_q;
+  reg signed [MARGIN_W-1:0] loop_up_at_q;
+  reg signed [MARGIN_W-1:0] loop_down_at_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_top_q     <= {WIDE_W{1'b0}};
+      loop_up_at_q   <= {MARGIN_W{1'b0}};
+      loop_down_at_q <= {MARGIN_W{1'b0}};
+    end else begin
+      loop_top_q     <= (loop_top_raw > GAIN_MAX) ? GAIN_MAX : loop_top_raw;
+      loop_up_at_q   <= {3'b000, loop_step_q} + {4'b0000, loop_step_q[GAIN_W-1:1]};
+      loop_down_at_q <= -{4'b0000, loop_step_q[GAIN_W-1:1]};
+    end
+  end
 
   reg loop_gain_limit_q;
   reg loop_evt_sat_q;
   reg loop_fast_state_q;
 
-  // analog word iteration
-  wire signed [GAIN_W:0] loop_iter_diff = {loop_gain_q[GAIN_W-1], loop_gain_q} -
-      {loop_iter_analog_q[GAIN_W-1], loop_iter_analog_q};
-  wire signed [GAIN_W:0] loop_step_wide = {1'b0, loop_step_q};
-  wire signed [GAIN_W:0] loop_half_step = {2'b00, loop_step_q[GAIN_W-1:1]};
+  // analog word iteration, up while G - analog >= 1.5 steps and down while G - analog < -0.5
+  // steps, each tested as the sign of one three-term sum
+  wire signed [MARGIN_W-1:0] loop_gain_ext = {{3{loop_gain_q[GAIN_W-1]}}, loop_gain_q};
+  wire signed [MARGIN_W-1:0] loop_iter_ext = {
+    {3{loop_iter_analog_q[GAIN_W-1]}}, loop_iter_analog_q
+  };
+  wire signed [MARGIN_W-1:0] loop_up_margin = loop_gain_ext - loop_iter_ext - loop_up_at_q;
+  wire signed [MARGIN_W-1:0] loop_down_margin = loop_gain_ext - loop_iter_ext - loop_down_at_q;
   wire loop_step_zero = (loop_step_q == {GAIN_W{1'b0}});
-  wire loop_go_up = !loop_step_zero && (loop_iter_word_q != WORD_MAX) &&
-      (loop_iter_diff >= loop_step_wide + loop_half_step);
-  wire loop_go_down = !loop_step_zero && (loop_iter_word_q != 8'd0) &&
-      (loop_iter_diff < -loop_half_step);
+  wire loop_go_up = !loop_step_zero && (loop_iter_word_q != WORD_MAX) && !loop_up_margin[MARGIN_W-1];
+  wire loop_go_down = !loop_step_zero && (loop_iter_word_q != 8'd0) && loop_down_margin[MARGIN_W-1];
   wire loop_publish = loop_running_q && !loop_go_up && !loop_go_down && !loop_pending_q &&
       (loop_iter_word_q != loop_word_q);
   wire [11:0] loop_delay_load = (delay > GAIN_PIPE) ? delay - GAIN_PIPE : 12'd0;
@@ -272,8 +291,8 @@ module rbx_agc_loop (
       // total gain
       if (loop_update_q) begin
         loop_fast_state_q <= loop_fast_q;
-        if (loop_gain_next > loop_top) begin
-          loop_gain_q       <= loop_top[GAIN_W-1:0];
+        if (loop_gain_next > loop_top_q) begin
+          loop_gain_q       <= loop_top_q[GAIN_W-1:0];
           loop_gain_limit_q <= 1'b1;
           loop_evt_sat_q    <= 1'b1;
         end else if (loop_gain_next < DIG_MIN) begin
