@@ -100,8 +100,24 @@ module rbx_meas #(
     end
   end
 
-  // carrier cycles: carry or borrow of the NCO adder in this clock
-  wire [RBX_NCO_W+1:0] meas_nco_sum = {2'b00, cpll_phase} + {{2{cpll_freq[RBX_NCO_W-1]}}, cpll_freq};
+  // carrier cycles: carry or borrow of the NCO adder in this clock, with a carry select on the
+  // upper half so that the counter waits for half a carry chain
+  localparam integer LOW_W = RBX_NCO_W / 2;
+  localparam integer HIGH_W = RBX_NCO_W - LOW_W + 2;
+  wire [LOW_W:0] meas_nco_low = {1'b0, cpll_phase[LOW_W-1:0]} + {1'b0, cpll_freq[LOW_W-1:0]};
+  wire [HIGH_W-1:0] meas_nco_phase_high = {2'b00, cpll_phase[RBX_NCO_W-1:LOW_W]};
+  wire [HIGH_W-1:0] meas_nco_freq_high = {
+    {2{cpll_freq[RBX_NCO_W-1]}}, cpll_freq[RBX_NCO_W-1:LOW_W]
+  };
+  wire [HIGH_W-1:0] meas_nco_high = meas_nco_phase_high + meas_nco_freq_high;
+  wire [HIGH_W-1:0] meas_nco_high_up = meas_nco_phase_high + meas_nco_freq_high +
+      {{(HIGH_W - 1) {1'b0}}, 1'b1};
+  // verilator lint_off UNUSEDSIGNAL
+  // only the carry and borrow bits are used
+  wire [RBX_NCO_W+1:0] meas_nco_sum = {
+    meas_nco_low[LOW_W] ? meas_nco_high_up : meas_nco_high, meas_nco_low[LOW_W-1:0]
+  };
+  // verilator lint_on UNUSEDSIGNAL
   wire meas_cycle_down = meas_nco_sum[RBX_NCO_W+1];
   wire meas_cycle_up = meas_nco_sum[RBX_NCO_W] & ~meas_nco_sum[RBX_NCO_W+1];
   reg [CYC_W-1:0] meas_cycles_q;
