@@ -112,14 +112,29 @@ module rbx_acq_peak (
   reg dec_found_q;
   reg [LHS_W-1:0] dec_lhs_q;
 
-  wire [PROD_W-1:0] dec_noise_ext = {{(PROD_W - TOTAL_W) {1'b0}}, dec_noise_q};
-  wire [ PROD_W-1:0] dec_prod_next = {dec_prod_q[PROD_W-2:0], 1'b0} +
-      (threshold[4'd15-dec_step_q] ? dec_noise_ext : {PROD_W{1'b0}});
+  // Shift and add from the low threshold bit up. Each step adds the noise total to the upper part
+  // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide.
+  wire [TOTAL_W:0] dec_sum = {1'b0, dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W]} +
+      {1'b0, threshold[dec_step_q] ? dec_noise_q : {TOTAL_W{1'b0}}};
+  wire [PROD_W-1:0] dec_prod_next = {dec_sum, dec_prod_q[RBX_ACQ_THRESH_W-1:1]};
 
-  // peak * 820 * 256, with 820 = 512 + 256 + 32 + 16 + 4
-  wire [LHS_W-1:0] dec_peak_ext = {{(LHS_W - POWER_W) {1'b0}}, best_power_q};
-  wire [   LHS_W-1:0] dec_lhs = (dec_peak_ext << 17) + (dec_peak_ext << 16) + (dec_peak_ext << 13) +
-      (dec_peak_ext << 12) + (dec_peak_ext << 10);
+  // peak * 820 * 256, with 820 = 3 * 256 + 13 * 4, summed over two clocks
+  reg [POWER_W+1:0] dec_peak3_q;
+  reg [POWER_W+3:0] dec_peak13_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_peak3_q  <= {(POWER_W + 2) {1'b0}};
+      dec_peak13_q <= {(POWER_W + 4) {1'b0}};
+    end else begin
+      dec_peak3_q <= {1'b0, best_power_q, 1'b0} + {2'b00, best_power_q};
+      dec_peak13_q <= {1'b0, best_power_q, 3'b000} + {2'b00, best_power_q, 2'b00} +
+          {4'b0000, best_power_q};
+    end
+  end
+
+  wire [LHS_W-1:0] dec_lhs = {{(LHS_W - POWER_W - 18) {1'b0}}, dec_peak3_q, 16'd0} +
+      {{(LHS_W - POWER_W - 14) {1'b0}}, dec_peak13_q, 10'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,12 +163,12 @@ module rbx_acq_peak (
           end
           ST_SETTLE: begin
             dec_noise_q <= total_q - {{(TOTAL_W - NEIGH_W) {1'b0}}, best_neigh_q};
-            dec_lhs_q   <= dec_lhs;
             dec_prod_q  <= {PROD_W{1'b0}};
             dec_step_q  <= 4'd0;
             dec_state_q <= ST_MULTIPLY;
           end
           ST_MULTIPLY: begin
+            if (dec_step_q == 4'd0) dec_lhs_q <= dec_lhs;
             dec_prod_q <= dec_prod_next;
             dec_step_q <= dec_step_q + 4'd1;
             if (dec_step_q == 4'd15) begin
