@@ -42,9 +42,13 @@ module rbx_rdll_gen (
   localparam integer LOAD_SETTLE = 4;
 
   // code NCO
-  reg  [39:0] gen_phase_q;
-  reg         gen_chip_end_q;
-  wire [40:0] gen_phase_sum = {1'b0, gen_phase_q} + {1'b0, gen_freq};
+  reg [39:0] gen_phase_q;
+  reg gen_chip_end_q;
+  // carry select on the upper half, so the chip end waits for half a carry chain and one mux
+  wire [20:0] gen_sum_low = {1'b0, gen_phase_q[19:0]} + {1'b0, gen_freq[19:0]};
+  wire [20:0] gen_sum_high = {1'b0, gen_phase_q[39:20]} + {1'b0, gen_freq[39:20]};
+  wire [20:0] gen_sum_high_up = {1'b0, gen_phase_q[39:20]} + {1'b0, gen_freq[39:20]} + 21'd1;
+  wire [40:0] gen_phase_sum = {gen_sum_low[20] ? gen_sum_high_up : gen_sum_high, gen_sum_low[19:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
