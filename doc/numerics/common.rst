@@ -81,10 +81,12 @@ Multiplier
 ----------
 
 ``rbx_mul`` is a signed A_W x B_W multiplier with registered inputs and a registered product. With
-two stages the product is formed in one clock. From three stages up the A operand is split into a
+two stages the product is formed in one clock. With three stages the A operand is split into a
 low half (taken as unsigned) and a signed high half, the two partial products are registered, and
-the last stage adds them, so no clock holds a full-width multiply. Stages beyond three are plain
-delay. The product is exact (A_W + B_W bits) and nothing is rounded.
+the last stage adds them, so no clock holds a full-width multiply. With four stages B is split
+the same way, the four quarter products are registered, the third stage sums them into the two
+half products and the fourth adds those, so no clock holds more than a quarter multiply. Stages
+beyond four are plain delay. The product is exact (A_W + B_W bits) and nothing is rounded.
 
 Divider
 -------
