@@ -14,7 +14,7 @@ offset p is the sum over j of fold[j] c[(j + p) mod L]. After WINDOW chips the b
 are read out one a clock, and 64 accumulators add or subtract each bin according to the component's
 sequence register, which rotates by one chip per bin. The correlations then stream out of the first
 accumulator while the best and runner-up values are kept. One component after another is handled
-this way, so a window costs about 2 L + 15 clocks per component after its last chip.
+this way, so a window costs about 2 L + 17 clocks per component after its last chip.
 
 For example, with the bins of a length-7 component holding fold[0..6], the seven accumulators end
 with corr[p] = sum fold[j] c[(j + p) mod 7], and a best corr at p = 3 means the uplink chip with
@@ -75,7 +75,7 @@ Widths and rounding
      - exact
      - up to 64 correlations of 30 bits
    * - L x best, L x runner-up, ratio product
-     - 38 x 17 bits in one rbx_mul, used three times
+     - 38 x 17 bits in one four-stage rbx_mul, used three times
      - exact
      - L x best - sum compared after a shift by 2^8
 
@@ -108,7 +108,7 @@ with it at 1/16 only, so the window is eight times longer.
    * - one uplink component moved by four chips while tracking
      - code lock dropped after 149025 clocks (three windows at LOSS_WIN 0), reacquired with every phase right
    * - the same lengths with weights 4, 1, 1, 1, 1, 1, WINDOW 16384, SHIFT 6
-     - code lock after 535967 clocks, first window, every phase right
+     - code lock after 535999 clocks, first window, every phase right
    * - lengths 2, 3, 5, 7 (period 210 chips), WINDOW 1000
      - code lock on the first window, every phase right
    * - core reset during tracking, then the committed words reloaded

@@ -218,7 +218,7 @@ module rbx_racq #(
   rbx_mul #(
       .A_W(MUL_A),
       .B_W(MUL_B),
-      .STAGES(3)
+      .STAGES(4)
   ) u_ratio_mul (
       .clk(clk),
       .rst_n(rst_n),
@@ -433,12 +433,12 @@ module rbx_racq #(
                 racq_j_q <= racq_j_q + 7'd1;
               end
 
-              // L x best at test 3, L x second at test 4, the ratio product at test 8
+              // L x best at test 4, L x second at test 5, the ratio product at test 10
               EV_TEST: begin
                 racq_test_q <= racq_test_q + 4'd1;
-                if (racq_test_q == 4'd3) racq_best_c_q <= racq_centred[EW-1:0];
-                if (racq_test_q == 4'd4) racq_second_c_q <= racq_centred[EW-1:0];
-                if (racq_test_q == 4'd8) begin
+                if (racq_test_q == 4'd4) racq_best_c_q <= racq_centred[EW-1:0];
+                if (racq_test_q == 4'd5) racq_second_c_q <= racq_centred[EW-1:0];
+                if (racq_test_q == 4'd10) begin
                   racq_pass_q[racq_k_q] <= racq_is_clock ? racq_clock_pass : racq_ratio_pass;
                   racq_off_q[racq_k_q*PW+:PW] <= racq_best_idx_q;
                   if (racq_is_clock) racq_clock_corr_q <= racq_best_q;
