@@ -30,9 +30,11 @@ module rbx_divu #(
   reg                 div_busy_q;
   reg                 div_done_q;
 
-  // unrolled restoring steps
+  // Unrolled restoring steps. Each step subtracts once and takes the borrow as the quotient bit,
+  // so the compare and the subtraction share one carry chain.
   reg     [PAD_W-1:0] div_quo_step;
   reg     [  DEN_W:0] div_trial;
+  reg     [DEN_W+1:0] div_diff;
   reg     [DEN_W-1:0] div_rem_step;
   integer             k;
 
@@ -41,12 +43,9 @@ module rbx_divu #(
     div_rem_step = div_rem_q;
     for (k = 0; k < BITS_PER_CLK; k = k + 1) begin
       div_trial = {div_rem_step, div_quo_step[PAD_W-1]};
-      div_quo_step = {div_quo_step[PAD_W-2:0], 1'b0};
-      if (div_trial >= {1'b0, div_den_q}) begin
-        div_trial = div_trial - {1'b0, div_den_q};
-        div_quo_step[0] = 1'b1;
-      end
-      div_rem_step = div_trial[DEN_W-1:0];
+      div_diff = {1'b0, div_trial} - {2'b00, div_den_q};
+      div_quo_step = {div_quo_step[PAD_W-2:0], ~div_diff[DEN_W+1]};
+      div_rem_step = div_diff[DEN_W+1] ? div_trial[DEN_W-1:0] : div_diff[DEN_W-1:0];
     end
   end
 
