@@ -102,14 +102,26 @@ foreach line $failing {
     }
   }
 }
-set fh [open $out/depth.txt w]
-puts $fh "groups [dict size $worst_pins]"
-close $fh
+set pins {}
+set ports {}
 dict for {group entry} $worst_pins {
   set pin [lindex $entry 0]
   if {[string first / $pin] < 0} {
-    report_checks -to [get_ports $pin] >> $out/depth.txt
+    lappend ports $pin
   } else {
-    report_checks -to [get_pins $pin] >> $out/depth.txt
+    lappend pins $pin
   }
+}
+set ends {}
+if {[llength $pins] > 0} {
+  set ends [concat $ends [get_pins $pins]]
+}
+if {[llength $ports] > 0} {
+  set ends [concat $ends [get_ports $ports]]
+}
+set fh [open $out/depth.txt w]
+puts $fh "groups [dict size $worst_pins]"
+close $fh
+if {[llength $ends] > 0} {
+  report_checks -to $ends -path_count [dict size $worst_pins] >> $out/depth.txt
 }

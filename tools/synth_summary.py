@@ -296,6 +296,7 @@ def main():
     counts = {"depth": 0, "fan-out": 0}
     for entry in depth:
         counts[entry["cause"]] += 1
+    rows.append("")
     rows.append(f"worst path of each failing group before repair ({counts['depth']} by logic depth, "
                 f"{counts['fan-out']} by fan-out or wire load):")
     rows.append(f"  {'slack':>8}{'levels':>8}{'fan-out':>9}  {'cause':<9}group, from")
