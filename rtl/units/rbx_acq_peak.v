@@ -112,6 +112,21 @@ module rbx_acq_peak (
   reg dec_found_q;
   reg [LHS_W-1:0] dec_lhs_q;
 
+  // noise total less the peak's neighbourhood, with a carry select on the upper half
+  localparam integer NOISE_LOW_W = TOTAL_W / 2;
+  localparam integer NOISE_HIGH_W = TOTAL_W - NOISE_LOW_W;
+  wire [TOTAL_W-1:0] dec_neigh_ext = {{(TOTAL_W - NEIGH_W) {1'b0}}, best_neigh_q};
+  wire [NOISE_LOW_W:0] dec_noise_low = {1'b0, total_q[NOISE_LOW_W-1:0]} -
+      {1'b0, dec_neigh_ext[NOISE_LOW_W-1:0]};
+  wire [NOISE_HIGH_W-1:0] dec_noise_high = total_q[TOTAL_W-1:NOISE_LOW_W] -
+      dec_neigh_ext[TOTAL_W-1:NOISE_LOW_W];
+  wire [NOISE_HIGH_W-1:0] dec_noise_high_down = total_q[TOTAL_W-1:NOISE_LOW_W] -
+      dec_neigh_ext[TOTAL_W-1:NOISE_LOW_W] - {{(NOISE_HIGH_W - 1) {1'b0}}, 1'b1};
+  wire [TOTAL_W-1:0] dec_noise = {
+    dec_noise_low[NOISE_LOW_W] ? dec_noise_high_down : dec_noise_high,
+    dec_noise_low[NOISE_LOW_W-1:0]
+  };
+
   // Shift and add from the low threshold bit up. Each step adds the noise total to the upper part
   // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide.
   wire [TOTAL_W:0] dec_sum = {1'b0, dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W]} +
@@ -162,7 +177,7 @@ module rbx_acq_peak (
             dec_state_q <= ST_SETTLE;
           end
           ST_SETTLE: begin
-            dec_noise_q <= total_q - {{(TOTAL_W - NEIGH_W) {1'b0}}, best_neigh_q};
+            dec_noise_q <= dec_noise;
             dec_prod_q  <= {PROD_W{1'b0}};
             dec_step_q  <= 4'd0;
             dec_state_q <= ST_MULTIPLY;
