@@ -145,7 +145,17 @@ module rbx_racq #(
 
   wire [LW-1:0] racq_rmw_len = racq_len_pad[racq_rmw_k_q*LW+:LW];
   wire racq_rmw_first = ({17'd0, racq_rmw_len} > racq_chips_q);
-  wire signed [BW:0] racq_bin_sum = {racq_ram_rdata[BW-1], racq_ram_rdata} + {racq_x_q[BW-1], racq_x_q};
+  // the bin sum has a carry select on its upper half, because the RAM output arrives late
+  localparam integer BIN_LOW_W = BW / 2;
+  wire [BIN_LOW_W:0] racq_bin_low = {1'b0, racq_ram_rdata[BIN_LOW_W-1:0]} +
+      {1'b0, racq_x_q[BIN_LOW_W-1:0]};
+  wire [BW-BIN_LOW_W:0] racq_bin_high = {racq_ram_rdata[BW-1], racq_ram_rdata[BW-1:BIN_LOW_W]} +
+      {racq_x_q[BW-1], racq_x_q[BW-1:BIN_LOW_W]};
+  wire [BW-BIN_LOW_W:0] racq_bin_high_up = {racq_ram_rdata[BW-1], racq_ram_rdata[BW-1:BIN_LOW_W]} +
+      {racq_x_q[BW-1], racq_x_q[BW-1:BIN_LOW_W]} + {{(BW - BIN_LOW_W) {1'b0}}, 1'b1};
+  wire signed [BW:0] racq_bin_sum = {
+    racq_bin_low[BIN_LOW_W] ? racq_bin_high_up : racq_bin_high, racq_bin_low[BIN_LOW_W-1:0]
+  };
   wire racq_bin_over = (racq_bin_sum[BW] != racq_bin_sum[BW-1]);
   wire [BW-1:0] racq_bin_next = racq_rmw_first ? racq_x_q :
       racq_bin_over ? (racq_bin_sum[BW] ? {1'b1, {(BW - 1) {1'b0}}} : {1'b0, {(BW - 1) {1'b1}}}) :
@@ -194,8 +204,8 @@ module rbx_racq #(
   // against the ratio times L x second - sum. A DC in Q (a carrier phase error leaks cos(index)
   // sin(error) into it) and the composite's own mean add the same amount to every phase, which
   // would otherwise pull the runner-up towards the best.
-  reg signed [MUL_A-1:0] racq_mul_a;
-  reg signed [MUL_B-1:0] racq_mul_b;
+  reg signed  [MUL_A-1:0] racq_mul_a;
+  reg signed  [MUL_B-1:0] racq_mul_b;
   wire signed [MUL_P-1:0] racq_mul_p;
 
   always @(*) begin
@@ -489,7 +499,8 @@ module rbx_racq #(
               racq_last_ok_q <= racq_window_ok;
               racq_windows_q <= racq_windows_q + 16'd1;
               if (racq_window_ok) racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
-              else if (racq_miss_q != {RBX_RACQ_LOSS_WIN_W{1'b1}}) racq_miss_q <= racq_miss_q + 4'd1;
+              else if (racq_miss_q != {RBX_RACQ_LOSS_WIN_W{1'b1}})
+                racq_miss_q <= racq_miss_q + 4'd1;
               if (!racq_window_ok) racq_fails_q <= racq_fails_q + 16'd1;
               racq_report_q <= 1'b1;
               racq_chips_q <= 24'd0;
