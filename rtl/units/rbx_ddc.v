@@ -90,19 +90,33 @@ module rbx_ddc #(
 
   // DC removal by a leaky mean, m + ((x << FRAC) - m) >>> s. We add x << (FRAC - s) and the
   // floor of -m >>> s, which is ~(m >>> s) plus one when the s bits shifted out of m are zero. That
-  // is bit for bit the same sum with one carry chain in the loop instead of two.
+  // is bit for bit the same sum with one carry chain in the loop instead of two. The shifted sample
+  // and the mask of the shifted-out bits are registered beside the sample, so the loop starts at
+  // registers. The loop takes a new SHIFT one clock after the other settings.
+  reg [RBX_DDC_DC_SHIFT_W-1:0] ddc_dc_shift_s0;
+  reg signed [DC_W:0] ddc_adc_step_s0;
+  reg [RBX_DDC_DC_FRAC-1:0] ddc_dc_out_mask_q;
+  wire signed [DC_W:0] ddc_adc_wide = {{(DC_W + 1 - RBX_ADC_W) {adc_data[RBX_ADC_W-1]}}, adc_data};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ddc_dc_shift_s0   <= {RBX_DDC_DC_SHIFT_W{1'b0}};
+      ddc_adc_step_s0   <= {(DC_W + 1) {1'b0}};
+      ddc_dc_out_mask_q <= {RBX_DDC_DC_FRAC{1'b0}};
+    end else begin
+      ddc_dc_shift_s0   <= ddc_dc_shift_q;
+      ddc_adc_step_s0   <= ddc_adc_wide <<< (DC_FRAC_BITS - {1'b0, ddc_dc_shift_q});
+      ddc_dc_out_mask_q <= ~({RBX_DDC_DC_FRAC{1'b1}} << ddc_dc_shift_q);
+    end
+  end
+
   reg signed [DC_W-1:0] ddc_dc_q;
   wire signed [DC_W:0] ddc_dc_wide = {ddc_dc_q[DC_W-1], ddc_dc_q};
-  wire signed [DC_W:0] ddc_adc_wide = {
-    {(DC_W + 1 - RBX_ADC_W) {ddc_adc_s0[RBX_ADC_W-1]}}, ddc_adc_s0
-  };
-  wire signed [DC_W:0] ddc_adc_step = ddc_adc_wide <<< (DC_FRAC_BITS - {1'b0, ddc_dc_shift_q});
-  wire signed [DC_W:0] ddc_dc_leak = ~(ddc_dc_wide >>> ddc_dc_shift_q);
-  wire [RBX_DDC_DC_FRAC-1:0] ddc_dc_out_mask = ~({RBX_DDC_DC_FRAC{1'b1}} << ddc_dc_shift_q);
-  wire ddc_dc_out_zero = ~|(ddc_dc_q[RBX_DDC_DC_FRAC-1:0] & ddc_dc_out_mask);
+  wire signed [DC_W:0] ddc_dc_leak = ~(ddc_dc_wide >>> ddc_dc_shift_s0);
+  wire ddc_dc_out_zero = ~|(ddc_dc_q[RBX_DDC_DC_FRAC-1:0] & ddc_dc_out_mask_q);
   // verilator lint_off UNUSEDSIGNAL
   // the mean moves a fraction of the way to the sample, so the sum never leaves DC_W bits
-  wire signed [DC_W:0] ddc_dc_next = ddc_dc_wide + ddc_adc_step + ddc_dc_leak +
+  wire signed [DC_W:0] ddc_dc_next = ddc_dc_wide + ddc_adc_step_s0 + ddc_dc_leak +
       {{DC_W{1'b0}}, ddc_dc_out_zero};
   // verilator lint_on UNUSEDSIGNAL
 
