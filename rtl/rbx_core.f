@@ -19,6 +19,7 @@ rtl/units/rbx_agc_log2_rom.v
 rtl/units/rbx_agc_exp2_rom.v
 rtl/units/rbx_agc_detector.v
 rtl/units/rbx_agc_loop.v
+rtl/units/rbx_agc_sign.v
 rtl/units/rbx_agc.v
 rtl/units/rbx_acq_twiddle.v
 rtl/units/rbx_acq_fft.v

@@ -223,17 +223,36 @@ module rbx_agc_loop (
   reg loop_evt_sat_q;
   reg loop_fast_state_q;
 
-  // analog word iteration, up while G - analog >= 1.5 steps and down while G - analog < -0.5
-  // steps, each tested as the sign of one three-term sum
-  wire signed [MARGIN_W-1:0] loop_gain_ext = {{3{loop_gain_q[GAIN_W-1]}}, loop_gain_q};
-  wire signed [MARGIN_W-1:0] loop_iter_ext = {
-    {3{loop_iter_analog_q[GAIN_W-1]}}, loop_iter_analog_q
-  };
-  wire signed [MARGIN_W-1:0] loop_up_margin = loop_gain_ext - loop_iter_ext - loop_up_at_q;
-  wire signed [MARGIN_W-1:0] loop_down_margin = loop_gain_ext - loop_iter_ext - loop_down_at_q;
+  // Analog word iteration, up while G - analog >= 1.5 steps and down while G - analog < -0.5
+  // steps. Each test is the sign of G - analog - threshold. Its three terms are reduced to two by a
+  // carry-save stage, and the sign comes from a carry select over the upper half, so no full carry
+  // chain lies before the word step.
+  wire [MARGIN_W-1:0] loop_gain_ext = {{3{loop_gain_q[GAIN_W-1]}}, loop_gain_q};
+  wire [MARGIN_W-1:0] loop_iter_not = ~{{3{loop_iter_analog_q[GAIN_W-1]}}, loop_iter_analog_q};
+  wire loop_up_negative;
+  wire loop_down_negative;
+
+  rbx_agc_sign #(
+      .W(MARGIN_W)
+  ) u_up_sign (
+      .a       (loop_gain_ext),
+      .b       (loop_iter_not),
+      .c       (~loop_up_at_q),
+      .negative(loop_up_negative)
+  );
+
+  rbx_agc_sign #(
+      .W(MARGIN_W)
+  ) u_down_sign (
+      .a       (loop_gain_ext),
+      .b       (loop_iter_not),
+      .c       (~loop_down_at_q),
+      .negative(loop_down_negative)
+  );
+
   wire loop_step_zero = (loop_step_q == {GAIN_W{1'b0}});
-  wire loop_go_up = !loop_step_zero && (loop_iter_word_q != WORD_MAX) && !loop_up_margin[MARGIN_W-1];
-  wire loop_go_down = !loop_step_zero && (loop_iter_word_q != 8'd0) && loop_down_margin[MARGIN_W-1];
+  wire loop_go_up = !loop_step_zero && (loop_iter_word_q != WORD_MAX) && !loop_up_negative;
+  wire loop_go_down = !loop_step_zero && (loop_iter_word_q != 8'd0) && loop_down_negative;
   wire loop_publish = loop_running_q && !loop_go_up && !loop_go_down && !loop_pending_q &&
       (loop_iter_word_q != loop_word_q);
   wire [11:0] loop_delay_load = (delay > GAIN_PIPE) ? delay - GAIN_PIPE : 12'd0;
