@@ -39,12 +39,20 @@ module rbx_acq_peak (
   localparam [2:0] ST_COMPARE = 3'd4;
 
   // window, newest in slot 0
-  reg     [POWER_W-1:0] win_q      [0:4];
-  reg     [        9:0] win_bin_q;
-  reg     [        2:0] win_fill_q;
-  reg                   win_new_q;
-  reg     [TOTAL_W-1:0] total_q;
-  integer               i;
+  reg [POWER_W-1:0] win_q[0:4];
+  reg [9:0] win_bin_q;
+  reg [2:0] win_fill_q;
+  reg win_new_q;
+  reg [TOTAL_W-1:0] total_q;
+  integer i;
+
+  // running total of the bin powers, with a carry select above the power's own width
+  wire [POWER_W:0] total_low = {1'b0, total_q[POWER_W-1:0]} + {1'b0, bin_power};
+  wire [TOTAL_W-POWER_W-1:0] total_high_up = total_q[TOTAL_W-1:POWER_W] +
+      {{(TOTAL_W - POWER_W - 1) {1'b0}}, 1'b1};
+  wire [TOTAL_W-1:0] total_next = {
+    total_low[POWER_W] ? total_high_up : total_q[TOTAL_W-1:POWER_W], total_low[POWER_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +76,7 @@ module rbx_acq_peak (
         if (win_fill_q != 3'd5) begin
           win_fill_q <= win_fill_q + 3'd1;
         end
-        total_q <= total_q + {{(TOTAL_W - POWER_W) {1'b0}}, bin_power};
+        total_q <= total_next;
       end
     end
   end
@@ -128,9 +136,21 @@ module rbx_acq_peak (
   };
 
   // Shift and add from the low threshold bit up. Each step adds the noise total to the upper part
-  // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide.
-  wire [TOTAL_W:0] dec_sum = {1'b0, dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W]} +
-      {1'b0, threshold[dec_step_q] ? dec_noise_q : {TOTAL_W{1'b0}}};
+  // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide. The
+  // threshold bit of each step is picked a clock ahead, and the adder has a carry select on its
+  // upper half.
+  reg dec_take_q;
+  wire [TOTAL_W-1:0] dec_addend = dec_take_q ? dec_noise_q : {TOTAL_W{1'b0}};
+  wire [TOTAL_W-1:0] dec_upper = dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W];
+  wire [NOISE_LOW_W:0] dec_sum_low = {1'b0, dec_upper[NOISE_LOW_W-1:0]} +
+      {1'b0, dec_addend[NOISE_LOW_W-1:0]};
+  wire [NOISE_HIGH_W:0] dec_sum_high = {1'b0, dec_upper[TOTAL_W-1:NOISE_LOW_W]} +
+      {1'b0, dec_addend[TOTAL_W-1:NOISE_LOW_W]};
+  wire [NOISE_HIGH_W:0] dec_sum_high_up = {1'b0, dec_upper[TOTAL_W-1:NOISE_LOW_W]} +
+      {1'b0, dec_addend[TOTAL_W-1:NOISE_LOW_W]} + {{NOISE_HIGH_W{1'b0}}, 1'b1};
+  wire [TOTAL_W:0] dec_sum = {
+    dec_sum_low[NOISE_LOW_W] ? dec_sum_high_up : dec_sum_high, dec_sum_low[NOISE_LOW_W-1:0]
+  };
   wire [PROD_W-1:0] dec_prod_next = {dec_sum, dec_prod_q[RBX_ACQ_THRESH_W-1:1]};
 
   // peak * 820 * 256, with 820 = 3 * 256 + 13 * 4, summed over two clocks
@@ -160,6 +180,7 @@ module rbx_acq_peak (
       dec_done_q  <= 1'b0;
       dec_found_q <= 1'b0;
       dec_lhs_q   <= {LHS_W{1'b0}};
+      dec_take_q  <= 1'b0;
     end else begin
       dec_done_q <= 1'b0;
       if (clear) begin
@@ -178,6 +199,7 @@ module rbx_acq_peak (
           end
           ST_SETTLE: begin
             dec_noise_q <= dec_noise;
+            dec_take_q  <= threshold[0];
             dec_prod_q  <= {PROD_W{1'b0}};
             dec_step_q  <= 4'd0;
             dec_state_q <= ST_MULTIPLY;
@@ -186,6 +208,7 @@ module rbx_acq_peak (
             if (dec_step_q == 4'd0) dec_lhs_q <= dec_lhs;
             dec_prod_q <= dec_prod_next;
             dec_step_q <= dec_step_q + 4'd1;
+            dec_take_q <= threshold[dec_step_q+4'd1];
             if (dec_step_q == 4'd15) begin
               dec_state_q <= ST_COMPARE;
             end
