@@ -120,21 +120,35 @@ module rbx_meas #(
   // verilator lint_on UNUSEDSIGNAL
   wire meas_cycle_down = meas_nco_sum[RBX_NCO_W+1];
   wire meas_cycle_up = meas_nco_sum[RBX_NCO_W] & ~meas_nco_sum[RBX_NCO_W+1];
+
+  // The count takes each carry or borrow one clock late, and the snapshot adds the one still in
+  // flight, so it holds exactly the count of the clocks before the latch.
+  reg meas_cycle_up_q;
+  reg meas_cycle_down_q;
   reg [CYC_W-1:0] meas_cycles_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meas_cycles_q <= {CYC_W{1'b0}};
-    end else if (meas_cycle_up) begin
-      meas_cycles_q <= meas_cycles_q + {{(CYC_W - 1) {1'b0}}, 1'b1};
-    end else if (meas_cycle_down) begin
-      meas_cycles_q <= meas_cycles_q - {{(CYC_W - 1) {1'b0}}, 1'b1};
+      meas_cycle_up_q   <= 1'b0;
+      meas_cycle_down_q <= 1'b0;
+      meas_cycles_q     <= {CYC_W{1'b0}};
+    end else begin
+      meas_cycle_up_q   <= meas_cycle_up;
+      meas_cycle_down_q <= meas_cycle_down;
+      if (meas_cycle_up_q) begin
+        meas_cycles_q <= meas_cycles_q + {{(CYC_W - 1) {1'b0}}, 1'b1};
+      end else if (meas_cycle_down_q) begin
+        meas_cycles_q <= meas_cycles_q - {{(CYC_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
+  wire [CYC_W-1:0] meas_cycles_now = meas_cycles_q + {{(CYC_W - 1) {meas_cycle_down_q}},
+      meas_cycle_up_q | meas_cycle_down_q};
+
   // read tracking
   wire meas_seq_read = stat_rd & (stat_rd_index == RBX_MEAS_S_SEQ[4:0]);
-  reg  meas_unread_q;
+  reg meas_unread_q;
   wire meas_overrun = meas_latch & meas_unread_q & ~meas_seq_read;
 
   always @(posedge clk or negedge rst_n) begin
@@ -180,7 +194,7 @@ module rbx_meas #(
       meas_src_pps_q        <= meas_latch_pps;
       meas_src_sw_q         <= meas_latch_sw;
       meas_lost_q           <= meas_overrun;
-      meas_snap_cycles_q    <= meas_cycles_q;
+      meas_snap_cycles_q    <= meas_cycles_now;
       meas_snap_phase_q     <= cpll_phase;
       meas_snap_comp_q      <= rdll_comp_phase;
       meas_snap_chip_frac_q <= rdll_code_phase[RBX_NCO_W-1:RBX_MEAS_CHIP_FRAC_LSB];
