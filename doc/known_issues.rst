@@ -77,9 +77,13 @@ Targets
        full``) and at the top level (``rng_jitter_top``). The bench figures hold for loop bandwidths near 2 kHz at
        1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
    * - No negative slack at 64 MHz
-     - The synthesis tool's layout estimate meets in the regenerative build with +0.034 ns, which rests on its estimate of
-       the wires. With ideal clocks and wire loads by fan-out before repair, 1,643 endpoints fail by up to 3.83 ns (worst in
-       rbx_tcd's Costas amplitude filter, rbx_ddc's DC removal and rbx_agc's loop). Only place and route can settle it.
+     - The synthesis tool's layout estimate meets in every build, with +0.054 ns (regenerative), +0.296 ns (transparent)
+       and +0.454 ns (command receiver), which rests on its estimate of the wires (``make synth``). With ideal clocks and
+       wire loads by fan-out before repair, 1,317, 1,034 and 982 endpoints fail by up to 3.34, 3.11 and 2.77 ns. None of
+       them lies in rbx_regs, rbx_agc, rbx_acq, rbx_meas, rbx_racq, rbx_dlmod, the DC removal of rbx_ddc or the code
+       generator of rbx_rdll. The rest fail by logic depth in rbx_tcd, rbx_cpll, rbx_xnco, rbx_rgen, the DDC halfbands and
+       CIC4 and the DLL's loop filter and correlators (72, 63 and 54 register groups in the three builds), and a few by
+       fan-out. Only place and route can settle it.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
@@ -116,7 +120,9 @@ Weaknesses
    * - rbx_agc
      - A commit while running pauses the loop for 16 clocks, and a change of the dB-per-step word while running makes the
        output gain jump. DELAY below 3 clocks cannot be met. A correct DELAY still leaves a dip of up to 0.12 dB between
-       samples at each analog step, because the DDC filters spread the analog step over about 2 us.
+       samples at each analog step, because the DDC filters spread the analog step over about 2 us. That bound has little
+       margin against the phase of the word changes in the 8-clock sample grid: with the detector result one clock later
+       (tried and dropped) ``agc_ddc`` saw 0.128 dB.
    * - rbx_acq
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
@@ -136,7 +142,9 @@ Weaknesses
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by
        default). Components that are not configured read as passed in the code-acquisition status. rbx_racq is about
-       25,000 cells, most of them the 64 parallel accumulators.
+       26,000 cells, most of them the 64 parallel accumulators. Narrower fold bins would not keep the tests: with 22-bit
+       bins the clock-weight-4 case of ``racq`` saturated 4,921 times (its clock bins reach 2^22), and the bins of the
+       other components reached 1,135,111 in the noise-alone case, so the bins stay at 24 bits.
    * - rbx_rgen (transparent), rbx_cordic
      - The carrier loop's phase error and wander reach the transparent downlink with the ranging signal, and a large GAIN
        clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
@@ -145,8 +153,8 @@ Weaknesses
      - A coherent or M/N commit less than 19 clocks before an apply makes the exact relation start one apply later. If the
        carrier loop makes no new word after a commit, the relation never restarts.
    * - rbx_regs
-     - About 24,000 cells, most of them the shadow and committed copies. The APB read path from ``paddr`` to ``prdata`` is the
-       block's worst path by the synthesis estimate (+0.034 ns).
+     - About 22,600 cells, most of them the shadow and committed copies. The request decode is registered in every clock
+       without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the
