@@ -122,7 +122,7 @@ Weaknesses
        output gain jump. DELAY below 3 clocks cannot be met. A correct DELAY still leaves a dip of up to 0.12 dB between
        samples at each analog step, because the DDC filters spread the analog step over about 2 us. That bound has little
        margin against the phase of the word changes in the 8-clock sample grid: with the detector result one clock later
-       (tried and dropped) ``agc_ddc`` saw 0.128 dB.
+       (tried and dropped) the ``agc_ddc`` test (``make test``) saw 0.128 dB.
    * - rbx_acq
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
@@ -142,9 +142,10 @@ Weaknesses
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by
        default). Components that are not configured read as passed in the code-acquisition status. rbx_racq is about
-       26,000 cells, most of them the 64 parallel accumulators. Narrower fold bins would not keep the tests: with 22-bit
-       bins the clock-weight-4 case of ``racq`` saturated 4,921 times (its clock bins reach 2^22), and the bins of the
-       other components reached 1,135,111 in the noise-alone case, so the bins stay at 24 bits.
+       26,000 cells, most of them the 64 parallel accumulators. Narrower fold bins would not keep the tests: the ``racq``
+       test (``make test``) on a copy with 22-bit bins saturated 4,921 times in its clock-weight-4 case, whose clock bins
+       reach 2^22, and the bins of the other components reached 1,135,111 in its noise-alone case, so the bins stay at 24
+       bits.
    * - rbx_rgen (transparent), rbx_cordic
      - The carrier loop's phase error and wander reach the transparent downlink with the ranging signal, and a large GAIN
        clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
