@@ -181,3 +181,11 @@ were designed and verified, and were reviewed the same way.
      - medium
      - No design change. The specification recommends acquiring wide and committing a narrow set after lock.
      - not measured, listed in the known issues
+   * - 26
+     - A coherent or M/N commit less than 20 clocks before an apply left that apply without q and r, so the exact relation
+       began one apply later, and if the carrier loop made no new word after a commit it never began.
+     - medium
+     - The turnaround unit holds a due apply of the carrier NCO until its divider is done (at most 32 clocks), loads q and
+       r for the word in use as soon as they are ready when no word is waiting, and takes no commit on an apply clock.
+     - ``xnco_exact`` (commits 0 to 24 clocks before an apply with moving and constant words, and on a held word, with the
+       turnaround checker), ``cpll_nco_apply`` (random holds)

@@ -142,8 +142,8 @@ Weaknesses
        clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
        unrolled, about 1,300 flops, where a time-shared one would be far smaller.
    * - rbx_xnco
-     - A coherent or M/N commit less than 19 clocks before an apply makes the exact relation start one apply later. If the
-       carrier loop makes no new word after a commit, the relation never restarts.
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 20 clocks late (32 at most, after which the
+       exact relation waits for the result instead).
    * - rbx_regs
      - About 24,000 cells, most of them the shadow and committed copies. The APB read path from ``paddr`` to ``prdata`` is the
        block's worst path by the synthesis estimate (+0.034 ns).

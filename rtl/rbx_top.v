@@ -359,6 +359,7 @@ module rbx_top #(
   wire [39:0] cpll_freq_next;
   wire        cpll_freq_new;
   wire        cpll_apply;
+  wire        xnco_apply_hold;
   wire        cpll_lock;
   wire        wo_valid;
   wire [15:0] wo_i;
@@ -380,6 +381,7 @@ module rbx_top #(
       .acq_found     (acq_found),
       .acq_freq      (acq_freq),
       .acq_start     (acq_start),
+      .apply_hold    (xnco_apply_hold),
       .cpll_phase    (cpll_phase),
       .cpll_freq     (cpll_freq),
       .cpll_freq_next(cpll_freq_next),
@@ -599,6 +601,7 @@ module rbx_top #(
           .cpll_freq_next(cpll_freq_next),
           .cpll_freq_new (cpll_freq_new),
           .cpll_apply    (cpll_apply),
+          .apply_hold    (xnco_apply_hold),
           .xnco_phase    (xnco_phase),
           .xnco_rem      (xnco_rem),
           .xnco_m        (xnco_m),
@@ -630,6 +633,7 @@ module rbx_top #(
       assign xnco_m = {RBX_MN_W{1'b0}};
       assign xnco_n = {RBX_MN_W{1'b0}};
       assign xnco_exact = 1'b0;
+      assign xnco_apply_hold = 1'b0;
       assign dlmod_cfg_ack = 1'b0;
       assign dlmod_stat_data = {32 * RBX_DLMOD_NSTAT{1'b0}};
       assign dlmod_dac_data = {RBX_DAC_W{1'b0}};

@@ -4,7 +4,8 @@ Carrier PLL numerics
 The carrier loop is a third-order PLL closed around the 40-bit uplink NCO. The wipe-off output is
 summed over a dump of 2^d samples (d from 3 to 13, so updates run from 1 MHz down to 977 Hz), a sine
 detector turns each dump into a phase error, and the loop filter turns that error into a new NCO
-frequency word. Every word goes through the apply latency of 48 clocks before the NCO uses it. We
+frequency word. Every word goes through the apply latency of 48 clocks before the NCO uses it
+(up to 20 clocks more once after a turnaround commit, which the loop does not notice). We
 give the coefficient formula first, because a bench needs it, and then every rounding point and
 accumulator width.
 
@@ -484,7 +485,8 @@ The unit testbench (``dv/unit/cpll/tb_cpll.sv``) feeds a complex tone generated 
    * - cpll_nco_apply
      - 0.18 M
      - the NCO alone against a reference model: random request gaps (back to back up to three
-       updates), queue overwrite, issue spacing, apply delay and phase accumulation
+       updates), queue overwrite, issue spacing, apply delay, random apply holds (some past the
+       32-clock limit) and phase accumulation
    * - cpll_handover_steps
      - 3.3 M
      - 2 kHz pull-in set at d = 3 and 30 Hz tracking set at d = 8 with SETTLE = 4: levels 1920,

@@ -56,17 +56,26 @@ clocks of the 48-clock apply latency unused.
 For example, M/N = 240/221 and F = 2^30 give q = 1,166,054,469 and r = 111, and F = -2^30 gives
 q = -1,166,054,470 and r = 110.
 
-Exact flag
-~~~~~~~~~~
-
-``xnco_exact`` rises on the first apply that loads q and r after entering coherent mode, after an
-M/N commit or after reset, and falls on the clock after any of these. It also falls on an apply
-that finds no result ready. While it is high the relation above holds on every clock.
+Commits and the exact flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A commit of coherent mode or of a new M/N reruns the divider with the newest uplink word: the one
-waiting for its apply if there is one, else the word in use. A commit that lands less than 20
-clocks before an apply leaves that apply without a result, so ``xnco_exact`` rises one apply
-later.
+waiting for its apply if there is one, else the word in use. ``xnco_exact`` falls on the clock
+after the commit and rises with the load of the new q and r. While it is high the relation above
+holds on every clock.
+
+With a word waiting, the load is on its apply. A commit that lands less than 20 clocks before that
+apply would leave it without a result, so ``rbx_xnco`` raises ``apply_hold`` to the carrier loop
+until the result is ready, and the carrier NCO applies its word (and we load q and r) up to 20
+clocks late. The carrier loop ignores the hold after 32 clocks, so a stream of commits cannot stop
+its NCO. An apply that still finds no result clears ``xnco_exact``.
+
+With no word waiting (the carrier loop holds its word, for example, or the word was applied
+before the commit), q and r belong to the word in use, and we load them as soon as they are
+ready, 20 clocks after the commit. A commit is not taken on the apply clock itself, because q and
+r are loaded on that edge, and waits one clock. For example, a new M/N committed 5 clocks before
+an apply delays that apply by 15 clocks and is exact from it, and the same commit on a held word
+is exact 20 clocks later.
 
 Switching
 ---------
@@ -124,10 +133,13 @@ The phase and R wrap by design, so nothing in this unit saturates and it has no 
 Verification
 ------------
 
-The ``xnco_exact`` test in ``dv/unit/xnco`` drives a stand-in of the carrier loop with random
-words, including both extremes, zero and -1, at random spacing of 64 to 202 clocks. It checks the
-relation in 64-bit integers on every clock while the flag is high, q and r against floor division
-after every apply, that the phase only ever steps by the increment in force (plus the carry), and
-the non-coherent increment. It also checks the exact flag after commits, after a ratio commit
-seven clocks before an apply (exact one apply later) and after a core reset. The ratios are
-240/221, 880/749, 3599/3344, 1/1, 4095/1 and 1/4095, and the test runs about 14,000 clocks.
+The ``xnco_exact`` test in ``dv/unit/xnco`` drives a stand-in of the carrier loop, with its apply
+hold, with random words, including both extremes, zero and -1, at random spacing of 64 to 202
+clocks. It checks the relation in 64-bit integers on every clock while the flag is high, with its
+own check and with the turnaround checker, q and r against floor division after every apply, that
+the phase only ever steps by the increment in force (plus the carry), and the non-coherent
+increment. It commits into coherent mode and to a new ratio at every distance from 0 to 24 clocks
+before an apply, first with moving and then with constant words, and requires the flag from the
+first apply after each commit. On a held word it requires the flag within 24 clocks of each
+commit. It also checks the flag after a core reset. The ratios are 240/221, 880/749, 3599/3344,
+1/1, 4095/1 and 1/4095, and the test runs about 28,000 clocks.

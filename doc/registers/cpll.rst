@@ -271,7 +271,8 @@ the lock flag:
 The figures come from the dump-rate model of the hand-over in the numerics section.
 
 Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is
-cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. New words are at
-least 64 clocks apart.
+cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. The turnaround NCO
+can hold that apply while it computes its increments after a coherent or M/N commit, by at most
+32 clocks (20 in practice). New words are at least 64 clocks apart.
 
 Any saturation of the frequency integrator, the rate integrator or the NCO word raises evt_sat.

@@ -9,6 +9,7 @@ module rbx_cpll_chk (
     input logic [39:0] cpll_freq_next,
     input logic        cpll_freq_new,
     input logic        cpll_apply,
+    input logic        apply_hold,
     input logic        acq_start,
     input logic        wo_valid,
     input logic        cpll_lock,
@@ -23,6 +24,26 @@ module rbx_cpll_chk (
   always @(posedge clk or negedge rst_n) if (!rst_n) chk_reset_seen <= 1'b1;
 
   localparam int APPLY_LATENCY = 48;
+  localparam int APPLY_HOLD_MAX = 32;
+
+  // An apply due at the nominal latency may only be late while it is held, and by at most the
+  // longest hold.
+  logic apply_waiting_q;
+  int apply_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_waiting_q <= 1'b0;
+      apply_age_q     <= 0;
+    end else if (cpll_freq_new) begin
+      apply_waiting_q <= 1'b1;
+      apply_age_q     <= 1;
+    end else if (cpll_apply) begin
+      apply_waiting_q <= 1'b0;
+    end else if (apply_waiting_q) begin
+      apply_age_q <= apply_age_q + 1;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -31,19 +52,20 @@ module rbx_cpll_chk (
 
   // apply handshake
   apply_after_new :
-  assert property (cpll_freq_new |-> ##APPLY_LATENCY cpll_apply)
-  else $error("rbx_cpll_chk: cpll_apply did not follow cpll_freq_new by %0d clocks", APPLY_LATENCY);
+  assert property (apply_waiting_q && apply_age_q >= APPLY_LATENCY && !cpll_apply |->
+      $past(apply_hold) && apply_age_q < APPLY_LATENCY + APPLY_HOLD_MAX)
+  else $error("rbx_cpll_chk: cpll_apply late by more than its hold after cpll_freq_new");
 
   apply_has_new :
-  assert property (cpll_apply |-> $past(cpll_freq_new, APPLY_LATENCY))
-  else $error("rbx_cpll_chk: cpll_apply without cpll_freq_new %0d clocks before", APPLY_LATENCY);
+  assert property (cpll_apply |-> apply_waiting_q && apply_age_q >= APPLY_LATENCY)
+  else $error("rbx_cpll_chk: cpll_apply sooner than %0d clocks after cpll_freq_new", APPLY_LATENCY);
 
   no_new_outstanding :
-  assert property (cpll_freq_new |=> !cpll_freq_new [* APPLY_LATENCY])
+  assert property (cpll_freq_new |-> !apply_waiting_q)
   else $error("rbx_cpll_chk: new frequency word while one is outstanding");
 
   next_stable :
-  assert property (cpll_freq_new |=> $stable(cpll_freq_next) [* APPLY_LATENCY])
+  assert property (apply_waiting_q && !cpll_freq_new |-> $stable(cpll_freq_next))
   else $error("rbx_cpll_chk: cpll_freq_next changed before its apply");
 
   freq_on_apply :
@@ -114,6 +136,7 @@ bind rbx_cpll rbx_cpll_chk u_rbx_cpll_chk (
     .cpll_freq_next(cpll_freq_next),
     .cpll_freq_new (cpll_freq_new),
     .cpll_apply    (cpll_apply),
+    .apply_hold    (apply_hold),
     .acq_start     (acq_start),
     .wo_valid      (wo_valid),
     .cpll_lock     (cpll_lock),

@@ -23,6 +23,7 @@ localparam integer RBX_NCO_W = 40;
 localparam integer RBX_MN_W = 12;
 localparam integer RBX_RNG_W = 12;
 localparam integer RBX_APPLY_LATENCY = 48;
+localparam integer RBX_APPLY_HOLD_MAX = 32;
 
 // sin/cos unit
 localparam integer RBX_TRIG_PHASE_W = 20;

@@ -3,8 +3,9 @@
 // In coherent mode each new uplink word F is turned into M*F = N*q + r while rbx_cpll waits out its apply
 // latency, and q and r are loaded on the same apply edge as the uplink NCO loads F. Each clock the phase
 // advances by q plus a carry from the remainder accumulator R, so N*dPhase + dR equals M times the uplink
-// phase step exactly. In non-coherent mode the increment is the register word. Commits only ever change
-// increments, never the phase, so every switch is phase continuous.
+// phase step exactly. A coherent or M/N commit reruns the divider, holds a due apply until the result is
+// there, and loads it at once if no word is waiting. In non-coherent mode the increment is the register
+// word. Commits only ever change increments, never the phase, so every switch is phase continuous.
 module rbx_xnco #(
     parameter integer NCFG  = 5,
     parameter integer NSTAT = 4
@@ -20,6 +21,7 @@ module rbx_xnco #(
     input  wire [        39:0] cpll_freq_next,
     input  wire                cpll_freq_new,
     input  wire                cpll_apply,
+    output wire                apply_hold,
     output wire [        39:0] xnco_phase,
     output wire [        11:0] xnco_rem,
     output wire [        11:0] xnco_m,
@@ -37,7 +39,8 @@ module rbx_xnco #(
   localparam integer MW = RBX_MN_W;
   localparam [MW-1:0] MN_ONE = {{(MW - 1) {1'b0}}, 1'b1};
 
-  // active configuration, every clock is a boundary
+  // Active configuration. Every clock but an apply is a boundary, so that a commit never lands on
+  // the edge that loads q and r.
   wire cfg_load;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits and the frequency words are read from the source at the load
@@ -55,7 +58,7 @@ module rbx_xnco #(
       .cfg_committed(cfg_committed),
       .cfg_reload   (cfg_reload),
       .cfg_pending  (cfg_pending),
-      .boundary     (1'b1),
+      .boundary     (~cpll_apply),
       .idle         (1'b0),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cfg_load),
@@ -151,7 +154,12 @@ module rbx_xnco #(
   reg [MW-1:0] xnco_rem_q;
   reg xnco_exact_q;
 
+  // Load on the apply, or at once when the result is for the word in use. A due apply is held while
+  // the result for the waiting word is not there yet, which only a commit can cause.
   wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_ratio_ready;
+  wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & ~xnco_req_pending_q & ~cpll_apply;
+  assign apply_hold = xnco_req_pending_q & (xnco_coherent_q | cfg_load) &
+      (~xnco_ratio_ready | xnco_ratio_start);
 
   // remainder accumulator
   // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a
@@ -174,7 +182,7 @@ module rbx_xnco #(
     end else begin
       xnco_rem_q <= xnco_acc_next;
 
-      if (xnco_coherent_load) begin
+      if (xnco_coherent_load || xnco_current_load) begin
         xnco_inc_q   <= xnco_ratio_q;
         xnco_frac_q  <= xnco_ratio_r;
         xnco_exact_q <= 1'b1;

@@ -190,6 +190,7 @@ module tb_tcd_bench;
       .acq_found(acq_found),
       .acq_freq(acq_freq),
       .acq_start(acq_start),
+      .apply_hold(1'b0),
       .cpll_phase(cpll_phase),
       .cpll_freq(cpll_freq),
       .cpll_freq_next(cpll_freq_next),

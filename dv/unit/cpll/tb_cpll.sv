@@ -156,6 +156,7 @@ module tb_cpll;
       .acq_found     (acq_found),
       .acq_freq      (acq_freq),
       .acq_start     (acq_start),
+      .apply_hold    (1'b0),
       .cpll_phase    (cpll_phase),
       .cpll_freq     (cpll_freq),
       .cpll_freq_next(cpll_freq_next),

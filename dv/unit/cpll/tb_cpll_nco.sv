@@ -4,6 +4,7 @@ module tb_cpll_nco;
 
   localparam int APPLY_LATENCY = 48;
   localparam int SPACING = 64;
+  localparam int HOLD_MAX = 32;
   localparam longint unsigned WATCHDOG = 200_000;
 
   logic clk = 1'b0;
@@ -23,6 +24,7 @@ module tb_cpll_nco;
 
   logic nco_req = 1'b0;
   logic [39:0] nco_req_word = '0;
+  logic apply_hold = 1'b0;
   wire [39:0] cpll_phase;
   wire [39:0] cpll_freq;
   wire [39:0] cpll_freq_next;
@@ -34,6 +36,7 @@ module tb_cpll_nco;
       .rst_n         (rst_n),
       .nco_req       (nco_req),
       .nco_req_word  (nco_req_word),
+      .apply_hold    (apply_hold),
       .cpll_phase    (cpll_phase),
       .cpll_freq     (cpll_freq),
       .cpll_freq_next(cpll_freq_next),
@@ -49,6 +52,10 @@ module tb_cpll_nco;
   logic [39:0] model_phase = '0;
   int model_since_new = SPACING;
   int model_apply_in = -1;
+  int model_late = 0;
+  int held = 0;
+  int forced = 0;
+  logic hold_last = 1'b0;
   int errors = 0;
   int issued = 0;
   int requested = 0;
@@ -63,7 +70,8 @@ module tb_cpll_nco;
     if (rst_n) begin
       logic expect_new;
       logic expect_apply;
-      expect_apply = (model_apply_in == 0);
+      // a due apply waits while the hold was up in the clock before, up to HOLD_MAX clocks
+      expect_apply = (model_apply_in == 0) && (!hold_last || model_late >= HOLD_MAX);
       expect_new   = model_queued && model_since_new >= SPACING - 1 && model_apply_in < 0;
       if (cpll_apply !== expect_apply) fail("cpll_apply timing");
       if (cpll_freq_new !== model_new_q) fail("cpll_freq_new timing");
@@ -73,8 +81,13 @@ module tb_cpll_nco;
 
       model_phase = model_phase + model_freq;
       if (expect_apply) begin
+        if (model_late >= HOLD_MAX) forced++;
         model_freq = model_next;
         model_apply_in = -1;
+        model_late = 0;
+      end else if (model_apply_in == 0) begin
+        model_late++;
+        held++;
       end else if (model_apply_in > 0) begin
         model_apply_in--;
       end
@@ -87,10 +100,24 @@ module tb_cpll_nco;
         issued++;
       end
       model_new_q <= expect_new;
+      hold_last = apply_hold;
       if (nco_req) begin
         model_queue  = nco_req_word;
         model_queued = 1'b1;
         requested++;
+      end
+    end
+  end
+
+  // hold the apply in bursts, now and then past the longest hold
+  initial begin
+    forever begin
+      @(negedge clk);
+      if ($urandom_range(0, 15) == 0) begin
+        apply_hold = 1'b1;
+        repeat ($urandom_range(0, 3) == 0 ? $urandom_range(30, 40) : $urandom_range(1, 20))
+          @(negedge clk);
+        apply_hold = 1'b0;
       end
     end
   end
@@ -112,6 +139,8 @@ module tb_cpll_nco;
     $display("%s ran %0d clocks, %0d requests, %0d words issued", test_name, cycle, requested,
              issued);
     if (issued < 500) fail("too few words issued");
+    if (held < 100 || forced < 5) fail("too few held or forced applies");
+    $display("%0d clocks of held applies, %0d applies forced after the longest hold", held, forced);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end

@@ -1,4 +1,5 @@
 // rbx_xnco: exact M/N relation every clock, q and r against floor division, mode switches and commits
+// at every distance from an apply, with a moving, constant or held uplink word
 module tb_xnco_exact;
 
   `include "rbx_defs.vh"
@@ -8,7 +9,10 @@ module tb_xnco_exact;
   localparam integer NSTAT = RBX_XNCO_NSTAT;
   localparam integer PAIRS = 6;
   localparam integer REQUESTS = 14;
-  localparam integer WATCHDOG = 60000;
+  localparam integer WATCHDOG = 200000;
+  localparam integer HOLD_MAX = RBX_APPLY_HOLD_MAX;
+  // a commit with no word waiting must be exact this many clocks later
+  localparam integer LOAD_BY = 24;
   // a coherent commit this many clocks phase_before an apply must be exact after it
   localparam integer EXACT_BY = 30;
 
@@ -47,6 +51,10 @@ module tb_xnco_exact;
   reg     [39:0] up_phase = '0;
   reg     [39:0] up_freq = '0;
   reg            cpll_run = 1'b0;
+  reg            cpll_constant = 1'b0;
+  wire           apply_hold;
+  integer        cpll_held = 0;
+  integer        longest_hold = 0;
   integer        cpll_wait = 100;
   integer        cpll_apply_in = -1;
   integer        cpll_requests = 0;
@@ -69,10 +77,22 @@ module tb_xnco_exact;
       .cpll_freq_next(cpll_freq_next),
       .cpll_freq_new(cpll_freq_new),
       .cpll_apply(cpll_apply),
+      .apply_hold(apply_hold),
       .xnco_phase(xnco_phase),
       .xnco_rem(xnco_rem),
       .xnco_m(xnco_m),
       .xnco_n(xnco_n),
+      .xnco_exact(xnco_exact)
+  );
+
+  rbx_turnaround_chk u_turnaround_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cpll_phase(up_phase),
+      .xnco_phase(xnco_phase),
+      .xnco_rem  (xnco_rem),
+      .xnco_m    (xnco_m),
+      .xnco_n    (xnco_n),
       .xnco_exact(xnco_exact)
   );
 
@@ -106,12 +126,25 @@ module tb_xnco_exact;
     end
     if (cpll_apply) up_freq <= cpll_freq_next;
 
-    if (cpll_apply_in == 0) cpll_apply <= 1'b1;
-    if (cpll_apply_in >= 0) cpll_apply_in <= cpll_apply_in - 1;
+    // a due apply waits while held, as in the carrier loop
+    if (cpll_apply_in == 0) begin
+      if (apply_hold && cpll_held < HOLD_MAX) begin
+        cpll_held <= cpll_held + 1;
+        if (cpll_held + 1 > longest_hold) longest_hold <= cpll_held + 1;
+      end else begin
+        cpll_apply <= 1'b1;
+        cpll_held <= 0;
+        cpll_apply_in <= -1;
+      end
+    end else if (cpll_apply_in > 0) begin
+      cpll_apply_in <= cpll_apply_in - 1;
+    end
 
     if (cpll_run && rst_n) begin
       if (cpll_wait == 0) begin
-        cpll_freq_next <= random_word(word_kind + ($urandom % 3 == 0 ? $urandom % 4 : 4));
+        if (!cpll_constant) begin
+          cpll_freq_next <= random_word(word_kind + ($urandom % 3 == 0 ? $urandom % 4 : 4));
+        end
         word_kind <= word_kind + 1;
         cpll_freq_new <= 1'b1;
         cpll_apply_in <= RBX_APPLY_LATENCY - 1;
@@ -240,7 +273,13 @@ module tb_xnco_exact;
       cfg_shadow  = words;
       cfg_pending = 1'b1;
       #1;
-      if (!cfg_ack) fail("commit not taken at once");
+      // an apply clock is no boundary, so the commit may wait one clock
+      if (!cfg_ack) begin
+        if (!cpll_apply) fail("commit not taken at once");
+        @(negedge clk);
+        #1;
+        if (!cfg_ack) fail("commit not taken one clock after an apply");
+      end
       if (en && coherent && (!st_state[RBX_XNCO_STATE_COHERENT] || m != xnco_m || n != xnco_n)) begin
         last_enter = cycles + 1;
       end
@@ -269,7 +308,55 @@ module tb_xnco_exact;
     end
   endtask
 
+  integer late_commits = 0;
+
+  // exact within a number of clocks, with no apply needed
+  task automatic check_exact_within(input integer clocks, input string what);
+    integer k;
+    begin
+      k = 0;
+      while (!xnco_exact && k < clocks) begin
+        @(posedge clk);
+        #2;
+        k = k + 1;
+      end
+      if (!xnco_exact) fail({"not exact after ", what});
+    end
+  endtask
+
+  // A coherent commit a given number of clocks before the apply of a waiting word. The first apply
+  // after it must load the result, and a commit on the apply clock itself waits one clock, after
+  // which no word is waiting and the result is loaded as soon as it is there.
+  task automatic commit_before_apply(input integer distance, input integer m, input integer n);
+    integer waited;
+    begin
+      @(posedge cpll_freq_new);
+      repeat (RBX_APPLY_LATENCY - distance) @(posedge clk);
+      commit(1'b1, 1'b1, m, n, nc_word);
+      if (distance == 0) begin
+        check_exact_within(LOAD_BY, $sformatf("a commit on an apply (M %0d N %0d)", m, n));
+      end else begin
+        waited = 0;
+        while (!cpll_apply) begin
+          @(posedge clk);
+          #2;
+          waited = waited + 1;
+        end
+        @(posedge clk);
+        #2;
+        if (!xnco_exact)
+          fail($sformatf("not exact from the first apply after a commit %0d clocks before it",
+                         distance));
+        late_commits = late_commits + 1;
+      end
+    end
+  endtask
+
   integer pair;
+  integer distance;
+  integer word_pass;
+  integer next_m;
+  integer next_n;
   integer mm[0:PAIRS-1];
   integer nn[0:PAIRS-1];
   integer start_requests;
@@ -324,18 +411,43 @@ module tb_xnco_exact;
       if (!xnco_exact) fail("not exact after requests");
     end
 
-    // a ratio commit a few clocks before an apply: that apply finds no result, the next one does
-    @(posedge cpll_freq_new);
-    repeat (RBX_APPLY_LATENCY - 8) @(posedge clk);
-    commit(1'b1, 1'b1, mm[1], nn[1], nc_word);
-    @(posedge cpll_apply);
-    @(posedge clk);
-    #2;
-    if (xnco_exact) fail("exact after an apply without a result");
-    @(posedge cpll_apply);
-    @(posedge clk);
-    #2;
-    if (!xnco_exact) fail("not exact one apply after a late commit");
+    // commits at every distance before an apply, into coherent mode and to a new ratio, with a
+    // moving and then a constant uplink word: exact from the first apply after the commit
+    for (word_pass = 0; word_pass < 2; word_pass = word_pass + 1) begin
+      cpll_constant = (word_pass == 1);
+      for (distance = 0; distance <= 24; distance = distance + 1) begin
+        for (pair = 0; pair < 2; pair = pair + 1) begin
+          if (pair == 0) begin
+            commit(1'b1, 1'b0, mm[distance % PAIRS], nn[distance % PAIRS], nc_word);
+            next_m = mm[distance % PAIRS];
+            next_n = nn[distance % PAIRS];
+          end else begin
+            next_m = mm[(distance + 1) % PAIRS];
+            next_n = nn[(distance + 1) % PAIRS];
+            if (next_m == xnco_m && next_n == xnco_n) next_m = next_m + 1;
+          end
+          commit_before_apply(distance, next_m, next_n);
+        end
+      end
+    end
+    cpll_constant = 1'b0;
+
+    // a held word: no new word after the commit, so the result is loaded as soon as it is there
+    cpll_run = 1'b0;
+    wait (cpll_apply_in < 0 && !cpll_apply);
+    repeat (5) @(posedge clk);
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      commit(1'b1, 1'b0, mm[pair], nn[pair], nc_word);
+      repeat (10) @(posedge clk);
+      commit(1'b1, 1'b1, mm[pair], nn[pair], nc_word);
+      check_exact_within(LOAD_BY, "into coherent mode on a held word");
+      repeat (50) @(posedge clk);
+      commit(1'b1, 1'b1, mm[(pair + 1) % PAIRS], nn[(pair + 1) % PAIRS], nc_word);
+      check_exact_within(LOAD_BY, "new ratio on a held word");
+      repeat (50) @(posedge clk);
+      if (!xnco_exact) fail("exact lost on a held word");
+    end
+    cpll_run = 1'b1;
 
     // a ratio changed while non-coherent, then coherent mode with that ratio between a request and
     // its apply: the request's result used the old ratio, so entering must rerun the divider
@@ -375,8 +487,13 @@ module tb_xnco_exact;
     check_noncoherent(40'd0, 20);
 
     if (applies_checked < PAIRS * REQUESTS / 2) fail("too few applies checked");
+    if (late_commits < 96) fail("too few commits before an apply");
+    if (u_turnaround_chk.fail_count != 0) fail("turnaround checker");
+    if (u_turnaround_chk.check_count < 1000) fail("turnaround checker saw too few exact clocks");
     $display("xnco: %0d exact clocks, %0d applies checked, %0d commits, %0d requests in %0d clocks",
              exact_clocks, applies_checked, switches, cpll_requests, cycles);
+    $display("xnco: %0d commits 1 to 24 clocks before an apply, longest apply hold %0d clocks",
+             late_commits, longest_hold);
     $display("TEST PASSED: xnco_exact");
     $finish;
   end
