@@ -189,3 +189,25 @@ were designed and verified, and were reviewed the same way.
        r for the word in use as soon as they are ready when no word is waiting, and takes no commit on an apply clock.
      - ``xnco_exact`` (commits 0 to 24 clocks before an apply with moving and constant words, and on a held word, with the
        turnaround checker), ``cpll_nco_apply`` (random holds)
+   * - 27
+     - With the false-lock step off, a false lock that lasted raised the false-lock event again at every decision (about every
+       4 ms), so the event counter and the interrupt could not tell one false lock from many.
+     - low
+     - The sequencer raises the event once per detection and again only after a decision finds no false lock or lock ends.
+     - ``cpll_false_lock_nostep``
+   * - 28
+     - The first update after enabling and its preset used the reciprocal of the reset amplitude floor (A = 1), so its
+       phase error saturated at 128 rad and kicked the integrators, and a saturated phase error raised no saturation event.
+     - medium
+     - A new floor restarts the reciprocal divider and the loop skips dumps until the reciprocal of that floor is ready. The
+       loop filter raises evt_sat whenever the phase error saturates.
+     - ``cpll_lock_pos``, ``cpll_lock_neg``, ``cpll_pm_lock``, ``cpll_dump_change`` (no saturation event from enable on),
+       ``cpll_sat_preset`` (a real saturation on the first update raises the event)
+   * - 29
+     - With the 1.5 rad idle telecommand pattern on the uplink, the rate readout (the rate integrator itself) rippled by
+       about +-170 Hz/s at the subcarrier lines, so one reading 100 ms after lock could be 107 Hz/s off against a 100 Hz/s
+       limit, and the specification bounded the readouts only without modulation.
+     - medium
+     - The rate readout is the rate average (2^16 samples), which takes lines at 16 kHz and above down by 800 or more. The
+       specification gives the readout bounds for modulation without lines below about 1 kHz.
+     - ``review_false_lock_idle`` (17 readouts over 3.2 ms, in both engines), ``acq_readout_snr20``

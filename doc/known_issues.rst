@@ -124,9 +124,7 @@ Weaknesses
      - About 46,000 cells. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
-       and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests. With
-       the false-lock step off, the false-lock event repeats at every decision. The first update after a preset can saturate
-       the phase error for one update without raising the saturation event.
+       and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
    * - rbx_tcd
      - About 44,500 cells. Bit lock does not check symbol timing, so while the DTTL pulls in, some of the first bits under
        ``tc_lock`` are wrong (4 of the first 64 at the recommended AMP_SHIFT of 6). The symbol NCO is not carrier-aided, so

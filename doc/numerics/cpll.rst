@@ -200,12 +200,13 @@ of 2.6 Hz and a rate error of 9.4 kHz/s at the end of the 1 kHz set, 0.5 kHz/s a
 640 Hz and 13 Hz/s at the end of 160 Hz, each well inside what the next set holds. With 8 time
 constants the 10 Hz set inherits about 6 Hz of error and 144 Hz/s and does not settle.
 
-The readouts are the frequency and rate integrators. For the 1 kHz and 300 Hz sets above, the
-model gives these errors from 100 ms after the lock flag (lock flag 4 ms after the preset, 200
-runs of 0.14 s at 20 dB, of which 2 slipped cycles during pull-in and are left out). Readouts
-from 100 ms to 140 ms count, which is 40 ms of each run, so the 99.9 % figures are known to
-perhaps 20 %. The noiseless errors fall below 5 Hz and 100 Hz/s from 90 ms after the lock flag
-and keep falling, and 100 ms is the readout time we state.
+The Doppler readout is the frequency integrator f. The rate readout is the rate average ra of
+the coefficient-change section, not r itself, because r integrates the phase error once per dump
+and so ripples with any modulation that the dump passes (see below). For the 1 kHz and 300 Hz sets
+above, the model gives these errors from 100 ms after the lock flag (lock flag 4 ms after the
+preset, 200 runs of 0.14 s at 20 dB, of which 2 slipped cycles during pull-in and are left out).
+Readouts from 100 ms to 140 ms count, which is 40 ms of each run, so the 99.9 % figures are known
+to perhaps 20 %. 100 ms is the readout time we state.
 
 .. list-table::
    :header-rows: 1
@@ -215,13 +216,27 @@ and keep falling, and 100 ms is the readout time we state.
      - rate error, 99 % and 99.9 % (RMS)
    * - 20 dB (C/N0 44.8 dBHz)
      - 11.3 Hz and 14.3 Hz (4.3 Hz)
-     - 2.9 kHz/s and 3.8 kHz/s (1.1 kHz/s)
+     - 840 Hz/s and 1.08 kHz/s (320 Hz/s)
    * - noiseless
      - 0.2 Hz (peak)
-     - 70 Hz/s (peak)
+     - 25 Hz/s (peak)
 
 For a 10 Hz tracking set reached from a 1 kHz pull-in set under the same ramp the noiseless
-model gives 2.8 Hz and 6 Hz/s within 0.33 s of reaching the 10 Hz set.
+model gives 2.8 Hz and 6 Hz/s (of r) within 0.33 s of reaching the 10 Hz set.
+
+Readouts under modulation
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The bounds above also hold with telecommand or ranging on the uplink, as long as the modulation
+leaves no line below about 1 kHz in the phase error. Take the idle telecommand pattern (alternate
+bits at 32 kbit/s on a 64 kHz subcarrier) at 1.5 rad with the 300 Hz set at d = 6. Its lines
+start at 16 kHz, and the 8 us dump passes them almost whole. In a run of
+``review_false_lock_idle`` with a probe on r, r swung by about +-170 Hz/s around its mean 100 ms
+after the lock flag, and a single reading of r could be 107 Hz/s off. The average is a one-pole
+filter with a time constant of 2^16 samples (8.2 ms), which takes a line at f down by 1 / (2 pi f
+x 8.2 ms), a factor of 820 at 16 kHz. The readout ripple is then below 0.3 Hz/s, and the readout
+holds the noiseless bound of the hand-over plus its own settling. The test checks 17 readouts over
+3.2 ms, each within 100 Hz/s, in both engines.
 
 Phase detector
 --------------
@@ -230,7 +245,10 @@ The detector output is e = Q / A, with A the amplitude estimate clamped from bel
 (and at 1). We get it without a divide on the sample path. A is normalized by its leading zero
 count n so that A 2^n lies in [2^23, 2^24), and a sequential divider forms the reciprocal
 R = floor(2^47 / (A 2^n)), limited to 2^24 - 1. The divider restarts as soon as it finishes, so R
-follows A within one divide (49 clocks). The loop multiplier then gives e = round(Q R 2^(n-31)),
+follows A within one divide (49 clocks). A new AMP_FLOOR abandons the division in flight, and the
+loop skips any dump that comes before the reciprocal of the new floor is ready. Without this the
+first update after enabling used the reciprocal of the reset floor (A = 1), and its phase error
+saturated at 128 rad. A saturated phase error raises evt_sat. The loop multiplier then gives e = round(Q R 2^(n-31)),
 saturated to 24 bits. The relative error of R is below 2^-23.
 
 The amplitude filter runs once per dump on I of the dump with 16 extra fraction bits,
@@ -363,7 +381,7 @@ Every rounding is half to even unless the table says otherwise.
      - A16 to the dump LSB
      - 0.5 dump LSB peak
    * - phase error
-     - Q R 2^(n-31) to 24 bits
+     - Q R 2^(n-31) to 24 bits, saturated at +-128 rad (raises evt_sat)
      - 2^-17 rad peak
    * - coefficient products
      - m e 2^-s to 2^-32 word (only for s > 32)
@@ -476,6 +494,15 @@ The unit testbench (``dv/unit/cpll/tb_cpll.sv``) feeds a complex tone generated 
      - 1.63 M
      - PM tone of 1 rad at 60 kHz, preset on the upper sideband, false lock flagged on the lower
        side of offset 1, the step moves the loop to the carrier, and no further flag there
+   * - cpll_false_lock_nostep
+     - 1.65 M
+     - as cpll_false_lock with FL_STEP off: one event while the detector flags the sideband at
+       eight more decisions and the loop stays on it, then FL_STEP committed, a second event, the
+       step and lock on the carrier
+   * - cpll_sat_preset
+     - 0.006 M
+     - preset onto a carrier in quadrature with AMP_FLOOR = 1: the phase error of the first update
+       saturates and raises evt_sat on that update
    * - cpll_acq_handover
      - 0.79 M
      - no preset, acq_start once, a failed search and then a found one, lock on the estimate
@@ -518,7 +545,7 @@ The top-level tests check the lock floor and the hand-over against the figures a
    * - acq_readout_snr20
      - 8.1 M
      - acquisition 233 Hz off under 10 kHz/s at 20 dB loop SNR, lock held to 100 ms, then ten
-       readouts 2 ms apart, each within the 99.9 % bounds (14.3 Hz, 3.8 kHz/s). Readouts 2 ms
+       readouts 2 ms apart, each within the 99.9 % bounds (14.3 Hz, 1.08 kHz/s). Readouts 2 ms
        apart are correlated, so the chance of a false failure is at most about 1 %.
    * - acq_lock_*, acq_reacquire, review_false_lock_idle
      - 7 M to 10 M

@@ -178,9 +178,9 @@ Status words
    * - 3, 4
      - RATE_LO, RATE_HI
      - 31:0, 31:0
-     - Rate integrator (Doppler rate), signed 40 bits in frequency-word units per dump with 16
-       fraction bits, sign-extended into RATE_HI. Divide by the dump period in use to get the
-       rate per second.
+     - Rate average (Doppler rate), the rate integrator averaged over 2^16 samples (8.2 ms), signed
+       40 bits in frequency-word units per dump with 16 fraction bits, sign-extended into RATE_HI.
+       Divide by the dump period in use to get the rate per second.
    * - 5
      - PHASE_ERR
      - 31:0
@@ -246,8 +246,9 @@ false-lock detector runs in lock. A flag raises evt_false_lock, and with FL_STEP
 stepped by the detecting offset toward its stronger side and pulls in again on the wide set. When
 more than one offset flags in the same decision, the offset with the largest ratio of stronger to
 weaker side power is taken (the lower index on a tie), and STATE reports that offset and its
-stronger side. Without FL_STEP the loop stays in lock and the flag is raised again at every
-decision for as long as the sides differ.
+stronger side. Without FL_STEP the loop stays in lock and evt_false_lock is raised once for each
+detection. It is raised again only after a decision has found no false lock, or after lock has
+ended and been found again, so a false lock that lasts many decisions is one event.
 
 The Doppler and rate readouts (FREQ, RATE) settle after the tracking set is reached. For a
 hand-over half a bin (244 Hz) off under a 10 kHz/s ramp, with the 1 kHz pull-in set at d = 3, the
@@ -263,16 +264,21 @@ the lock flag:
      - rate readout error
    * - 20 dB
      - 11.3 Hz in 99% and 14.3 Hz in 99.9% of readouts (4.3 Hz RMS)
-     - 2.9 kHz/s in 99% and 3.8 kHz/s in 99.9% of readouts (1.1 kHz/s RMS)
+     - 840 Hz/s in 99% and 1.08 kHz/s in 99.9% of readouts (320 Hz/s RMS)
    * - noiseless (above 60 dB)
      - 0.2 Hz
-     - 70 Hz/s
+     - 25 Hz/s
 
-The figures come from the dump-rate model of the hand-over in the numerics section.
+The figures come from the dump-rate model of the hand-over in the numerics section. The same
+bounds hold with modulation that leaves no line below about 1 kHz in the phase error, such as the
+1.5 rad idle telecommand pattern at 32 kbit/s on 64 kHz, because the rate readout is averaged.
 
 Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is
 cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. The turnaround NCO
 can hold that apply while it computes its increments after a coherent or M/N commit, by at most
 32 clocks (20 in practice). New words are at least 64 clocks apart.
 
-Any saturation of the frequency integrator, the rate integrator or the NCO word raises evt_sat.
+Any saturation of the phase error, the frequency integrator, the rate integrator or the NCO word
+raises evt_sat. The phase error saturates at 128 rad, which a carrier can reach only while the
+amplitude estimate is far below it, for example on the first updates after a preset with
+AMP_FLOOR well below the carrier.

@@ -11,6 +11,9 @@ from rbx_pll import LOOP_A, LOOP_B, LOOP_BL_PER_W0, SAMPLE_HZ
 # DDC noise shape: 8 Msps PSD at the carrier over the mean PSD (white noise at the ADC)
 DDC_NOISE_SHAPE = 1.1185
 
+# rate average over 2^16 samples, which is also the rate readout
+RATE_AVG_LOG2 = 16
+
 
 def window_pass_probability(floor, frac, shape=DDC_NOISE_SHAPE):
     """Probability that a window of noise alone passes both the floor and the coherence test.
@@ -53,7 +56,7 @@ def step_sets(wide_bl, wide_d, track_bl, track_d):
 
 
 def handover(offset_hz, rate_hz_s, cn0_dbhz, sets, settle_tau, seconds, seed, lock_after_s):
-    """Dump-rate loop from the preset through the steps; returns times, Doppler and rate errors.
+    """Dump-rate loop from the preset through the steps; returns times, Doppler, rate and rate average errors.
 
     The lock flag is taken at lock_after_s after the preset. Steps follow the settling waits.
     """
@@ -64,6 +67,7 @@ def handover(offset_hz, rate_hz_s, cn0_dbhz, sets, settle_tau, seconds, seed, lo
     truth_f = offset_hz
     f = 0.0
     r = 0.0
+    ra = 0.0
     phase = 0.0
     index = 0
     waited = 0.0
@@ -82,6 +86,7 @@ def handover(offset_hz, rate_hz_s, cn0_dbhz, sets, settle_tau, seconds, seed, lo
         word = f + k1 * err
         f = f + k2 * err + r
         r = r + k3 * err
+        ra = ra + (r - ra) / 2.0**(RATE_AVG_LOG2 - d)
         phase += word * period
         theta += 2.0 * math.pi * (truth_f + 0.5 * rate_hz_s * period) * period
         truth_f += rate_hz_s * period
@@ -94,15 +99,19 @@ def handover(offset_hz, rate_hz_s, cn0_dbhz, sets, settle_tau, seconds, seed, lo
                 nbl, nd = sets[index + 1]
                 if nd != d:
                     r *= 2.0**(nd - d)
+                    ra *= 2.0**(nd - d)
                 index += 1
                 waited = 0.0
         out.append((time_s, f / (2.0 * math.pi) - truth_f, r / period / (2.0 * math.pi) - rate_hz_s,
-                    index))
+                    index, ra / period / (2.0 * math.pi) - rate_hz_s))
     return np.array(out)
 
 
 def readout_errors(runs, settle, cn0_dbhz, lock_s=0.004, after_s=0.100, seconds=0.14):
-    """Doppler and rate errors from after_s past the lock flag, 1 kHz d = 3 to 300 Hz d = 6."""
+    """Doppler and rate readout errors from after_s past the lock flag, 1 kHz d = 3 to 300 Hz d = 6.
+
+    The rate readout is the rate average.
+    """
     sets = step_sets(1000.0, 3, 300.0, 6)
     good = []
     slipped = 0
@@ -114,7 +123,7 @@ def readout_errors(runs, settle, cn0_dbhz, lock_s=0.004, after_s=0.100, seconds=
         else:
             good.append(tail)
     freq = np.concatenate([t[:, 1] for t in good])
-    rate = np.concatenate([t[:, 2] for t in good])
+    rate = np.concatenate([t[:, 4] for t in good])
     return slipped, freq, rate
 
 

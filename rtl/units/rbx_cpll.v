@@ -201,17 +201,19 @@ module rbx_cpll #(
   wire [23:0] cpll_amp;
   wire [24:0] cpll_recip;
   wire [ 4:0] cpll_recip_norm;
+  wire        cpll_recip_valid;
 
   rbx_cpll_det u_det (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .dump_valid(cpll_dump_valid),
-      .dump_i    (cpll_dump_i),
-      .amp_shift (cpll_loop[RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]),
-      .amp_floor (cpll_cfg[32*RBX_CPLL_W_AMP_FLOOR+:RBX_CPLL_AMP_W]),
-      .amp       (cpll_amp),
-      .recip     (cpll_recip),
-      .recip_norm(cpll_recip_norm)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dump_valid (cpll_dump_valid),
+      .dump_i     (cpll_dump_i),
+      .amp_shift  (cpll_loop[RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]),
+      .amp_floor  (cpll_cfg[32*RBX_CPLL_W_AMP_FLOOR+:RBX_CPLL_AMP_W]),
+      .amp        (cpll_amp),
+      .recip      (cpll_recip),
+      .recip_norm (cpll_recip_norm),
+      .recip_valid(cpll_recip_valid)
   );
 
   // sequencer
@@ -225,6 +227,7 @@ module rbx_cpll #(
   wire cpll_lock_hit;
   wire cpll_loss_hit;
   wire cpll_fl_detect;
+  wire cpll_fl_decided;
   wire [1:0] cpll_fl_index;
   wire cpll_fl_lower;
 
@@ -268,6 +271,7 @@ module rbx_cpll #(
       .lock_hit      (cpll_lock_hit),
       .loss_hit      (cpll_loss_hit),
       .fl_detect     (cpll_fl_detect),
+      .fl_decided    (cpll_fl_decided),
       .fl_step_enable(cpll_ctrl[RBX_CPLL_CTRL_FL_STEP]),
       .fl_step_word  (cpll_fl_step),
       .state         (cpll_state),
@@ -305,6 +309,7 @@ module rbx_cpll #(
       .next_log2   (cpll_d),
       .recip       (cpll_recip),
       .recip_norm  (cpll_recip_norm),
+      .recip_valid (cpll_recip_valid),
       .coef_k1     (cpll_k1),
       .coef_k2     (cpll_k2),
       .coef_k3     (cpll_k3),
@@ -368,6 +373,7 @@ module rbx_cpll #(
       .fl_sin       (cpll_trig_sin),
       .fl_cos       (cpll_trig_cos),
       .fl_detect    (cpll_fl_detect),
+      .fl_decided   (cpll_fl_decided),
       .fl_index     (cpll_fl_index),
       .fl_lower     (cpll_fl_lower),
       .fl_power     (cpll_fl_power)

@@ -2,7 +2,8 @@
 //
 // I of every dump drives a one-pole filter whose output, clamped from below by the floor, is the
 // amplitude A. A is normalized by its leading zeros n and a free-running sequential divider forms
-// R = 2^47 / (A 2^n), so the loop filter gets Q / A as Q R 2^(n-31) with one multiply.
+// R = 2^47 / (A 2^n), so the loop filter gets Q / A as Q R 2^(n-31) with one multiply. A new floor
+// restarts the divider, and R counts as valid only once a division with that floor is done.
 module rbx_cpll_det (
     input  wire        clk,
     input  wire        rst_n,
@@ -12,7 +13,8 @@ module rbx_cpll_det (
     input  wire [23:0] amp_floor,
     output wire [23:0] amp,
     output wire [24:0] recip,
-    output wire [ 4:0] recip_norm
+    output wire [ 4:0] recip_norm,
+    output wire        recip_valid
 );
 
   localparam integer AMP_W = 24;
@@ -77,6 +79,8 @@ module rbx_cpll_det (
   reg [4:0] recip_norm_run_q;
   reg [4:0] recip_norm_q;
   reg [RECIP_W-1:0] recip_q;
+  reg [AMP_W-1:0] recip_floor_run_q;
+  reg [AMP_W-1:0] recip_floor_q;
   wire recip_busy;
   wire recip_done;
   wire [NUM_W-1:0] recip_quo;
@@ -103,26 +107,35 @@ module rbx_cpll_det (
 
   wire recip_over = |recip_quo[NUM_W-1:RECIP_W-1];
 
+  // A reciprocal of an old floor can be far too large (up to 2^24 for the reset floor), so a new
+  // floor abandons the division in flight.
+  wire recip_floor_new = (recip_floor_run_q != amp_floor);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recip_start_q    <= 1'b0;
-      recip_norm_run_q <= 5'd0;
-      recip_norm_q     <= 5'd0;
-      recip_q          <= {RECIP_W{1'b0}};
+      recip_start_q     <= 1'b0;
+      recip_norm_run_q  <= 5'd0;
+      recip_norm_q      <= 5'd0;
+      recip_q           <= {RECIP_W{1'b0}};
+      recip_floor_run_q <= {AMP_W{1'b0}};
+      recip_floor_q     <= {AMP_W{1'b0}};
     end else begin
-      recip_start_q <= ~recip_busy & ~recip_start_q;
+      recip_start_q <= (~recip_busy | recip_floor_new) & ~recip_start_q;
       if (recip_start_q) begin
-        recip_norm_run_q <= amp_lz;
+        recip_norm_run_q  <= amp_lz;
+        recip_floor_run_q <= amp_floor;
       end
-      if (recip_done) begin
-        recip_q      <= recip_over ? RECIP_MAX : recip_quo[RECIP_W-1:0];
-        recip_norm_q <= recip_norm_run_q;
+      if (recip_done && !recip_start_q) begin
+        recip_q       <= recip_over ? RECIP_MAX : recip_quo[RECIP_W-1:0];
+        recip_norm_q  <= recip_norm_run_q;
+        recip_floor_q <= recip_floor_run_q;
       end
     end
   end
 
-  assign amp = amp_value;
-  assign recip = recip_q;
-  assign recip_norm = recip_norm_q;
+  assign amp         = amp_value;
+  assign recip       = recip_q;
+  assign recip_norm  = recip_norm_q;
+  assign recip_valid = (recip_floor_q == amp_floor);
 
 endmodule

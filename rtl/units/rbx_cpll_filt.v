@@ -15,6 +15,7 @@ module rbx_cpll_filt (
     input  wire [ 3:0] next_log2,
     input  wire [24:0] recip,
     input  wire [ 4:0] recip_norm,
+    input  wire        recip_valid,
     input  wire [21:0] coef_k1,
     input  wire [21:0] coef_k2,
     input  wire [21:0] coef_k3,
@@ -149,8 +150,9 @@ module rbx_cpll_filt (
     filt_mul_b = {MUL_B_W{1'b0}};
     case (filt_state_q)
       ST_IDLE: begin
-        // products left over from an aborted update must drain first
-        filt_mul_valid = dump_valid & loop_run & ~preset_req & ~(|filt_inflight_q);
+        // Products left over from an aborted update must drain first, and a dump that comes
+        // before the reciprocal of a new amplitude floor is skipped.
+        filt_mul_valid = dump_valid & loop_run & ~preset_req & ~(|filt_inflight_q) & recip_valid;
         filt_mul_a = {dump_q[ERR_W-1], dump_q};
         filt_mul_b = {1'b0, recip};
       end
@@ -335,6 +337,7 @@ module rbx_cpll_filt (
           ST_WAIT_ERR: begin
             if (filt_prod_valid) begin
               filt_err_q   <= filt_err_sat;
+              filt_sat_q   <= filt_err_hi | filt_err_lo;
               filt_state_q <= ST_K1;
             end
           end
@@ -395,7 +398,8 @@ module rbx_cpll_filt (
   assign nco_req_word = filt_word_q;
   assign filt_err = filt_err_q;
   assign filt_freq = filt_f_q[F_W-1:FRAC_W];
-  assign filt_rate = filt_r_q[R_W-1:16];
+  // The rate readout is the average, because r ripples with any modulation left in the error.
+  assign filt_rate = filt_r_avg_q[R_W-1:16];
   assign evt_sat = filt_sat_q;
 
 endmodule

@@ -20,6 +20,7 @@ module rbx_cpll_fldet (
     input  wire [ 15:0] fl_sin,
     input  wire [ 15:0] fl_cos,
     output wire         fl_detect,
+    output wire         fl_decided,
     output wire [  1:0] fl_index,
     output wire         fl_lower,
     output wire [127:0] fl_power
@@ -538,6 +539,7 @@ module rbx_cpll_fldet (
 
   // The flagged offset with the largest side ratio wins, the lower index on a tie.
   reg fl_detect_q;
+  reg fl_decided_q;
   reg [1:0] fl_index_q;
   reg fl_lower_q;
   reg [127:0] fl_power_q;
@@ -588,12 +590,14 @@ module rbx_cpll_fldet (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fl_detect_q <= 1'b0;
-      fl_index_q  <= 2'd0;
-      fl_lower_q  <= 1'b0;
-      fl_power_q  <= 128'd0;
+      fl_detect_q  <= 1'b0;
+      fl_decided_q <= 1'b0;
+      fl_index_q   <= 2'd0;
+      fl_lower_q   <= 1'b0;
+      fl_power_q   <= 128'd0;
     end else begin
-      fl_detect_q <= 1'b0;
+      fl_detect_q  <= 1'b0;
+      fl_decided_q <= fl_at_decide;
       if (fl_at_decide) begin
         fl_detect_q <= fl_found;
         if (fl_found) begin
@@ -607,9 +611,10 @@ module rbx_cpll_fldet (
     end
   end
 
-  assign fl_detect = fl_detect_q;
-  assign fl_index  = fl_index_q;
-  assign fl_lower  = fl_lower_q;
-  assign fl_power  = fl_power_q;
+  assign fl_detect  = fl_detect_q;
+  assign fl_decided = fl_decided_q;
+  assign fl_index   = fl_index_q;
+  assign fl_lower   = fl_lower_q;
+  assign fl_power   = fl_power_q;
 
 endmodule

@@ -5,7 +5,8 @@
 // lock the loop narrows through the tracking set widened by 4^k, k counting down to zero, so every
 // step is at most a factor of four. Each step is taken at a dump boundary once the set in use has
 // run for SETTLE of its loop time constants. A pull-in timeout or a loss of lock starts a new
-// search, and a false lock can step the loop by the detecting offset and pull in again.
+// search, and a false lock can step the loop by the detecting offset and pull in again. Without
+// the step a false lock is reported once, until a decision finds none or lock ends.
 module rbx_cpll_seq (
     input  wire        clk,
     input  wire        rst_n,
@@ -25,6 +26,7 @@ module rbx_cpll_seq (
     input  wire        lock_hit,
     input  wire        loss_hit,
     input  wire        fl_detect,
+    input  wire        fl_decided,
     input  wire        fl_step_enable,
     input  wire [39:0] fl_step_word,
     output wire [ 2:0] state,
@@ -74,6 +76,7 @@ module rbx_cpll_seq (
   reg               seq_evt_loss_q;
   reg               seq_evt_timeout_q;
   reg               seq_evt_false_lock_q;
+  reg               seq_fl_reported_q;
   reg  [TICK_W-1:0] seq_tick_q;
   reg  [      15:0] seq_elapsed_q;
 
@@ -145,6 +148,7 @@ module rbx_cpll_seq (
       seq_evt_loss_q       <= 1'b0;
       seq_evt_timeout_q    <= 1'b0;
       seq_evt_false_lock_q <= 1'b0;
+      seq_fl_reported_q    <= 1'b0;
       seq_tick_q           <= {TICK_W{1'b0}};
       seq_elapsed_q        <= 16'd0;
     end else begin
@@ -156,6 +160,11 @@ module rbx_cpll_seq (
       seq_evt_loss_q       <= 1'b0;
       seq_evt_timeout_q    <= 1'b0;
       seq_evt_false_lock_q <= 1'b0;
+
+      // a false lock left in place is reported again only after it has gone
+      if (seq_state_q != RBX_CPLL_ST_LOCK || (fl_decided && !fl_detect)) begin
+        seq_fl_reported_q <= 1'b0;
+      end
 
       // level search after lock
       if (seq_search_q) begin
@@ -251,12 +260,15 @@ module rbx_cpll_seq (
               seq_evt_loss_q <= 1'b1;
               seq_state_q    <= RBX_CPLL_ST_SEARCH;
             end else if (fl_detect) begin
-              seq_evt_false_lock_q <= 1'b1;
               if (fl_step_enable) begin
-                seq_step_q      <= 1'b1;
-                seq_step_word_q <= fl_step_word;
-                seq_restart_q   <= 1'b1;
-                seq_state_q     <= RBX_CPLL_ST_PULL_IN;
+                seq_evt_false_lock_q <= 1'b1;
+                seq_step_q           <= 1'b1;
+                seq_step_word_q      <= fl_step_word;
+                seq_restart_q        <= 1'b1;
+                seq_state_q          <= RBX_CPLL_ST_PULL_IN;
+              end else if (!seq_fl_reported_q) begin
+                seq_evt_false_lock_q <= 1'b1;
+                seq_fl_reported_q    <= 1'b1;
               end
             end
           end

@@ -218,7 +218,7 @@ endtask
 localparam real READOUT_BIN_FRACTION = 0.45;
 localparam real READOUT_RATE_HZ_S = 10.0e3;
 localparam real READOUT_DOPPLER_MAX_HZ = 14.3;
-localparam real READOUT_RATE_MAX_HZ_S = 3.8e3;
+localparam real READOUT_RATE_MAX_HZ_S = 1.08e3;
 localparam int READOUT_COUNT = 10;
 localparam longint unsigned READOUT_SPACING_CLOCKS = 128_000;
 

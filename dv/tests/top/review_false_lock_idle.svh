@@ -1,6 +1,6 @@
 // review_false_lock_idle: loop started on the 80 kHz line of idle TC, the false-lock detector
-// must step it onto the carrier
-// About 8.4e6 clocks.
+// must step it onto the carrier, and the readouts must hold their bounds under the modulation
+// About 8.6e6 clocks.
 
 localparam real FALSE_LOCK_CARRIER_HZ = 20.0e3;
 localparam real FALSE_LOCK_SC_HZ = 64.0e3;
@@ -14,6 +14,9 @@ localparam int FALSE_LOCK_NSEG = 4;  // 16 segments, 4.1 ms per decision
 localparam real FALSE_LOCK_RATIO = 4.0;
 localparam longint unsigned FALSE_LOCK_DECISION_CLOCKS = (64'd1 << (FALSE_LOCK_SEG +
                                                                      FALSE_LOCK_NSEG)) * 64;
+// further readouts at spacings that are no multiple of a line period, over 3.2 ms
+localparam int FALSE_LOCK_READOUTS = 16;
+localparam longint unsigned FALSE_LOCK_READOUT_GAP = 12_813;
 
 function automatic logic [31:0] fl_offset_word(input real hz);
   return 32'($rtoi($floor(hz / 1.0e6 * 16777216.0 + 0.5)));
@@ -41,6 +44,9 @@ task automatic test_review_false_lock_idle();
   logic [31:0] events;
   real line_hz;
   real seen;
+  real rate;
+  real rate_low;
+  real rate_high;
   set_watchdog(3_000_000 + ACQ_READOUT_CLOCKS);
   start_up();
 
@@ -110,4 +116,18 @@ task automatic test_review_false_lock_idle();
   check(events[31:24] == 8'd1, $sformatf("%0d false-lock events", events[31:24]));
   wait_clocks(ACQ_READOUT_CLOCKS - 2 * FALSE_LOCK_DECISION_CLOCKS);
   acq_check_doppler(0.0);
+
+  // the rate readout at other phases of the modulation lines
+  rate_low = 1.0e9;
+  rate_high = -1.0e9;
+  for (int k = 0; k < FALSE_LOCK_READOUTS; k++) begin
+    wait_clocks(FALSE_LOCK_READOUT_GAP);
+    cpll_read_rate(rate);
+    if (rate < rate_low) rate_low = rate;
+    if (rate > rate_high) rate_high = rate;
+  end
+  $display("rate readouts from %.1f to %.1f Hz/s over %0d readouts", rate_low, rate_high,
+           FALSE_LOCK_READOUTS);
+  check(rate_high < ACQ_RATE_TOL * 1.0e3 && -rate_low < ACQ_RATE_TOL * 1.0e3, $sformatf(
+        "rate readouts from %.1f to %.1f Hz/s", rate_low, rate_high));
 endtask

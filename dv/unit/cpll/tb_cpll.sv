@@ -551,6 +551,93 @@ module tb_cpll;
   endtask
 
 
+  // with the step off a lasting false lock is one event, and the step taken later is another
+  int fl_detections = 0;
+
+  always @(posedge clk) if (rst_n && dut.cpll_fl_detect) fl_detections++;
+
+  task automatic test_false_lock_nostep();
+    logic [39:0] offset;
+    real doppler_hz;
+    int detections_at_event;
+    carrier_amp = 8000.0;
+    noise_sigma = 400.0;
+    carrier_freq = 20.0e3;
+    carrier_rate = 0.0;
+    tone_index = 1.0;
+    tone_freq = 60.0e3;
+    base_config(80.0e3 + 50.0);
+    set_loop(2000.0, 3, 300.0, 3, 4);
+    cfg_image[RBX_CPLL_W_CTRL] = (32'd1 << RBX_CPLL_CTRL_EN) | (32'd1 << RBX_CPLL_CTRL_PRESET_EN) |
+        (32'd1 << RBX_CPLL_CTRL_FL_EN);
+    cfg_image[RBX_CPLL_W_AMP_FLOOR] = unsigned'($rtoi(carrier_amp * 256.0 * 0.2));
+    cfg_image[RBX_CPLL_W_FL_CTRL] = 32'd6 | (32'd4 << 8) | (32'd1024 << 16);
+    offset = 40'(longint'(60.0e3 / 1.0e6 * 16777216.0));
+    cfg_image[RBX_CPLL_W_FL_OFFSET0+1] = offset[31:0];
+    start_with_image();
+    wait_lock(25.0);
+    repeat ($rtoi(5.0 * 64000.0)) begin
+      @(posedge clk);
+      if (false_lock_events != 0) break;
+    end
+    if (false_lock_events != 1) fail("false lock not flagged");
+    detections_at_event = fl_detections;
+
+    // eight more decisions of about 1 ms on the sideband
+    run_ms(8.5);
+    doppler_hz =
+        word_hz({stat_data[32*RBX_CPLL_S_FREQ_HI+:8], stat_data[32*RBX_CPLL_S_FREQ_LO+:32]});
+    $display("held on the sideband at %0.1f Hz, %0d detections, %0d false-lock events", doppler_hz,
+             fl_detections, false_lock_events);
+    if (!cpll_lock || fabs(doppler_hz - 80.0e3) > 200.0) fail("left the sideband without the step");
+    if (fl_detections < detections_at_event + 6) fail("detector stopped detecting");
+    if (false_lock_events != 1) fail("false-lock event repeated for one detection");
+    if (!stat_data[32*RBX_CPLL_S_STATE+RBX_CPLL_STATE_FALSE_LOCK]) fail("FALSE_LOCK not in STATE");
+
+    // the step turned on: a new event, the step, and lock on the carrier
+    cfg_image[RBX_CPLL_W_CTRL] |= 32'd1 << RBX_CPLL_CTRL_FL_STEP;
+    commit_image(20000);
+    wait_lock(25.0);
+    run_ms(8.0);
+    doppler_hz =
+        word_hz({stat_data[32*RBX_CPLL_S_FREQ_HI+:8], stat_data[32*RBX_CPLL_S_FREQ_LO+:32]});
+    $display("lock after the step at %0.1f Hz, false locks %0d", doppler_hz, false_lock_events);
+    if (false_lock_events != 2) fail("no event for the step");
+    if (fabs(doppler_hz - carrier_freq) > 50.0) fail("did not move to the carrier");
+  endtask
+
+  // A preset onto a carrier in quadrature with no floor: the first update has a saturated
+  // phase error and must raise the saturation event.
+  int updates_since_preset = 0;
+  int first_sat_update = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.cpll_preset_req) updates_since_preset = 0;
+      if (dut.u_filt.filt_state_q == 3'd2) begin
+        updates_since_preset++;
+        if (evt_sat && first_sat_update < 0) first_sat_update = updates_since_preset;
+      end
+    end
+  end
+
+  task automatic test_sat_preset();
+    carrier_amp = 8000.0;
+    noise_sigma = 100.0;
+    carrier_freq = 10.0e3;
+    carrier_rate = 0.0;
+    carrier_phase = TWO_PI / 4.0;
+    base_config(10.0e3);
+    cfg_image[RBX_CPLL_W_LOOP] |= 32'd10 << 8;
+    cfg_image[RBX_CPLL_W_AMP_FLOOR] = 32'd1;
+    cfg_image[RBX_CPLL_W_TIMEOUT] = 32'd0;
+    start_with_image();
+    run_ms(0.1);
+    $display("first saturation event on update %0d after the preset, %0d events, error %0d",
+             first_sat_update, sat_events, $signed(dut.cpll_err));
+    if (first_sat_update != 1) fail("saturated phase error on the first update raised no event");
+  endtask
+
   // acquisition model: answers each acq_start after a delay, the first time with no peak
   int acq_requests = 0;
   int acq_misses = 1;
@@ -868,6 +955,14 @@ module tb_cpll;
       "cpll_false_lock": begin
         watchdog_limit = 64'd4_800_000;
         test_false_lock();
+      end
+      "cpll_false_lock_nostep": begin
+        watchdog_limit = 64'd4_800_000;
+        test_false_lock_nostep();
+      end
+      "cpll_sat_preset": begin
+        watchdog_limit = 64'd100_000;
+        test_sat_preset();
       end
       "cpll_acq_handover": begin
         watchdog_limit = 64'd2_400_000;
