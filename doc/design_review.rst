@@ -211,3 +211,9 @@ were designed and verified, and were reviewed the same way.
      - The rate readout is the rate average (2^16 samples), which takes lines at 16 kHz and above down by 800 or more. The
        specification gives the readout bounds for modulation without lines below about 1 kHz.
      - ``review_false_lock_idle`` (17 readouts over 3.2 ms, in both engines), ``acq_readout_snr20``
+   * - 30
+     - The saturation clamp of the DLL dump could never be reached (a dump is at most 2^18 in size, the clamp 2^19 - 1), so
+       it was logic no test could reach, and its mutant survived.
+     - low
+     - The clamp is removed. The DLL numerics state why 20 bits hold every dump.
+     - ``rdll_track`` and the other DLL tests (unchanged results)

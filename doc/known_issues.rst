@@ -45,9 +45,6 @@ Failing tests
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
-   * - mutant M34
-     - Survives. It changes the positive saturation value of the DLL correlator dump, but a dump is bounded by 2^17 and the
-       limit is 2^19 - 1, so the clamp is never reached in operation. No equivalence proof was run, and the waivers are used.
 
 Targets
 -------

@@ -136,7 +136,7 @@ Rounding points
    * - dump E, P, L (sum 2^-(11+d))
      - half even
      - 0.29 dump LSB rms
-     - abs below 2^17, the limit 2^19 - 1 is not reached
+     - abs at most 2^18, so 20 bits hold it without a clamp
    * - amplitude filter step
      - half even
      - 2^-9 dump LSB

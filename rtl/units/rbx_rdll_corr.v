@@ -270,7 +270,8 @@ module rbx_rdll_corr (
   wire [1:0] corr_tag = corr_tag_s8[2:1];
   wire corr_tag_last = corr_tag_s8[0];
 
-  // convergent shift of a dump sum, saturated to the dump width
+  // Convergent shift of a dump sum. It needs no clamp, because a product is at most 2^15 x 2^14 in
+  // size, so a dump is at most 2^18 after the shift and fits DW bits.
   function automatic [DW-1:0] dump_scale(input signed [ACC_W-1:0] sum, input [3:0] d);
     reg signed [ACC_W-1:0] quo;
     reg [ACC_W-1:0] rem;
@@ -282,11 +283,7 @@ module rbx_rdll_corr (
       rem   = sum & ((({{(ACC_W - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
       half  = {{(ACC_W - 1) {1'b0}}, 1'b1} << (shift - 1);
       if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-      if (quo > $signed({{(ACC_W - DW + 1) {1'b0}}, {(DW - 1) {1'b1}}}))
-        dump_scale = {1'b0, {(DW - 1) {1'b1}}};
-      else if (quo < -$signed({{(ACC_W - DW + 1) {1'b0}}, {(DW - 1) {1'b1}}}))
-        dump_scale = {1'b1, {(DW - 2) {1'b0}}, 1'b1};
-      else dump_scale = quo[DW-1:0];
+      dump_scale = quo[DW-1:0];
     end
   endfunction
 
