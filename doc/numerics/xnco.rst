@@ -72,7 +72,9 @@ its NCO. An apply that still finds no result clears ``xnco_exact``.
 
 With no word waiting (the carrier loop holds its word, for example, or the word was applied
 before the commit), q and r belong to the word in use, and we load them as soon as they are
-ready, 20 clocks after the commit. A commit is not taken on the apply clock itself, because q and
+ready, 20 clocks after the commit. If the carrier loop issues a new word within those 20 clocks,
+the divider restarts on that word and the load moves to its apply, about 50 to 70 clocks after
+the commit. A commit is not taken on the apply clock itself, because q and
 r are loaded on that edge, and waits one clock. For example, a new M/N committed 5 clocks before
 an apply delays that apply by 15 clocks and is exact from it, and the same commit on a held word
 is exact 20 clocks later.
