@@ -46,6 +46,8 @@ module rbx_cpll_filt (
   localparam integer MUL_B_W = 26;
   localparam integer P_W = MUL_A_W + MUL_B_W;
   localparam integer MUL_STAGES = 3;
+  localparam integer SH_W = T_W + 4;
+  localparam integer RESCALE_PRE = 10;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT_ERR = 3'd1;
@@ -84,17 +86,18 @@ module rbx_cpll_filt (
     end
   endfunction
 
-  // product m e 2^-s in units of 2^-32 word
-  function signed [T_W-1:0] align_term;
-    input signed [P_W-1:0] product;
-    input [5:0] shift;
-    reg signed [T_W-1:0] wide;
+  // the same rounding, four bits wider for the product shifter
+  function signed [SH_W-1:0] round_shift_product;
+    input signed [SH_W-1:0] value;
+    input [6:0] shift;
+    reg signed [SH_W-1:0] half;
     begin
-      wide = {{(T_W - P_W) {product[P_W-1]}}, product};
-      if (shift <= FRAC_W[5:0]) begin
-        align_term = wide <<< (FRAC_W[6:0] - {1'b0, shift});
+      if (shift == 7'd0) begin
+        round_shift_product = value;
       end else begin
-        align_term = round_shift(wide, {1'b0, shift} - FRAC_W[6:0]);
+        half = ({{(SH_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1;
+        round_shift_product =
+            (value + half + $signed({{(SH_W - 1) {1'b0}}, value[{1'b0, shift[5:0]}]})) >>> shift;
       end
     end
   endfunction
@@ -199,11 +202,20 @@ module rbx_cpll_filt (
     end
   end
 
+  // One shifter for every product. Each product is taken up by 2^32 and then shifted right with
+  // rounding, by 63 - n for the phase error Q R 2^(n-31) and by s for a term m e 2^(32-s) in units
+  // of 2^-32 word. The four extra bits keep Q R 2^32 and its rounding offset in range.
+  wire [6:0] filt_prod_shift = (filt_state_q == ST_WAIT_ERR) ? 7'd63 - {2'b00, filt_norm_q} :
+      {1'b0, (filt_out_index_q == 2'd1) ? coef_k1[21:16] : (filt_out_index_q == 2'd2) ?
+      coef_k2[21:16] : coef_k3[21:16]};
+  wire signed [SH_W-1:0] filt_prod_up = {{(SH_W - P_W) {filt_prod[P_W-1]}}, filt_prod} <<< FRAC_W;
+  // verilator lint_off UNUSEDSIGNAL
+  // error and terms fit T_W bits after the shift
+  wire signed [SH_W-1:0] filt_prod_shifted = round_shift_product(filt_prod_up, filt_prod_shift);
+  // verilator lint_on UNUSEDSIGNAL
+
   // phase error from Q R
-  wire [6:0] filt_err_shift = 7'd31 - {2'b00, filt_norm_q};
-  wire signed [T_W-1:0] filt_err_wide = round_shift(
-      {{(T_W - P_W) {filt_prod[P_W-1]}}, filt_prod}, filt_err_shift
-  );
+  wire signed [T_W-1:0] filt_err_wide = filt_prod_shifted[T_W-1:0];
   wire filt_err_hi = filt_err_wide > $signed({{(T_W - P_W) {1'b0}}, E_MAX});
   wire filt_err_lo = filt_err_wide < $signed({{(T_W - P_W) {1'b1}}, E_MIN});
   wire [ERR_W-1:0] filt_err_sat = filt_err_hi ? E_MAX[ERR_W-1:0] : filt_err_lo ? E_MIN[ERR_W-1:0] :
@@ -212,11 +224,7 @@ module rbx_cpll_filt (
   // integrator updates
   wire signed [T_W-1:0] filt_f_wide = {{(T_W - F_W) {filt_f_q[F_W-1]}}, filt_f_q};
   wire signed [T_W-1:0] filt_r_wide = {{(T_W - R_W) {filt_r_q[R_W-1]}}, filt_r_q};
-  wire signed [T_W-1:0] filt_term = align_term(
-      filt_prod,
-      (filt_out_index_q == 2'd1) ? coef_k1[21:16] : (filt_out_index_q == 2'd2) ? coef_k2[21:16] :
-      coef_k3[21:16]
-  );
+  wire signed [T_W-1:0] filt_term = filt_prod_shifted[T_W-1:0];
   wire signed [T_W-1:0] filt_f_sum = filt_f_part_q + filt_r_wide;
   wire signed [T_W-1:0] filt_r_sum = filt_r_wide + filt_term_q;
   wire signed [T_W-1:0] filt_f_new = clamp(filt_f_sum, F_MAX, F_MIN);
@@ -229,21 +237,17 @@ module rbx_cpll_filt (
   wire signed [T_W-1:0] filt_word_new = clamp(filt_word_wide, W_MAX, W_MIN);
   wire filt_word_sat = (filt_word_new != filt_word_wide);
 
-  // rate rescale on a dump length change
-  wire [3:0] filt_up = next_log2 - filt_dump_log2_q;
-  wire [3:0] filt_down = filt_dump_log2_q - next_log2;
+  // Rate rescale on a dump length change, by 2^(next - d) with d and next from 3 to 13. One right
+  // shift with rounding of r 2^10 by 10 + d - next covers both directions. Only a longer dump
+  // can leave the rate width.
+  wire [4:0] filt_rescale_shift = 5'd10 + {1'b0, filt_dump_log2_q} - {1'b0, next_log2};
   wire signed [T_W-1:0] filt_r_avg_wide = {{(T_W - R_W) {filt_r_avg_q[R_W-1]}}, filt_r_avg_q};
   wire signed [T_W-1:0] filt_rescale_in = (filt_state_q == ST_RATE) ? filt_r_avg_wide : filt_r_wide;
-  wire signed [T_W-1:0] filt_r_up = filt_rescale_in <<< filt_up;
-  wire signed [T_W-1:0] filt_r_up_sat = clamp(filt_r_up, R_MAX, R_MIN);
-  // verilator lint_off UNUSEDSIGNAL
-  // a right shift cannot leave the rate width
-  wire signed [T_W-1:0] filt_r_down = round_shift(filt_rescale_in, {3'b000, filt_down});
-  // verilator lint_on UNUSEDSIGNAL
-  wire filt_rescale_up = (next_log2 > filt_dump_log2_q);
-  wire filt_rescale_down = (next_log2 < filt_dump_log2_q);
-  wire signed [T_W-1:0] filt_rescaled = filt_rescale_up ? filt_r_up_sat :
-      filt_rescale_down ? filt_r_down : filt_rescale_in;
+  wire signed [T_W-1:0] filt_rescale_raw = round_shift(
+      filt_rescale_in <<< RESCALE_PRE, {2'b00, filt_rescale_shift}
+  );
+  wire signed [T_W-1:0] filt_rescaled = clamp(filt_rescale_raw, R_MAX, R_MIN);
+  wire filt_rescale_sat = (filt_rescaled != filt_rescale_raw);
 
   // Rate average over about 2^16 samples, loaded into r when the coefficients change. A wide loop
   // leaves a noisy rate behind, which a narrow loop would otherwise take as a rate step and slip.
@@ -367,13 +371,8 @@ module rbx_cpll_filt (
           ST_WORD: begin
             filt_req_q  <= 1'b1;
             filt_word_q <= filt_word_new[WORD_W-1:0];
-            filt_sat_q  <= filt_word_sat;
-            if (filt_rescale_up) begin
-              filt_r_q   <= filt_r_up_sat[R_W-1:0];
-              filt_sat_q <= filt_word_sat | (filt_r_up_sat != filt_r_up);
-            end else if (filt_rescale_down) begin
-              filt_r_q <= filt_r_down[R_W-1:0];
-            end
+            filt_sat_q  <= filt_word_sat | filt_rescale_sat;
+            filt_r_q    <= filt_rescaled[R_W-1:0];
             filt_state_q <= ST_RATE;
           end
           ST_RATE: begin
