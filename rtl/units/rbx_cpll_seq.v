@@ -92,12 +92,16 @@ module rbx_cpll_seq (
   // E = 2k + s_w - s_t. The search counts down from the top level after lock.
   wire signed [8:0] seq_level_exp = $signed({5'd0, seq_level_q, 1'b0}) +
       $signed({3'b000, wide_k1[21:16]}) - $signed({3'b000, track_k1[21:16]});
-  wire [31:0] seq_wide_mant = {16'd0, wide_k1[15:0]};
-  wire [31:0] seq_track_mant = {16'd0, track_k1[15:0]};
-  wire seq_level_used = seq_level_exp[8] ?
-      ((-seq_level_exp > 9'sd15) ? (wide_k1[15:0] != 16'd0) :
-       (seq_track_mant < (seq_wide_mant << (-seq_level_exp)))) :
-      ((seq_level_exp > 9'sd15) ? 1'b0 : ((seq_track_mant << seq_level_exp) < seq_wide_mant));
+  // Both sides are taken up by 2^15, so that one left shift of the tracking mantissa by E + 15
+  // covers E from -15 to 15.
+  wire [46:0] seq_wide_up = {16'd0, wide_k1[15:0], 15'd0};
+  // verilator lint_off UNUSEDSIGNAL
+  // only used for E from -15 to 15
+  wire [8:0] seq_level_left = seq_level_exp + 9'sd15;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [46:0] seq_track_up = {31'd0, track_k1[15:0]} << seq_level_left[4:0];
+  wire seq_level_used = (seq_level_exp > 9'sd15) ? 1'b0 : (seq_level_exp < -9'sd15) ?
+      (wide_k1[15:0] != 16'd0) : (seq_track_up < seq_wide_up);
 
   // K1 and d of the set in use for the time-constant count
   wire [15:0] seq_use_mant = seq_wide_q ? wide_k1[15:0] : track_k1[15:0];
@@ -110,9 +114,14 @@ module rbx_cpll_seq (
   // w0 T for the b = 2.4 coefficient shape.
   wire signed [8:0] seq_tau_exp = $signed({5'd0, seq_use_d}) + 9'sd11 -
       $signed({2'b00, seq_use_shift});
-  wire [TAU_W-1:0] seq_tau_mant = {{(TAU_W - 16) {1'b0}}, seq_use_mant};
-  wire [TAU_W-1:0] seq_tau_add = seq_tau_exp[8] ? seq_tau_mant >> (-seq_tau_exp) :
-      seq_tau_mant << seq_tau_exp;
+  // One right shift of m 2^26 by 26 - E covers E from -52 to 26.
+  wire [TAU_W+1:0] seq_tau_up = {seq_use_mant, 26'd0};
+  // verilator lint_off UNUSEDSIGNAL
+  // 26 - E is at most 78, and the count keeps the low TAU_W bits, as a left shift would
+  wire [8:0] seq_tau_right = 9'sd26 - seq_tau_exp;
+  wire [TAU_W+1:0] seq_tau_shifted = seq_tau_up >> seq_tau_right[6:0];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TAU_W-1:0] seq_tau_add = seq_tau_shifted[TAU_W-1:0];
   wire [TAU_W:0] seq_tau_sum = {1'b0, seq_settle_q} + {1'b0, seq_tau_add};
   wire [TAU_W-1:0] seq_tau_next = seq_tau_sum[TAU_W] ? {TAU_W{1'b1}} : seq_tau_sum[TAU_W-1:0];
 
