@@ -137,7 +137,7 @@ Weaknesses
        clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
        unrolled, about 1,300 flops, where a time-shared one would be far smaller.
    * - rbx_xnco
-     - After a coherent or M/N commit the carrier NCO's next apply can come up to 20 clocks late (32 at most, after which the
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
        exact relation waits for the result instead).
    * - rbx_regs
      - About 24,000 cells, most of them the shadow and committed copies. The APB read path from ``paddr`` to ``prdata`` is the

@@ -5,7 +5,7 @@ The carrier loop is a third-order PLL closed around the 40-bit uplink NCO. The w
 summed over a dump of 2^d samples (d from 3 to 13, so updates run from 1 MHz down to 977 Hz), a sine
 detector turns each dump into a phase error, and the loop filter turns that error into a new NCO
 frequency word. Every word goes through the apply latency of 48 clocks before the NCO uses it
-(up to 20 clocks more once after a turnaround commit, which the loop does not notice). We
+(up to 24 clocks more once after a turnaround commit, which the loop does not notice). We
 give the coefficient formula first, because a bench needs it, and then every rounding point and
 accumulator width.
 

@@ -49,9 +49,10 @@ because then
    r = N - 1 - (U mod N)
 
 gives the floor quotient and a remainder in 0 .. N-1 with no correction step. The divider is
-``rbx_divu`` with 51 / 12 bits at 4 bits a clock. From the start to a ready result takes 19
-clocks (3 in the multiplier, 1 to form U, 14 in the divider, 1 for the result), which leaves 29
-clocks of the 48-clock apply latency unused.
+``rbx_divu`` with 52 / 12 bits (one spare bit) at 3 bits a clock, because four bits a clock
+made the deepest path of the unit. From the start to a ready result takes 24 clocks (3 in the
+multiplier, 1 to form U, 19 in the divider, 1 for the result), which leaves 24 clocks of the
+48-clock apply latency unused.
 
 For example, M/N = 240/221 and F = 2^30 give q = 1,166,054,469 and r = 111, and F = -2^30 gives
 q = -1,166,054,470 and r = 110.
@@ -64,20 +65,21 @@ waiting for its apply if there is one, else the word in use. ``xnco_exact`` fall
 after the commit and rises with the load of the new q and r. While it is high the relation above
 holds on every clock.
 
-With a word waiting, the load is on its apply. A commit that lands less than 20 clocks before that
+With a word waiting, the load is on its apply. A commit that lands less than 25 clocks before that
 apply would leave it without a result, so ``rbx_xnco`` raises ``apply_hold`` to the carrier loop
-until the result is ready, and the carrier NCO applies its word (and we load q and r) up to 20
+until the result is ready, and the carrier NCO applies its word (and we load q and r) up to 24
 clocks late. The carrier loop ignores the hold after 32 clocks, so a stream of commits cannot stop
 its NCO. An apply that still finds no result clears ``xnco_exact``.
 
 With no word waiting (the carrier loop holds its word, for example, or the word was applied
 before the commit), q and r belong to the word in use, and we load them as soon as they are
-ready, 20 clocks after the commit. If the carrier loop issues a new word within those 20 clocks,
+ready, and the flag rises 25 clocks after the commit. If the carrier loop issues a new word within
+those 24 clocks,
 the divider restarts on that word and the load moves to its apply, about 50 to 70 clocks after
 the commit. A commit is not taken on the apply clock itself, because q and
 r are loaded on that edge, and waits one clock. For example, a new M/N committed 5 clocks before
 an apply delays that apply by 15 clocks and is exact from it, and the same commit on a held word
-is exact 20 clocks later.
+is exact 25 clocks later.
 
 Switching
 ---------
@@ -140,8 +142,8 @@ hold, with random words, including both extremes, zero and -1, at random spacing
 clocks. It checks the relation in 64-bit integers on every clock while the flag is high, with its
 own check and with the turnaround checker, q and r against floor division after every apply, that
 the phase only ever steps by the increment in force (plus the carry), and the non-coherent
-increment. It commits into coherent mode and to a new ratio at every distance from 0 to 24 clocks
+increment. It commits into coherent mode and to a new ratio at every distance from 0 to 27 clocks
 before an apply, first with moving and then with constant words, and requires the flag from the
-first apply after each commit. On a held word it requires the flag within 24 clocks of each
+first apply after each commit. On a held word it requires the flag within 26 clocks of each
 commit. It also checks the flag after a core reset. The ratios are 240/221, 880/749, 3599/3344,
-1/1, 4095/1 and 1/4095, and the test runs about 28,000 clocks.
+1/1, 4095/1 and 1/4095, and the test runs about 29,500 clocks.

@@ -276,7 +276,7 @@ bounds hold with modulation that leaves no line below about 1 kHz in the phase e
 Every frequency change (loop update, preset, false-lock step, and the return to zero when EN is
 cleared) reaches the NCO as cpll_freq_new and then cpll_apply 48 clocks later. The turnaround NCO
 can hold that apply while it computes its increments after a coherent or M/N commit, by at most
-32 clocks (20 in practice). New words are at least 64 clocks apart.
+32 clocks (24 in practice). New words are at least 64 clocks apart.
 
 Any saturation of the phase error, the frequency integrator, the rate integrator or the NCO word
 raises evt_sat. The phase error saturates at 128 rad, which a carrier can reach only while the

@@ -45,8 +45,9 @@ Configuration words
 
 A commit that enters coherent mode or changes M or N clears EXACT and reruns the divider. If a
 carrier word is waiting for its apply, the new q and r are loaded on that apply, which the carrier
-loop holds for up to 20 clocks when the commit lands less than 20 clocks before it. Otherwise they
-are loaded as soon as they are ready, 20 clocks after the commit. EXACT rises with the load. A
+loop holds for up to 24 clocks when the commit lands less than 25 clocks before it. Otherwise they
+are loaded as soon as they are ready, and EXACT rises 25 clocks after the commit. EXACT rises with
+the load. A
 commit is never taken on the apply clock itself but one clock later.
 
 Status words

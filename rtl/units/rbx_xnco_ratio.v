@@ -23,8 +23,10 @@ module rbx_xnco_ratio (
 
   localparam integer MUL_STAGES = 3;
   localparam integer PROD_W = RBX_NCO_W + RBX_MN_W + 1;
-  localparam integer NUM_W = PROD_W - 2;
-  localparam integer BITS_PER_CLK = 4;
+  // The magnitude fits PROD_W - 2 bits. One more keeps the divider's width a multiple of its three
+  // bits a clock with a pad bit to spare.
+  localparam integer NUM_W = PROD_W - 1;
+  localparam integer BITS_PER_CLK = 3;
 
   // product M*F
   wire signed [PROD_W-1:0] ratio_prod;

@@ -12,7 +12,7 @@ module tb_xnco_exact;
   localparam integer WATCHDOG = 200000;
   localparam integer HOLD_MAX = RBX_APPLY_HOLD_MAX;
   // a commit with no word waiting must be exact this many clocks later
-  localparam integer LOAD_BY = 24;
+  localparam integer LOAD_BY = 26;
   // a coherent commit this many clocks phase_before an apply must be exact after it
   localparam integer EXACT_BY = 30;
 
@@ -415,7 +415,7 @@ module tb_xnco_exact;
     // moving and then a constant uplink word: exact from the first apply after the commit
     for (word_pass = 0; word_pass < 2; word_pass = word_pass + 1) begin
       cpll_constant = (word_pass == 1);
-      for (distance = 0; distance <= 24; distance = distance + 1) begin
+      for (distance = 0; distance <= 27; distance = distance + 1) begin
         for (pair = 0; pair < 2; pair = pair + 1) begin
           if (pair == 0) begin
             commit(1'b1, 1'b0, mm[distance % PAIRS], nn[distance % PAIRS], nc_word);
@@ -487,12 +487,12 @@ module tb_xnco_exact;
     check_noncoherent(40'd0, 20);
 
     if (applies_checked < PAIRS * REQUESTS / 2) fail("too few applies checked");
-    if (late_commits < 96) fail("too few commits before an apply");
+    if (late_commits < 108) fail("too few commits before an apply");
     if (u_turnaround_chk.fail_count != 0) fail("turnaround checker");
     if (u_turnaround_chk.check_count < 1000) fail("turnaround checker saw too few exact clocks");
     $display("xnco: %0d exact clocks, %0d applies checked, %0d commits, %0d requests in %0d clocks",
              exact_clocks, applies_checked, switches, cpll_requests, cycles);
-    $display("xnco: %0d commits 1 to 24 clocks before an apply, longest apply hold %0d clocks",
+    $display("xnco: %0d commits 1 to 27 clocks before an apply, longest apply hold %0d clocks",
              late_commits, longest_hold);
     $display("TEST PASSED: xnco_exact");
     $finish;
