@@ -202,14 +202,17 @@ module rbx_xnco #(
     end
   end
 
-  // phase accumulator
-  reg [NW-1:0] xnco_phase_q;
+  // Phase accumulator. Both sums are formed and the carry only selects, so the remainder compare
+  // does not feed the 40-bit adder.
+  reg  [NW-1:0] xnco_phase_q;
+  wire [NW-1:0] xnco_phase_step = xnco_phase_q + xnco_inc_q;
+  wire [NW-1:0] xnco_phase_carry = xnco_phase_q + xnco_inc_q + {{(NW - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xnco_phase_q <= {NW{1'b0}};
     end else begin
-      xnco_phase_q <= xnco_phase_q + xnco_inc_q + {{(NW - 1) {1'b0}}, xnco_carry};
+      xnco_phase_q <= xnco_carry ? xnco_phase_carry : xnco_phase_step;
     end
   end
 
