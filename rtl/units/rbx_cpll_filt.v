@@ -140,6 +140,18 @@ module rbx_cpll_filt (
   reg [1:0] filt_term_index_q;
   reg filt_term_valid_q;
 
+  // The next dump length changes only on a dump boundary, many clocks before the rescale, so a
+  // registered copy takes the configuration decode off the rescale paths.
+  reg [3:0] filt_next_log2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filt_next_log2_q <= 4'd3;
+    end else begin
+      filt_next_log2_q <= next_log2;
+    end
+  end
+
   // shared multiplier
   reg filt_mul_valid;
   reg signed [MUL_A_W-1:0] filt_mul_a;
@@ -240,7 +252,7 @@ module rbx_cpll_filt (
   // Rate rescale on a dump length change, by 2^(next - d) with d and next from 3 to 13. One right
   // shift with rounding of r 2^10 by 10 + d - next covers both directions. Only a longer dump
   // can leave the rate width.
-  wire [4:0] filt_rescale_shift = 5'd10 + {1'b0, filt_dump_log2_q} - {1'b0, next_log2};
+  wire [4:0] filt_rescale_shift = 5'd10 + {1'b0, filt_dump_log2_q} - {1'b0, filt_next_log2_q};
   wire signed [T_W-1:0] filt_r_avg_wide = {{(T_W - R_W) {filt_r_avg_q[R_W-1]}}, filt_r_avg_q};
   wire signed [T_W-1:0] filt_rescale_in = (filt_state_q == ST_RATE) ? filt_r_avg_wide : filt_r_wide;
   wire signed [T_W-1:0] filt_rescale_raw = round_shift(
@@ -251,7 +263,7 @@ module rbx_cpll_filt (
 
   // Rate average over about 2^16 samples, loaded into r when the coefficients change. A wide loop
   // leaves a noisy rate behind, which a narrow loop would otherwise take as a rate step and slip.
-  wire [6:0] filt_avg_shift = {2'b00, RATE_AVG_LOG2} - {3'b000, next_log2};
+  wire [6:0] filt_avg_shift = {2'b00, RATE_AVG_LOG2} - {3'b000, filt_next_log2_q};
   // verilator lint_off UNUSEDSIGNAL
   // an average of rates stays within the rate width
   wire signed [T_W-1:0] filt_avg_new = filt_rescaled + round_shift(
@@ -384,7 +396,7 @@ module rbx_cpll_filt (
                 filt_r_q <= filt_avg_new[R_W-1:0];
               end
             end
-            filt_dump_log2_q <= next_log2;
+            filt_dump_log2_q <= filt_next_log2_q;
             filt_state_q     <= ST_IDLE;
           end
           default: filt_state_q <= ST_IDLE;
