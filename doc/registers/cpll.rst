@@ -231,7 +231,10 @@ evt_timeout is raised and the search starts again.
 
 In lock the loop narrows step by step through levels of the tracking set widened by 4^k, from
 the widest level that is still narrower than the pull-in set (K1_track 4^k < K1_wide) down to the
-tracking set itself, so no step changes the bandwidth by more than four. Each step is taken at a
+tracking set itself, so no step changes the bandwidth by more than four. This holds only while
+K1_track / 4 <= K1_wide <= 4^8 K1_track (pull-in bandwidth from a quarter of the tracking bandwidth
+up to 65536 times it), because the levels end at k = 7. Outside that range the first or the last
+step is larger, and software must keep the two sets within it. Each step is taken at a
 dump boundary once the set in use has run for SETTLE of its loop time constants, and the step onto
 the tracking set raises STATE.TRACK_SET. The dump length doubles at each step from WIDE_D up to
 TRACK_D. The numerics section gives the coefficient words of each level. For example, a 1 kHz
