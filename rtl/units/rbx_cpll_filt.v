@@ -47,7 +47,6 @@ module rbx_cpll_filt (
   localparam integer P_W = MUL_A_W + MUL_B_W;
   localparam integer MUL_STAGES = 3;
   localparam integer SH_W = T_W + 4;
-  localparam integer RESCALE_PRE = 10;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT_ERR = 3'd1;
@@ -249,17 +248,22 @@ module rbx_cpll_filt (
   wire signed [T_W-1:0] filt_word_new = clamp(filt_word_wide, W_MAX, W_MIN);
   wire filt_word_sat = (filt_word_new != filt_word_wide);
 
-  // Rate rescale on a dump length change, by 2^(next - d) with d and next from 3 to 13. One right
-  // shift with rounding of r 2^10 by 10 + d - next covers both directions. Only a longer dump
-  // can leave the rate width.
-  wire [4:0] filt_rescale_shift = 5'd10 + {1'b0, filt_dump_log2_q} - {1'b0, filt_next_log2_q};
+  // Rate rescale on a dump length change. The two directions stay apart, because one rounding
+  // shifter followed by the clamp made the deepest path of the filter.
+  wire [3:0] filt_up = filt_next_log2_q - filt_dump_log2_q;
+  wire [3:0] filt_down = filt_dump_log2_q - filt_next_log2_q;
   wire signed [T_W-1:0] filt_r_avg_wide = {{(T_W - R_W) {filt_r_avg_q[R_W-1]}}, filt_r_avg_q};
   wire signed [T_W-1:0] filt_rescale_in = (filt_state_q == ST_RATE) ? filt_r_avg_wide : filt_r_wide;
-  wire signed [T_W-1:0] filt_rescale_raw = round_shift(
-      filt_rescale_in <<< RESCALE_PRE, {2'b00, filt_rescale_shift}
-  );
-  wire signed [T_W-1:0] filt_rescaled = clamp(filt_rescale_raw, R_MAX, R_MIN);
-  wire filt_rescale_sat = (filt_rescaled != filt_rescale_raw);
+  wire signed [T_W-1:0] filt_r_up = filt_rescale_in <<< filt_up;
+  wire signed [T_W-1:0] filt_r_up_sat = clamp(filt_r_up, R_MAX, R_MIN);
+  // verilator lint_off UNUSEDSIGNAL
+  // a right shift cannot leave the rate width
+  wire signed [T_W-1:0] filt_r_down = round_shift(filt_rescale_in, {3'b000, filt_down});
+  // verilator lint_on UNUSEDSIGNAL
+  wire filt_rescale_up = (filt_next_log2_q > filt_dump_log2_q);
+  wire filt_rescale_down = (filt_next_log2_q < filt_dump_log2_q);
+  wire signed [T_W-1:0] filt_rescaled = filt_rescale_up ? filt_r_up_sat :
+      filt_rescale_down ? filt_r_down : filt_rescale_in;
 
   // Rate average over about 2^16 samples, loaded into r when the coefficients change. A wide loop
   // leaves a noisy rate behind, which a narrow loop would otherwise take as a rate step and slip.
@@ -383,8 +387,13 @@ module rbx_cpll_filt (
           ST_WORD: begin
             filt_req_q  <= 1'b1;
             filt_word_q <= filt_word_new[WORD_W-1:0];
-            filt_sat_q  <= filt_word_sat | filt_rescale_sat;
-            filt_r_q    <= filt_rescaled[R_W-1:0];
+            filt_sat_q  <= filt_word_sat;
+            if (filt_rescale_up) begin
+              filt_r_q   <= filt_r_up_sat[R_W-1:0];
+              filt_sat_q <= filt_word_sat | (filt_r_up_sat != filt_r_up);
+            end else if (filt_rescale_down) begin
+              filt_r_q <= filt_r_down[R_W-1:0];
+            end
             filt_state_q <= ST_RATE;
           end
           ST_RATE: begin
