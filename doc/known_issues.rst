@@ -27,10 +27,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``review_false_lock_idle``
-     - Passes in the simulator. In Verilator, with its other start state, the rate readout 100 ms after the relock on the
-       carrier is 106.8 Hz/s against the 100 Hz/s limit. The idle telecommand pattern at 1.5 rad leaves a rate ripple, and
-       the specification bounds the readouts only for an unmodulated hand-over.
    * - ``tc_4bps_2k``
      - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
        gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
