@@ -114,7 +114,12 @@ Weaknesses
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
    * - rbx_cpll
-     - About 46,000 cells. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
+     - About 46,400 cells (``make synth-regen``). Before repair, paths of up to 2.5 ns over the clock period remain in the
+       amplitude filter (one step of shift and add per dump), the rate rescale and rate average, the hand-over time-constant
+       count and level search from the configuration, the dump scaling of the wipe-off, the false-lock power sums and the
+       lock detector's multiplier. The lock detector still squares on its own multiplier rather than the loop filter's, and
+       the rate rescale keeps its two shifters, because one rounding shifter ahead of the clamp lengthened that path by
+       about 2 ns. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
        and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
@@ -134,7 +139,9 @@ Weaknesses
        unrolled, about 1,300 flops, where a time-shared one would be far smaller.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
-       exact relation waits for the result instead).
+       exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
+       2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
+       an apply hold longer than the 32 clocks allowed.
    * - rbx_regs
      - About 24,000 cells, most of them the shadow and committed copies. The APB read path from ``paddr`` to ``prdata`` is the
        block's worst path by the synthesis estimate (+0.034 ns).
