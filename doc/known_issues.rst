@@ -27,10 +27,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``review_false_lock_idle``
-     - Passes in the simulator. In Verilator, with its other start state, the rate readout 100 ms after the relock on the
-       carrier is 106.8 Hz/s against the 100 Hz/s limit. The idle telecommand pattern at 1.5 rad leaves a rate ripple, and
-       the specification bounds the readouts only for an unmodulated hand-over.
    * - ``tc_4bps_2k``
      - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
        gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
@@ -45,9 +41,6 @@ Failing tests
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
-   * - mutant M34
-     - Survives. It changes the positive saturation value of the DLL correlator dump, but a dump is bounded by 2^17 and the
-       limit is 2^19 - 1, so the clamp is never reached in operation. No equivalence proof was run, and the waivers are used.
 
 Targets
 -------
@@ -127,12 +120,15 @@ Weaknesses
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
    * - rbx_cpll
-     - About 46,000 cells. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
+     - About 46,400 cells (``make synth-regen``). Before repair, paths of up to 2.5 ns over the clock period remain in the
+       amplitude filter (one step of shift and add per dump), the rate rescale and rate average, the hand-over time-constant
+       count and level search from the configuration, the dump scaling of the wipe-off, the false-lock power sums and the
+       lock detector's multiplier. The lock detector still squares on its own multiplier rather than the loop filter's, and
+       the rate rescale keeps its two shifters, because one rounding shifter ahead of the clamp lengthened that path by
+       about 2 ns. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
-       and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests. With
-       the false-lock step off, the false-lock event repeats at every decision. The first update after a preset can saturate
-       the phase error for one update without raising the saturation event.
+       and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
    * - rbx_tcd
      - About 44,500 cells. Bit lock does not check symbol timing, so while the DTTL pulls in, some of the first bits under
        ``tc_lock`` are wrong (4 of the first 64 at the recommended AMP_SHIFT of 6). The symbol NCO is not carrier-aided, so
@@ -151,8 +147,10 @@ Weaknesses
        clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
        unrolled, about 1,300 flops, where a time-shared one would be far smaller.
    * - rbx_xnco
-     - A coherent or M/N commit less than 19 clocks before an apply makes the exact relation start one apply later. If the
-       carrier loop makes no new word after a commit, the relation never restarts.
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
+       exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
+       2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
+       an apply hold longer than the 32 clocks allowed.
    * - rbx_regs
      - About 22,600 cells, most of them the shadow and committed copies. The request decode is registered in every clock
        without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer.
