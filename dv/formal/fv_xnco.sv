@@ -1,0 +1,124 @@
+// Proof harness of the turnaround: uplink NCO and downlink NCO, free requests and configuration
+module fv_xnco (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         nco_req,
+    input logic [ 39:0] nco_req_word,
+    input logic [159:0] cfg_shadow,
+    input logic [159:0] cfg_committed,
+    input logic         cfg_reload,
+    input logic         cfg_pending
+);
+
+  logic [ 39:0] cpll_phase;
+  logic [ 39:0] cpll_freq;
+  logic [ 39:0] cpll_freq_next;
+  logic         cpll_freq_new;
+  logic         cpll_apply;
+  logic         cfg_ack;
+  logic [127:0] stat_data;
+  logic [ 39:0] xnco_phase;
+  logic [ 11:0] xnco_rem;
+  logic [ 11:0] xnco_m;
+  logic [ 11:0] xnco_n;
+  logic         xnco_exact;
+
+  logic         first = 1'b1;
+  always @(posedge clk) first <= 1'b0;
+  always @(*) if (first) assume (!rst_n);
+
+  rbx_cpll_nco u_nco (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .nco_req       (nco_req),
+      .nco_req_word  (nco_req_word),
+      .cpll_phase    (cpll_phase),
+      .cpll_freq     (cpll_freq),
+      .cpll_freq_next(cpll_freq_next),
+      .cpll_freq_new (cpll_freq_new),
+      .cpll_apply    (cpll_apply)
+  );
+
+  rbx_xnco u_xnco (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_shadow    (cfg_shadow),
+      .cfg_committed (cfg_committed),
+      .cfg_reload    (cfg_reload),
+      .cfg_pending   (cfg_pending),
+      .cfg_ack       (cfg_ack),
+      .stat_data     (stat_data),
+      .cpll_freq_next(cpll_freq_next),
+      .cpll_freq_new (cpll_freq_new),
+      .cpll_apply    (cpll_apply),
+      .xnco_phase    (xnco_phase),
+      .xnco_rem      (xnco_rem),
+      .xnco_m        (xnco_m),
+      .xnco_n        (xnco_n),
+      .xnco_exact    (xnco_exact)
+  );
+
+  rbx_xnco_props u_props (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cpll_phase (cpll_phase),
+      .cpll_apply (cpll_apply),
+      .xnco_phase (xnco_phase),
+      .xnco_rem   (xnco_rem),
+      .xnco_m     (xnco_m),
+      .xnco_n     (xnco_n),
+      .xnco_exact (xnco_exact),
+      .ratio_start(u_xnco.u_ratio.start),
+      .ratio_word (u_xnco.u_ratio.word),
+      .ratio_m    (u_xnco.u_ratio.m),
+      .ratio_n    (u_xnco.u_ratio.n),
+      .ratio_ready(u_xnco.u_ratio.ready),
+      .ratio_q    (u_xnco.u_ratio.q),
+      .ratio_r    (u_xnco.u_ratio.r)
+  );
+
+`ifdef FORMAL
+  // Strengthening invariants for the induction. They follow one request through the uplink NCO's
+  // issue and apply counter, tie the ratio start to the word and ratio in use, and tie the downlink
+  // increments to the result taken on the last apply.
+  wire        nco_outstanding = u_nco.nco_outstanding_q;
+  wire [ 6:0] nco_count = u_nco.nco_count_q;
+  wire        nco_new = u_nco.nco_new_q;
+
+  wire [39:0] down_inc = u_xnco.xnco_inc_q;
+  wire [11:0] down_frac = u_xnco.xnco_frac_q;
+  wire [39:0] up_word = u_xnco.xnco_up_word_q;
+  wire [39:0] req_word = u_xnco.xnco_req_word_q;
+  wire        req_pending = u_xnco.xnco_req_pending_q;
+  wire        coherent = u_xnco.xnco_coherent_q;
+
+  wire        model_busy = u_xnco.u_ratio.model_run_q | u_xnco.u_ratio.model_ready_q;
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // uplink NCO
+      assert (!nco_outstanding || nco_count <= 7'd48);
+      assert (nco_new == (nco_outstanding && nco_count == 7'd0));
+      assert (cpll_apply == (nco_outstanding && nco_count == 7'd48));
+      assert (req_pending == (nco_outstanding && nco_count >= 7'd1));
+      assert (req_word == cpll_freq_next || cpll_freq_new);
+      assert (up_word == cpll_freq);
+
+      // ratio unit
+      assert (u_props.start_word == u_xnco.u_ratio.model_word_q);
+      assert (u_props.start_m == u_xnco.u_ratio.model_m_q);
+      assert (u_props.start_n == u_xnco.u_ratio.model_n_q);
+      assert (!u_xnco.u_ratio.model_ready_q || u_xnco.u_ratio.model_r_q < u_xnco.u_ratio.model_n_q);
+      assert (!model_busy || u_props.start_word == (req_pending ? req_word : up_word));
+      assert (!(coherent && model_busy) ||
+              (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
+
+      // downlink increments
+      assert (down_frac < xnco_n);
+      assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
+                              up_word == u_props.hand_word));
+    end
+  end
+`endif
+
+endmodule

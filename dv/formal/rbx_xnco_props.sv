@@ -1,0 +1,157 @@
+// Turnaround properties: while xnco_exact holds, each clock moves the downlink phase by q plus the
+// remainder carry, the remainder by r less N on a carry, and the uplink phase by F, where q and r are
+// the ratio unit's result for the applied word F and the M and N in use
+//
+// The ratio unit promises N*q + r = M*F modulo 2^40, so each exact clock keeps
+// N*dP_dn + dR = M*dP_up modulo 2^40, and so does every run of exact clocks through any number of
+// applies. A commit of M, N or the mode clears xnco_exact on its own edge. The simulation also
+// checks the promise and the summed relation directly.
+module rbx_xnco_props (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [39:0] cpll_phase,
+    input logic        cpll_apply,
+    input logic [39:0] xnco_phase,
+    input logic [11:0] xnco_rem,
+    input logic [11:0] xnco_m,
+    input logic [11:0] xnco_n,
+    input logic        xnco_exact,
+    input logic        ratio_start,
+    input logic [39:0] ratio_word,
+    input logic [11:0] ratio_m,
+    input logic [11:0] ratio_n,
+    input logic        ratio_ready,
+    input logic [39:0] ratio_q,
+    input logic [11:0] ratio_r
+);
+
+  // The properties wait for the first reset, because a random start state has no defined past.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else reset_seen <= reset_seen;
+  end
+
+  // inputs of the latest ratio start
+  logic [39:0] start_word;
+  logic [11:0] start_m;
+  logic [11:0] start_n;
+
+  // result taken on the last apply
+  logic [39:0] hand_word;
+  logic [11:0] hand_m;
+  logic [11:0] hand_n;
+  logic [39:0] hand_q;
+  logic [11:0] hand_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_word <= '0;
+      start_m    <= '0;
+      start_n    <= '0;
+      hand_word  <= '0;
+      hand_m     <= '0;
+      hand_n     <= '0;
+      hand_q     <= '0;
+      hand_r     <= '0;
+    end else begin
+      if (ratio_start) begin
+        start_word <= ratio_word;
+        start_m    <= ratio_m;
+        start_n    <= ratio_n;
+      end
+      if (cpll_apply && ratio_ready) begin
+        hand_word <= start_word;
+        hand_m    <= start_m;
+        hand_n    <= start_n;
+        hand_q    <= ratio_q;
+        hand_r    <= ratio_r;
+      end
+    end
+  end
+
+  // expected phases and remainder one clock on
+  logic [12:0] rem_sum;
+  logic        rem_carry;
+  logic        exact_last;
+  logic [39:0] down_expect;
+  logic [11:0] rem_expect;
+  logic [39:0] up_expect;
+  logic [39:0] up_last;
+  logic [39:0] down_last;
+  logic [11:0] rem_last;
+  logic [11:0] m_last;
+  logic [11:0] n_last;
+
+  assign rem_sum   = {1'b0, xnco_rem} + {1'b0, hand_r};
+  assign rem_carry = rem_sum >= {1'b0, xnco_n};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exact_last  <= 1'b0;
+      down_expect <= '0;
+      rem_expect  <= '0;
+      up_expect   <= '0;
+      up_last     <= '0;
+      down_last   <= '0;
+      rem_last    <= '0;
+      m_last      <= '0;
+      n_last      <= '0;
+    end else begin
+      exact_last  <= xnco_exact;
+      down_expect <= xnco_phase + hand_q + {39'd0, rem_carry};
+      rem_expect  <= rem_carry ? 12'(rem_sum - {1'b0, xnco_n}) : rem_sum[11:0];
+      up_expect   <= cpll_phase + hand_word;
+      up_last     <= cpll_phase;
+      down_last   <= xnco_phase;
+      rem_last    <= xnco_rem;
+      m_last      <= xnco_m;
+      n_last      <= xnco_n;
+    end
+  end
+
+  logic both_exact;
+  logic ratio_ok;
+  logic rem_ok;
+  logic step_ok;
+
+  assign both_exact = exact_last && xnco_exact;
+  assign ratio_ok = !xnco_exact || (xnco_m == hand_m && xnco_n == hand_n && hand_r < hand_n);
+  assign rem_ok = !xnco_exact || (xnco_rem < xnco_n);
+  assign step_ok = !both_exact ||
+      (xnco_phase == down_expect && xnco_rem == rem_expect && cpll_phase == up_expect);
+
+`ifdef FORMAL
+  always @(*) begin
+    if (rst_n && reset_seen) begin
+      assert (ratio_ok);
+      assert (rem_ok);
+      assert (step_ok);
+    end
+  end
+`else
+  // the ratio unit's promise and the summed relation, modulo 2^40
+  logic [39:0] promise_left;
+  logic [39:0] promise_right;
+  logic [39:0] balance;
+
+  assign promise_left = {28'd0, hand_n} * hand_q + {28'd0, hand_r};
+  assign promise_right = {28'd0, hand_m} * hand_word;
+  assign balance = {28'd0, n_last} * (xnco_phase - down_last) +
+      ({28'd0, xnco_rem} - {28'd0, rem_last}) - {28'd0, m_last} * (cpll_phase - up_last);
+
+  a_ratio :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ratio_ok);
+  a_rem :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rem_ok);
+  a_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step_ok);
+  a_promise :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !xnco_exact || promise_left == promise_right);
+  a_balance :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !both_exact || balance == 40'd0);
+`endif
+
+endmodule
