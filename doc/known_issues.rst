@@ -157,3 +157,15 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
+   * - turnaround proof
+     - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
+       (11 by 4 and 8 by 5 bits), and its one's-complement sign step is checked in simulation only, because a full-width
+       proof of it did not finish within two minutes. The proof shows that the relation holds whenever
+       ``xnco_exact`` is set, not that it is set again after a commit.
+   * - hand-over proof, rbx_cpll_seq
+     - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
+       that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
+       K1_wide / (K1_track 4^7), above four (about 2^27 in a bounded run), because the level search starts at level 7, and a tracking set more
+       than four times wider than the wide set gives a last step of their ratio (77 in a bounded run). The register
+       description does not bound the ratio. The shift clamp in ``rbx_cpll`` lies outside the proof, which
+       takes K1 as K1_track 4^k.

@@ -134,7 +134,8 @@ Test plan
      - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_filter``, ``transp_sfdr``,
        ``transp_coh_switch``, ``regen_coh_switch``
    * - formal properties run in simulation
-     - ``fifo_random``, ``commit_props``, and the output-stage checker bound in every telecommand test
+     - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,
+       and the output-stage checker bound in every telecommand test
 
 A line of ``dv/tests/tests.list`` narrowed to ``engines=sim`` takes too long in Verilator for the test budget. Its
 Verilator run is in ``dv/tests/long.list`` and runs with ``make test-long``, outside CI.
@@ -192,6 +193,95 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        both resets and outside the reload clock the unit runs with exactly the committed words, each copy changes only on
        its own strobe, pending rises only on a commit request, and an idle unit takes a pending commit in the next clock.
      - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
+   * - ``xnco``
+     - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration. In every clock where
+       ``xnco_exact`` was set before and after, the downlink phase moved by q plus the remainder carry, the remainder by r
+       less N on a carry and the uplink phase by F, where q and r are the ratio unit's result for the applied word F and
+       the M and N in use. The remainder and r stay below N.
+     - complete proof by induction over one clock. ``xnco_props`` runs the same checker with the real ratio unit.
+   * - ``xnco_algebra``
+     - One such clock keeps N dP_dn + dR = M dP_up modulo 2^40 when N q + r = M F modulo 2^40, for every 40-bit q and F
+       and 12-bit M and N.
+     - complete, combinational. ``xnco_props`` checks the relation itself every clock.
+   * - ``divu``, ``mul``
+     - ``rbx_divu`` at 11 by 4 bits and 4 bits a clock: quo den + rem = num and rem < den for the latest start, an
+       all-ones quotient for a zero divisor. ``rbx_mul`` at 8 by 5 bits in its three-stage split form: the product of the
+       operands three clocks back, and ``out_valid`` follows ``in_valid``.
+     - complete proofs by induction over 6 and 5 clocks. ``ratio_parts_props`` runs the same checkers, and
+       ``divu_random`` and ``mul_random`` check other widths.
+   * - ``rgen``
+     - The code NCO and generator (``rbx_rdll_gen``) with ``rbx_rgen`` in the regenerative build, all inputs free. While
+       the output is gated on in two clocks, the chip count steps by exactly the carry out of the code NCO's phase plus
+       frequency word six clocks earlier (the chip-end strobe follows the carry by a clock, and the turnaround takes five).
+       A gated output holds plus or minus 2047 for the chip five clocks back except at a chip change, and a muted one
+       holds zero.
+     - complete proof by k-induction over 8 clocks. ``rgen_props`` runs the same checker.
+   * - ``cpll_seq``
+     - ``rbx_cpll_seq`` with free events and boundaries. The set in use (wide set, or level k with its dump length)
+       changes only in the clock after a dump boundary or while disabled, and each change in lock moves K1 of the set in
+       use by at most a factor of four up or down.
+     - complete proof by induction over two clocks. ``cpll_seq_props`` runs the same checker.
 
 The proofs treat the asynchronous resets as synchronous, so a reset that lands between clock edges is covered by the
 simulations (``reset_commit_race``, ``review_reset_assert``) and not by the proofs.
+
+Proofs of the invariants
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each of these proofs is complete: it ends in a passed base case and a passed induction step, and any other end (a
+counterexample, a failed induction step or a time-out) fails ``make formal``. The strengthening invariants that the
+induction needs sit in the harness (``fv_*.sv``) next to the assumptions, read the units' ports and a few plainly named
+registers, and are proved along with the properties. They are not run in simulation.
+
+*Turnaround.* The specification asks for N times the downlink phase to equal M times the uplink phase modulo the word.
+Summed over any run of exact clocks, the step relation of the ``xnco`` proof and the identity of ``xnco_algebra`` give
+N dP_dn + dR = M dP_up modulo 2^40 over the whole run, through every apply. A commit of M, N or the mode clears
+``xnco_exact`` on its own edge, so the relation restarts at the next apply with a new reference. We split the proof
+because the direct form, with the products in the checker, did not finish in ten minutes: the solver has to match
+products of different registers across the clock. The harness (``fv_xnco.sv``) puts the real ``rbx_cpll_nco`` and
+``rbx_xnco`` together with free requests, configuration words, ``cfg_reload`` and ``cfg_pending``, which covers every
+order of commits and applies that the register file can make. The ratio unit is replaced by its contract
+(``fv_xnco_ratio.sv``): a start latches the word, M and N, and after any number of clocks without a new start, ready
+rises with a free q and a free r below N. This covers the unit's 19 clocks and any other latency. Its promise
+N q + r = M F modulo 2^40 is the assumption of ``xnco_algebra``. The unit's divider and multiplier are proved only at
+reduced widths (``divu``, ``mul``), and its one's-complement sign step only in simulation (``xnco_exact`` against floor
+division, ``xnco_props`` on every exact clock). A full-width proof of the sign step did not finish within two minutes,
+and the divider and multiplier were not tried at full width.
+The proof says nothing about when ``xnco_exact`` is set again after a commit.
+
+*Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
+phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the
+carry out of phase plus frequency word, and not from the chip-end strobe. Summed over any run of gated clocks, the
+regenerated count grows by exactly the number of NCO overflows six clocks earlier, so no chip is gained or lost. The one
+assumption is that code lock is set only while the code NCO runs, as the DLL's tracking state implies. The proof leaves
+out the value at a chip change (the edge interpolation, which ``rgen`` checks) and the transparent build.
+
+*Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
+acquisition results and enable. It assumes one configuration for the whole run, because a commit of new coefficients is a
+step that software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
+a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
+2^14 samples is longer than the longest dump of 2^13. The checker takes K1 of the set in use as the sequencer's outputs
+define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The shift clamp to 0 and 63 and the
+coefficient register in ``rbx_cpll`` are outside the harness. Without the range assumption, a bounded run finds a first
+step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
+step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.
+
+Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
+average of about 58 from other jobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Wall time
+   * - ``xnco``, ``xnco_algebra``
+     - 3 s, 1 s
+   * - ``divu``, ``mul``
+     - 2 s, 4 s
+   * - ``rgen``
+     - 11 s
+   * - ``cpll_seq``
+     - 10 s
+   * - all nine proofs
+     - 2 min 45 s (2 min 4 s of CPU), of which ``fifo`` took 104 s
