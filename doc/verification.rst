@@ -197,7 +197,8 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration. In every clock where
        ``xnco_exact`` was set before and after, the downlink phase moved by q plus the remainder carry, the remainder by r
        less N on a carry and the uplink phase by F, where q and r are the ratio unit's result for the applied word F and
-       the M and N in use. The remainder and r stay below N.
+       the M and N in use. The remainder and r stay below N. In every clock, exact or not, the phase and the remainder
+       move by the increment and remainder step of the status words, so no commit or apply makes the phase jump.
      - complete proof by induction over one clock. ``xnco_props`` runs the same checker with the real ratio unit.
    * - ``xnco_algebra``
      - One such clock keeps N dP_dn + dR = M dP_up modulo 2^40 when N q + r = M F modulo 2^40, for every 40-bit q and F

@@ -10,6 +10,8 @@ module fv_xnco (
     input logic         cfg_pending
 );
 
+  `include "rbx_xnco_regs.vh"
+
   logic [ 39:0] cpll_phase;
   logic [ 39:0] cpll_freq;
   logic [ 39:0] cpll_freq_next;
@@ -68,6 +70,8 @@ module fv_xnco (
       .xnco_m     (xnco_m),
       .xnco_n     (xnco_n),
       .xnco_exact (xnco_exact),
+      .xnco_inc   ({stat_data[32*RBX_XNCO_S_Q_HI+:8], stat_data[32*RBX_XNCO_S_Q_LO+:32]}),
+      .xnco_frac  (stat_data[32*RBX_XNCO_S_REM+RBX_XNCO_REM_STEP_LSB+:12]),
       .ratio_start(u_xnco.u_ratio.start),
       .ratio_word (u_xnco.u_ratio.word),
       .ratio_m    (u_xnco.u_ratio.m),

@@ -4,8 +4,10 @@
 //
 // The ratio unit promises N*q + r = M*F modulo 2^40, so each exact clock keeps
 // N*dP_dn + dR = M*dP_up modulo 2^40, and so does every run of exact clocks through any number of
-// applies. A commit of M, N or the mode clears xnco_exact on its own edge. The simulation also
-// checks the promise and the summed relation directly.
+// applies. A commit of M, N or the mode clears xnco_exact on its own edge. In every clock, exact or
+// not, the phase moves by the increment and remainder carry shown in the status words, so no commit
+// or apply makes the phase jump. The simulation also checks the promise and the summed relation
+// directly.
 module rbx_xnco_props (
     input logic        clk,
     input logic        rst_n,
@@ -16,6 +18,8 @@ module rbx_xnco_props (
     input logic [11:0] xnco_m,
     input logic [11:0] xnco_n,
     input logic        xnco_exact,
+    input logic [39:0] xnco_inc,
+    input logic [11:0] xnco_frac,
     input logic        ratio_start,
     input logic [39:0] ratio_word,
     input logic [11:0] ratio_m,
@@ -75,6 +79,7 @@ module rbx_xnco_props (
   logic [12:0] rem_sum;
   logic        rem_carry;
   logic        exact_last;
+  logic        run_last;
   logic [39:0] down_expect;
   logic [11:0] rem_expect;
   logic [39:0] up_expect;
@@ -83,6 +88,17 @@ module rbx_xnco_props (
   logic [11:0] rem_last;
   logic [11:0] m_last;
   logic [11:0] n_last;
+  logic [39:0] step_expect;
+  logic [11:0] acc_expect;
+
+  // the unit's own increment and remainder step, from its status words
+  logic [12:0] acc_sum;
+  logic        acc_over;
+  logic        acc_carry;
+
+  assign acc_sum   = {1'b0, xnco_rem} + {1'b0, xnco_frac};
+  assign acc_over  = xnco_rem >= xnco_n;
+  assign acc_carry = !acc_over && acc_sum >= {1'b0, xnco_n};
 
   assign rem_sum   = {1'b0, xnco_rem} + {1'b0, hand_r};
   assign rem_carry = rem_sum >= {1'b0, xnco_n};
@@ -90,6 +106,7 @@ module rbx_xnco_props (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exact_last  <= 1'b0;
+      run_last    <= 1'b0;
       down_expect <= '0;
       rem_expect  <= '0;
       up_expect   <= '0;
@@ -98,8 +115,11 @@ module rbx_xnco_props (
       rem_last    <= '0;
       m_last      <= '0;
       n_last      <= '0;
+      step_expect <= '0;
+      acc_expect  <= '0;
     end else begin
       exact_last  <= xnco_exact;
+      run_last    <= 1'b1;
       down_expect <= xnco_phase + hand_q + {39'd0, rem_carry};
       rem_expect  <= rem_carry ? 12'(rem_sum - {1'b0, xnco_n}) : rem_sum[11:0];
       up_expect   <= cpll_phase + hand_word;
@@ -108,6 +128,8 @@ module rbx_xnco_props (
       rem_last    <= xnco_rem;
       m_last      <= xnco_m;
       n_last      <= xnco_n;
+      step_expect <= xnco_phase + xnco_inc + {39'd0, acc_carry};
+      acc_expect  <= acc_over ? 12'd0 : acc_carry ? 12'(acc_sum - {1'b0, xnco_n}) : acc_sum[11:0];
     end
   end
 
@@ -115,12 +137,14 @@ module rbx_xnco_props (
   logic ratio_ok;
   logic rem_ok;
   logic step_ok;
+  logic continuity_ok;
 
   assign both_exact = exact_last && xnco_exact;
   assign ratio_ok = !xnco_exact || (xnco_m == hand_m && xnco_n == hand_n && hand_r < hand_n);
   assign rem_ok = !xnco_exact || (xnco_rem < xnco_n);
   assign step_ok = !both_exact ||
       (xnco_phase == down_expect && xnco_rem == rem_expect && cpll_phase == up_expect);
+  assign continuity_ok = !run_last || (xnco_phase == step_expect && xnco_rem == acc_expect);
 
 `ifdef FORMAL
   always @(*) begin
@@ -128,6 +152,7 @@ module rbx_xnco_props (
       assert (ratio_ok);
       assert (rem_ok);
       assert (step_ok);
+      assert (continuity_ok);
     end
   end
 `else
@@ -147,6 +172,8 @@ module rbx_xnco_props (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rem_ok);
   a_step :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step_ok);
+  a_continuity :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) continuity_ok);
   a_promise :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !xnco_exact || promise_left == promise_right);
