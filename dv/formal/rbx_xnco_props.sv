@@ -42,43 +42,83 @@ module rbx_xnco_props (
   logic [11:0] start_m;
   logic [11:0] start_n;
 
-  // result taken on the last apply
-  logic [39:0] hand_word;
-  logic [11:0] hand_m;
-  logic [11:0] hand_n;
-  logic [39:0] hand_q;
-  logic [11:0] hand_r;
+  // The ratio result of the last clock is taken whenever xnco_exact rises or stays set through an
+  // apply, which is where the unit loads q and r.
+  logic        exact_last;
+  logic        apply_last;
+  logic [39:0] offer_word;
+  logic [11:0] offer_m;
+  logic [11:0] offer_n;
+  logic [39:0] offer_q;
+  logic [11:0] offer_r;
+  logic [39:0] kept_word;
+  logic [11:0] kept_m;
+  logic [11:0] kept_n;
+  logic [39:0] kept_q;
+  logic [11:0] kept_r;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_word <= '0;
       start_m    <= '0;
       start_n    <= '0;
-      hand_word  <= '0;
-      hand_m     <= '0;
-      hand_n     <= '0;
-      hand_q     <= '0;
-      hand_r     <= '0;
+      exact_last <= 1'b0;
+      apply_last <= 1'b0;
+      offer_word <= '0;
+      offer_m    <= '0;
+      offer_n    <= '0;
+      offer_q    <= '0;
+      offer_r    <= '0;
     end else begin
       if (ratio_start) begin
         start_word <= ratio_word;
         start_m    <= ratio_m;
         start_n    <= ratio_n;
       end
-      if (cpll_apply && ratio_ready) begin
-        hand_word <= start_word;
-        hand_m    <= start_m;
-        hand_n    <= start_n;
-        hand_q    <= ratio_q;
-        hand_r    <= ratio_r;
-      end
+      exact_last <= xnco_exact;
+      apply_last <= cpll_apply;
+      offer_word <= start_word;
+      offer_m    <= start_m;
+      offer_n    <= start_n;
+      offer_q    <= ratio_q;
+      offer_r    <= ratio_r;
+    end
+  end
+
+  // result in use
+  logic        taken;
+  logic [39:0] hand_word;
+  logic [11:0] hand_m;
+  logic [11:0] hand_n;
+  logic [39:0] hand_q;
+  logic [11:0] hand_r;
+
+  assign taken = xnco_exact && (!exact_last || apply_last);
+  assign hand_word = taken ? offer_word : kept_word;
+  assign hand_m = taken ? offer_m : kept_m;
+  assign hand_n = taken ? offer_n : kept_n;
+  assign hand_q = taken ? offer_q : kept_q;
+  assign hand_r = taken ? offer_r : kept_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_word <= '0;
+      kept_m    <= '0;
+      kept_n    <= '0;
+      kept_q    <= '0;
+      kept_r    <= '0;
+    end else begin
+      kept_word <= hand_word;
+      kept_m    <= hand_m;
+      kept_n    <= hand_n;
+      kept_q    <= hand_q;
+      kept_r    <= hand_r;
     end
   end
 
   // expected phases and remainder one clock on
   logic [12:0] rem_sum;
   logic        rem_carry;
-  logic        exact_last;
   logic        run_last;
   logic [39:0] down_expect;
   logic [11:0] rem_expect;
@@ -105,7 +145,6 @@ module rbx_xnco_props (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exact_last  <= 1'b0;
       run_last    <= 1'b0;
       down_expect <= '0;
       rem_expect  <= '0;
@@ -118,7 +157,6 @@ module rbx_xnco_props (
       step_expect <= '0;
       acc_expect  <= '0;
     end else begin
-      exact_last  <= xnco_exact;
       run_last    <= 1'b1;
       down_expect <= xnco_phase + hand_q + {39'd0, rem_carry};
       rem_expect  <= rem_carry ? 12'(rem_sum - {1'b0, xnco_n}) : rem_sum[11:0];
