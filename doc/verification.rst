@@ -268,7 +268,7 @@ step of about 2^27 for a wide set far above 4^8 times the tracking set, because 
 step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
-average of about 58 from other jobs:
+average of 35 to 50 from other jobs:
 
 .. list-table::
    :header-rows: 1
@@ -277,12 +277,12 @@ average of about 58 from other jobs:
    * - Proof
      - Wall time
    * - ``xnco``, ``xnco_algebra``
-     - 3 s, 1 s
+     - 4 s, 1 s
    * - ``divu``, ``mul``
-     - 2 s, 4 s
+     - 3 s, 2 s
    * - ``rgen``
-     - 11 s
+     - 9 s
    * - ``cpll_seq``
-     - 10 s
+     - 12 s
    * - all nine proofs
-     - 2 min 45 s (2 min 4 s of CPU), of which ``fifo`` took 104 s
+     - 2 min 48 s (2 min 18 s of CPU), of which ``fifo`` took 100 s
