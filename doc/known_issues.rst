@@ -161,8 +161,8 @@ Weaknesses
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (4 quotient bits a clock with one pad bit, the operand split
        in halves) but not the full-width carries and the 13-step count. The one's-complement sign step is checked in
-       simulation only, because a full-width proof of it did not finish within two minutes. The proof shows that the relation holds whenever
-       ``xnco_exact`` is set, not that it is set again after a commit.
+       simulation only, because a full-width proof of it did not finish within two minutes. The proof shows that the
+       relation holds whenever ``xnco_exact`` is set, not that it is set again after a commit.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
