@@ -4,6 +4,11 @@
 # usage: dv/tests/run.sh [NAME...]     (no names: every test)
 # The command templates SIM_RUN, SIM_ELAB, VLT_BUILD and VLT_RUN come from
 # tools/flow.mk through make. Other settings come from the environment.
+#
+# Builds and runs share JOBS slots and start longest first, by the CPU times
+# in dv/tests/durations.tsv (or in the output folder, once measured there), so
+# that the last task to end is a short one. A run or build without a measured
+# time counts as long.
 set -u
 
 list=${TEST_LIST:-dv/tests/tests.list}
@@ -14,7 +19,10 @@ limit=${TEST_TIMEOUT:-600}
 build_limit=${BUILD_TIMEOUT:-2400}
 engines=${ENGINES:-sim vlt}
 results=${RESULTS:-}
+durations=${TEST_DURATIONS:-dv/tests/durations.tsv}
 self=$(realpath "$0")
+TIMEFORMAT='%R %U %S'
+export TIMEFORMAT
 for template in SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN; do
   [ -n "${!template:-}" ] || {
     echo "$template is not set: run this through make"
@@ -60,9 +68,10 @@ do_build() {
   export obj=$out/vlt/$(build_key "$filelist" "$top")
   mkdir -p "$obj"
   rm -f "$obj.ok"
-  if [ -f "$filelist" ] &&
-    timeout -k 10 "$build_limit" bash -c 'eval "exec $VLT_BUILD"' >"$obj.log" 2>&1 </dev/null; then
-    touch "$obj.ok"
+  rm -f "$obj.time"
+  if [ -f "$filelist" ]; then
+    { time timeout -k 10 "$build_limit" bash -c 'eval "exec $VLT_BUILD"' >"$obj.log" 2>&1 </dev/null; } 2>"$obj.time" &&
+      touch "$obj.ok"
   fi
 }
 
@@ -78,6 +87,7 @@ do_run() {
   export cache=$dir/sim-cache
   export covfile=$dir/vlt-coverage.dat
   [ "$engine" = vlt ] && rm -f "$covfile"
+  rm -f "$dir/$engine.time"
   export obj=$out/vlt/$(build_key "$filelist" "$top")
   : >"$log"
 
@@ -92,8 +102,8 @@ do_run() {
     reason="Verilator build failed, see $obj.log"
   else
     case $engine in
-      sim) timeout -k 10 "$limit" bash -c 'eval "exec $SIM_RUN"' >>"$log" 2>&1 </dev/null ;;
-      vlt) timeout -k 10 "$limit" bash -c 'eval "exec $VLT_RUN"' >>"$log" 2>&1 </dev/null ;;
+      sim) { time timeout -k 10 "$limit" bash -c 'eval "exec $SIM_RUN"' >>"$log" 2>&1 </dev/null; } 2>"$dir/$engine.time" ;;
+      vlt) { time timeout -k 10 "$limit" bash -c 'eval "exec $VLT_RUN"' >>"$log" 2>&1 </dev/null; } 2>"$dir/$engine.time" ;;
     esac
     status=$?
     if [ $status = 124 ]; then
@@ -128,6 +138,8 @@ case ${1:-} in
 esac
 
 mkdir -p "$out"
+RUNTIME_CACHE=${RUNTIME_CACHE:-$(realpath -m "$out/vlt/runtime")}
+export RUNTIME_CACHE
 tests=$(parse_list "$@")
 if grep -q '^BAD|' <<<"$tests"; then
   grep '^BAD|' <<<"$tests" | sed 's/^BAD|/malformed line in tests.list: /'
@@ -146,12 +158,6 @@ for name in $(cut -d'|' -f1 <<<"$tests"); do
   rm -f "$out/$name/"*.result
 done
 
-# Verilator builds, then every run
-if [[ " $engines " == *" vlt "* ]]; then
-  awk -F'|' -v all="$engines" '{ e = ($6 == "") ? all : $6; if (e ~ /vlt/) print $2 "|" $3 }' <<<"$tests" |
-    sort -u | tr '|' '\n' |
-    xargs -r -d '\n' -n 2 -P "$jobs" "$self" --build
-fi
 # engines of one test: the global list, narrowed by the line's engines= token
 test_engines() {
   local e
@@ -160,11 +166,83 @@ test_engines() {
   done
 }
 
+# CPU seconds of every build and run measured in $out: NAME ENGINE SECONDS
+measured_times() {
+  local file name engine
+  for file in "$out"/*/sim.time "$out"/*/vlt.time "$out"/vlt/*.time; do
+    [ -s "$file" ] || continue
+    case $file in
+      "$out"/vlt/*) name=$(basename "$file" .time) engine=build ;;
+      *) name=$(basename "$(dirname "$file")") engine=$(basename "$file" .time) ;;
+    esac
+    awk -v n="$name" -v e="$engine" 'NF == 3 { printf "%s\t%s\t%.0f\n", n, e, $2 + $3 }' "$file"
+  done
+}
+
+# measured times here take the place of the committed ones
+declare -A cost=()
+while IFS=$'\t' read -r name engine seconds; do
+  [ -n "$seconds" ] && cost["$name $engine"]=$seconds
+done < <(sed -e '/^#/d' "$durations" 2>/dev/null; measured_times)
+unknown_cost=900
+
+# One task a line, longest first: rank|kind|build it waits for|arguments. A build ranks with
+# the longest run that waits for it.
+declare -A build_rank=() build_args=()
 while IFS='|' read -r name filelist top dut seed teng plusargs; do
   for engine in $(test_engines "$teng"); do
-    printf '%s\n' "$engine" "$name" "$filelist" "$top" "$dut" "$seed" "$plusargs"
+    run_cost=${cost["$name $engine"]:-$unknown_cost}
+    key=-
+    if [ "$engine" = vlt ]; then
+      key=$(build_key "$filelist" "$top")
+      build_cost=${cost["$key build"]:-$unknown_cost}
+      [ "${build_rank[$key]:-0}" -ge $((build_cost + run_cost)) ] ||
+        build_rank[$key]=$((build_cost + run_cost))
+      build_args[$key]="$filelist|$top"
+    fi
+    printf '%s|run|%s|%s|%s|%s|%s|%s|%s|%s\n' "$run_cost" "$key" "$engine" "$name" "$filelist" \
+      "$top" "$dut" "$seed" "$plusargs"
   done
-done <<<"$tests" | xargs -d '\n' -n 7 -P "$jobs" "$self" --run
+done <<<"$tests" >"$out/tasks.txt"
+for key in "${!build_rank[@]}"; do
+  printf '%s|build|-|%s\n' "${build_rank[$key]}" "${build_args[$key]}"
+done >>"$out/tasks.txt"
+mapfile -t task_list < <(sort -t'|' -k1,1nr "$out/tasks.txt")
+
+declare -A built=() running=()
+state=()
+left=${#task_list[@]}
+while [ "$left" -gt 0 ]; do
+  # start the first ready task in rank order while a slot is free
+  while [ ${#running[@]} -lt "$jobs" ]; do
+    pick=""
+    for index in "${!task_list[@]}"; do
+      [ -z "${state[$index]:-}" ] || continue
+      IFS='|' read -r _ kind need _ <<<"${task_list[$index]}"
+      [ "$need" = - ] || [ -n "${built[$need]:-}" ] || continue
+      pick=$index
+      break
+    done
+    [ -n "$pick" ] || break
+    state[$pick]=running
+    IFS='|' read -r -a fields <<<"${task_list[$pick]}"
+    if [ "${fields[1]}" = build ]; then
+      "$self" --build "${fields[3]}" "${fields[4]}" &
+    else
+      "$self" --run "${fields[3]}" "${fields[4]}" "${fields[5]}" "${fields[6]}" "${fields[7]}" \
+        "${fields[8]}" "${fields[9]:-}" &
+    fi
+    running[$!]=$pick
+  done
+  [ ${#running[@]} -gt 0 ] || break
+  wait -n -p finished
+  index=${running[$finished]}
+  unset "running[$finished]"
+  state[$index]=done
+  left=$((left - 1))
+  IFS='|' read -r -a fields <<<"${task_list[$index]}"
+  [ "${fields[1]}" = build ] && built[$(build_key "${fields[3]}" "${fields[4]}")]=1
+done
 
 # report
 passed=0
@@ -194,6 +272,21 @@ while IFS='|' read -r name _ _ _ _ teng _; do
   echo "$line"
   [ -n "$results" ] && echo "$line" >>"$results"
 done <<<"$tests"
+
+# CPU time of this run's tasks, and every time measured in $out for the next run's order
+measured_times | sort >"$out/durations.tsv"
+awk -F'|' '$2 == "build" { print $4 "|" $5 } $2 == "run" { print $5 "|" $4 }' "$out/tasks.txt" |
+  while IFS='|' read -r a b; do
+    if [ "$b" = sim ] || [ "$b" = vlt ]; then
+      cat "$out/$a/$b.time" 2>/dev/null | awk -v k=run '{ print k, $2 + $3 }'
+    else
+      cat "$out/vlt/$(build_key "$a" "$b").time" 2>/dev/null | awk -v k=build '{ print k, $2 + $3 }'
+    fi
+  done | awk '{ cpu[$1] += $2; n[$1]++ }
+    END {
+      printf "CPU time: %d builds %.1f min, %d runs %.1f min, about %.0f min on two cores\n",
+        n["build"], cpu["build"] / 60, n["run"], cpu["run"] / 60, (cpu["build"] + cpu["run"]) / 120
+    }'
 
 [ $known_count -gt 0 ] && echo "$known_count known issues"
 echo "$passed passed, $failed failed"
