@@ -29,7 +29,7 @@ help:
 	@echo "make test-long     Verilator runs of the tests narrowed to the simulator, dv/tests/long.list (outside CI)"
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
-	@echo "make mutants-draw  UNITS='ddc agc' adds rows for units not drawn yet"
+	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
 	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
@@ -101,9 +101,12 @@ formal:
 	    cd dv/formal && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name)); } || status=1; \
 	done; exit $$status
 
+# Units and shared modules that mutants are drawn from. A draw only adds the rows that a unit
+# or file lacks, so drawing every unit again is safe.
+MUTANT_UNITS := acq agc cpll ddc dlmod meas racq rdll regs rgen tcd xnco cfg_active cordic divu fifo mul sincos
+
 mutants-draw:
-	@test -n "$(UNITS)" || { echo "give UNITS='unit ...'"; exit 1; }
-	dv/mutants/draw.sh $(UNITS)
+	dv/mutants/draw.sh $(or $(UNITS),$(MUTANT_UNITS))
 
 mutants-equiv:
 	@status=0; for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/waivers.tsv; grep -o '^M[0-9]*' dv/tests/known_issues.list); do \

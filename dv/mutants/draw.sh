@@ -1,24 +1,20 @@
 #!/usr/bin/env bash
 # Draw mutant lines for the named units and append them to mutants.tsv
 #
-# usage: dv/mutants/draw.sh UNIT...
-# A unit that already has rows is skipped, so later draws only add rows. The
-# draw is reproducible because shuf reads a byte stream seeded by the unit name.
+# usage: dv/mutants/draw.sh UNIT[:FILE]...
+# A unit is the RTL in rtl/units/rbx_UNIT.v and rtl/units/rbx_UNIT_*.v, or a shared module
+# rtl/common/rbx_UNIT.v. UNIT:FILE draws from that one file of the unit only. Every file drawn
+# from gets at least one row and the unit at least MUTANT_MIN rows, half of them in control
+# logic where the lines allow. Rows already in the table count, so a unit that has them gets
+# only the missing ones and later draws only add rows. The draw is reproducible because shuf
+# reads a byte stream seeded by the unit and file names.
 set -eu
 
 here=$(dirname "$0")
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 operators=$here/operators.txt
-
-# rows and control-logic rows of each unit's share of the 30
-share() {
-  case $1 in
-    ddc | acq | tcd) echo "3 2" ;;
-    agc | cpll | rdll) echo "3 1" ;;
-    xnco | racq | rgen | dlmod | meas | regs) echo "2 1" ;;
-    *) return 1 ;;
-  esac
-}
+minimum=${MUTANT_MIN:-6}
+control_pattern='(^|[^a-z_])(if|case|casez)[ (]|\?|state|_en([^a-z]|$)|_enable|_valid|_ack|_pending|_lock|_start|_done|_busy'
 
 # fixed byte stream for shuf --random-source
 stream() {
@@ -72,7 +68,7 @@ EOF
 
 # file, line and class of every code line that could carry a fault
 candidates() {
-  awk -v OFS='\t' '
+  PATTERN=$control_pattern awk -v OFS='\t' '
     /\t/ { next }
     {
       text = $0
@@ -84,59 +80,117 @@ candidates() {
     text ~ /^(wire|reg) / && text !~ / = / { next }
     text ~ /rst_n|^\/\*|^\*/ { next }
     {
-      class = text ~ /(^|[^a-z_])(if|case|casez)[ (]|\?|state|_en([^a-z]|$)|_enable|_valid|_ack|_pending|_lock|_start|_done|_busy/ ? "control" : "data"
+      class = text ~ ENVIRON["PATTERN"] ? "control" : "data"
       print FILENAME, FNR, class
     }' "$@"
 }
 
+# RTL files of a unit, generated constant tables left out
+unit_files() {
+  local file
+  for file in rtl/units/rbx_"$1".v rtl/units/rbx_"$1"_*.v rtl/common/rbx_"$1".v; do
+    [ -f "$file" ] && ! head -n 1 "$file" | grep -qiE '^// *generated' && echo "$file"
+  done
+  return 0
+}
+
+# every source file a file list names, through its -f lines
+expand_list() {
+  local item
+  [ -f "$1" ] || return 0
+  sed -e 's/#.*//' "$1" | while read -r item rest; do
+    case $item in
+      -f | -F) expand_list "$rest" ;;
+      +* | -* | "") ;;
+      *) echo "$item" ;;
+    esac
+  done
+}
+
+# The test named in a new row: a unit test of the unit or of a module in the file, else the first
+# unit test whose file list holds the file, else the first top-level test that does.
+first_test() {
+  local unit=$1 file=$2 name list dut pass modules
+  modules=$(grep -oE '^\s*module\s+[A-Za-z0-9_]+' "$file" | awk '{ print $2 }')
+  for pass in own unit top; do
+    while read -r name list dut; do
+      case $pass:$list in
+        top:dv/tb/*) ;;
+        top:* | *:dv/tb/*) continue ;;
+      esac
+      if [ $pass = own ]; then
+        [[ $name == "$unit" || $name == "$unit"_* ]] || grep -qxF "$dut" <<<"$modules" || continue
+      fi
+      if expand_list "$list" | grep -qxF "$file"; then
+        echo "$name"
+        return
+      fi
+    done < <(sed 's/#.*//' dv/tests/tests.list | awk 'NF >= 3 {
+      split($1, words, "_"); dut = "rbx_" words[1]
+      for (i = 4; i <= NF; i++) if ($i ~ /^dut=/) dut = substr($i, 5)
+      print $1, $2, dut }')
+  done
+  echo -
+}
+
+is_control() {
+  grep -qE "$control_pattern" <<<"$1"
+}
+
 [ $# -gt 0 ] || {
-  echo "usage: $0 UNIT..." >&2
+  echo "usage: $0 UNIT[:FILE]..." >&2
   exit 1
 }
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"
 next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 
-for unit in "$@"; do
-  read -r rows control < <(share "$unit") || {
-    echo "unknown unit $unit" >&2
+for arg in "$@"; do
+  unit=${arg%%:*}
+  only=""
+  [ "$arg" = "$unit" ] || only=${arg#*:}
+  files=$(unit_files "$unit")
+  [ -z "$only" ] || files=$(grep -E "/${only%.v}\.v\$" <<<"$files" || true)
+  [ -n "$files" ] || {
+    echo "$arg: no RTL files" >&2
     exit 1
   }
-  # A unit that has its share is skipped. One that lost rows because their lines are gone gets
-  # only the missing rows, control ones first where its control share is short.
-  read -r have have_control < <(awk -F'\t' -v u="$unit" '
-    $2 == u {
-      n++
-      if ($5 ~ /(^|[^a-z_])(if|case|casez)[ (]|\?|state|_en([^a-z]|$)|_enable|_valid|_ack|_pending|_lock|_start|_done|_busy/) c++
-    }
-    END { print n + 0, c + 0 }' "$table")
-  if [ "$have" -ge "$rows" ]; then
-    echo "$unit: already drawn, skipped"
+
+  # rows the unit has, in all and in control logic
+  have=$(awk -F'\t' -v u="$unit" '$2 == u' "$table" | wc -l)
+  have_control=0
+  while IFS=$'\t' read -r _ _ _ _ old _; do
+    ! is_control "$old" || have_control=$((have_control + 1))
+  done < <(awk -F'\t' -v u="$unit" '$2 == u' "$table")
+
+  # Each file of the unit gets its part of the minimum, rounded up. The rows missing from each
+  # file drawn from are taken in turns, so that the control rows spread over the files.
+  all_files=$(unit_files "$unit" | wc -l)
+  part=$(((minimum + all_files - 1) / all_files))
+  plan=$(while read -r file; do
+    rows=$(awk -F'\t' -v f="$file" '$3 == f' "$table" | wc -l)
+    for ((i = rows; i < part; i++)); do
+      printf '%s\t%s\n' "$i" "$file"
+    done
+  done < <(shuf --random-source=<(stream "$unit:files") <<<"$files") |
+    sort -s -t$'\t' -k1,1n | cut -f2)
+  want=$(grep -c . <<<"$plan" || true)
+  if [ "$want" -eq 0 ]; then
+    echo "$arg: already drawn, skipped"
     continue
   fi
-  rows=$((rows - have))
-  control=$((control > have_control ? control - have_control : 0))
-  [ $control -le $rows ] || control=$rows
-  # generated constant tables are left out
-  files=$(for file in rtl/units/rbx_"$unit".v rtl/units/rbx_"$unit"_*.v; do
-    [ -f "$file" ] && ! head -n 1 "$file" | grep -qiE '^// *generated' && echo "$file"
-  done || true)
-  [ -n "$files" ] || {
-    echo "$unit: no RTL files in rtl/units" >&2
-    exit 1
-  }
-  test_name=$(sed 's/#.*//' dv/tests/tests.list 2>/dev/null |
-    awk -v u="$unit" '$1 ~ "^(rbx_)?" u "(_|$)" { print $1; exit }')
-  all=$(candidates $files)
+  control=$(((have + want + 1) / 2 - have_control))
+  [ $control -ge 0 ] || control=0
 
   drawn=0
-  for class in control data; do
-    want=$control
-    [ $class = data ] && want=$((rows - drawn))
-    # fall back to the other class when one runs out
-    for pool in "$class" any; do
-      [ $want -gt 0 ] || break
-      while IFS=$'\t' read -r file line _; do
-        [ $want -gt 0 ] || break
+  left=$want
+  while read -r file; do
+    class=data
+    [ $((2 * control)) -lt "$left" ] || class=control
+    left=$((left - 1))
+    done_row=0
+    # fall back to the other class when one runs out in this file
+    for pool in $class any; do
+      while IFS=$'\t' read -r _ line line_class; do
         if awk -F'\t' -v f="$file" -v l="$line" '$3 == f && $4 == l { found = 1 } END { exit !found }' "$table"; then
           continue
         fi
@@ -149,14 +203,18 @@ for unit in "$@"; do
         op=$(shuf -n 1 --random-source=<(stream "$unit:$file:$line") <<<"$ops")
         new=$(mutate apply "$op" "$text")
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" \
-          "$text" "$new" "${test_name:--}" >>"$table"
-        echo "M$(printf %02d "$next_id") $unit $file:$line $op"
+          "$text" "$new" "$(first_test "$unit" "$file")" >>"$table"
+        echo "M$(printf %02d "$next_id") $unit $file:$line $line_class $op"
         next_id=$((next_id + 1))
-        want=$((want - 1))
+        [ "$line_class" != control ] || control=$((control - 1))
         drawn=$((drawn + 1))
-      done < <(awk -F'\t' -v c="$pool" 'c == "any" || $3 == c' <<<"$all" |
-        shuf --random-source=<(stream "$unit:$pool"))
+        done_row=1
+        break
+      done < <(candidates "$file" | awk -F'\t' -v c="$pool" 'c == "any" || $3 == c' |
+        shuf --random-source=<(stream "$unit:$file:$pool"))
+      [ $done_row = 0 ] || break
     done
-  done
-  [ $drawn = "$rows" ] || echo "$unit: only $drawn of $rows lines could be drawn" >&2
+    [ $done_row = 1 ] || echo "$unit: no line left to draw in $file" >&2
+  done <<<"$plan"
+  [ "$drawn" = "$want" ] || echo "$unit: only $drawn of $want rows could be drawn" >&2
 done
