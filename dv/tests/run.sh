@@ -20,6 +20,7 @@ build_limit=${BUILD_TIMEOUT:-2400}
 engines=${ENGINES:-sim vlt}
 results=${RESULTS:-}
 durations=${TEST_DURATIONS:-dv/tests/durations.tsv}
+shared=${VLT_SHARED:-dv/tests/vlt_builds.list}
 self=$(realpath "$0")
 TIMEFORMAT='%R %U %S'
 export TIMEFORMAT
@@ -30,10 +31,19 @@ for template in SIM_RUN SIM_ELAB VLT_BUILD VLT_RUN; do
   }
 done
 
-# name|filelist|top|dut|seed|engines|plusargs for each wanted test (engines=sim,vlt on a line
-# narrows the engines for that test; an engine left out there is reported in the summary)
+# name|filelist|top|dut|seed|engines|plusargs|long for each wanted test. engines=sim,vlt on a
+# line narrows the engines for that test, and long=vlt moves the runs in those engines out of
+# make test into make test-long (TEST_MODE=long), outside CI. An engine left out is reported in
+# the summary.
 parse_list() {
-  sed -e 's/#.*//' "$list" | awk -v want=" $* " '
+  sed -e 's/#.*//' "$list" | TEST_MODE=${TEST_MODE:-} awk -v want=" $* " '
+    function minus(a, b,   n, i, parts, out) {
+      n = split(a, parts, ",")
+      out = ""
+      for (i = 1; i <= n; i++)
+        if (index("," b ",", "," parts[i] ",") == 0) out = out (out == "" ? "" : ",") parts[i]
+      return out
+    }
     NF == 0 { next }
     NF < 3 { print "BAD|" $0; next }
     want != "  " && index(want, " " $1 " ") == 0 { next }
@@ -42,14 +52,22 @@ parse_list() {
       dut = "rbx_" words[1]
       seed = 0
       engines = ""
+      long = ""
       plusargs = ""
       for (i = 4; i <= NF; i++) {
         if ($i ~ /^dut=/) dut = substr($i, 5)
         else if ($i ~ /^seed=/) seed = substr($i, 6)
         else if ($i ~ /^engines=/) engines = substr($i, 9)
+        else if ($i ~ /^long=/) long = substr($i, 6)
         else plusargs = plusargs " " $i
       }
-      print $1 "|" $2 "|" $3 "|" dut "|" seed "|" engines "|" plusargs
+      if (long != "") {
+        all = engines == "" ? "sim,vlt" : engines
+        if (ENVIRON["TEST_MODE"] == "long") engines = minus(all, minus(all, long))
+        else engines = minus(all, long)
+        if (engines == "") next
+      } else if (ENVIRON["TEST_MODE"] == "long") next
+      print $1 "|" $2 "|" $3 "|" dut "|" seed "|" engines "|" plusargs "|" long
     }'
 }
 
@@ -59,7 +77,35 @@ name_seed() {
 }
 
 build_key() {
-  printf '%s.%s' "$1" "$2" | tr -c 'A-Za-z0-9_.\n' '_'
+  printf '%s.%s' "${1#"$out/vlt/"}" "$2" | tr -c 'A-Za-z0-9_.\n' '_'
+}
+
+# File list of the Verilator build of a test's file list. The lists on one line of
+# dv/tests/vlt_builds.list share one build from the union of their lines, which
+# write_shared_lists puts in $out/vlt.
+vlt_list() {
+  local name
+  name=$(awk -v l="$1" '!/^#/ { for (i = 2; i <= NF; i++) if ($i == l) { print $1; exit } }' "$shared" 2>/dev/null)
+  if [ -n "$name" ]; then
+    printf '%s' "$out/vlt/$name.f"
+  else
+    printf '%s' "$1"
+  fi
+}
+
+write_shared_lists() {
+  local name lists
+  mkdir -p "$out/vlt"
+  sed -e 's/#.*//' "$shared" 2>/dev/null | while read -r name lists; do
+    [ -n "$lists" ] || continue
+    # shellcheck disable=SC2086
+    sed -e 's/#.*//' -e '/^[[:space:]]*$/d' $lists | awk '!seen[$0]++' >"$out/vlt/$name.f.new"
+    if cmp -s "$out/vlt/$name.f.new" "$out/vlt/$name.f"; then
+      rm "$out/vlt/$name.f.new"
+    else
+      mv "$out/vlt/$name.f.new" "$out/vlt/$name.f"
+    fi
+  done
 }
 
 # one Verilator build per file list and top
@@ -88,7 +134,7 @@ do_run() {
   export covfile=$dir/vlt-coverage.dat
   [ "$engine" = vlt ] && rm -f "$covfile"
   rm -f "$dir/$engine.time"
-  export obj=$out/vlt/$(build_key "$filelist" "$top")
+  export obj=$out/vlt/$(build_key "$(vlt_list "$filelist")" "$top")
   : >"$log"
 
   if [ ! -f "$filelist" ]; then
@@ -148,7 +194,10 @@ if grep -q '^BAD|' <<<"$tests"; then
 else
   bad=0
 fi
-if [ -z "$tests" ]; then
+if [ -z "$tests" ] && [ -n "${ALLOW_EMPTY:-}" ]; then
+  echo "no tests to run in $list"
+  exit "$bad"
+elif [ -z "$tests" ]; then
   echo "no tests to run"
   [ -n "$results" ] && echo "FAIL   no tests in $list" >>"$results"
   echo "0 passed, 1 failed"
@@ -179,6 +228,8 @@ measured_times() {
   done
 }
 
+write_shared_lists
+
 # measured times here take the place of the committed ones
 declare -A cost=()
 while IFS=$'\t' read -r name engine seconds; do
@@ -189,16 +240,17 @@ unknown_cost=900
 # One task a line, longest first: rank|kind|build it waits for|arguments. A build ranks with
 # the longest run that waits for it.
 declare -A build_rank=() build_args=()
-while IFS='|' read -r name filelist top dut seed teng plusargs; do
+while IFS='|' read -r name filelist top dut seed teng plusargs _; do
   for engine in $(test_engines "$teng"); do
     run_cost=${cost["$name $engine"]:-$unknown_cost}
     key=-
     if [ "$engine" = vlt ]; then
-      key=$(build_key "$filelist" "$top")
+      list=$(vlt_list "$filelist")
+      key=$(build_key "$list" "$top")
       build_cost=${cost["$key build"]:-$unknown_cost}
       [ "${build_rank[$key]:-0}" -ge $((build_cost + run_cost)) ] ||
         build_rank[$key]=$((build_cost + run_cost))
-      build_args[$key]="$filelist|$top"
+      build_args[$key]="$list|$top"
     fi
     printf '%s|run|%s|%s|%s|%s|%s|%s|%s|%s\n' "$run_cost" "$key" "$engine" "$name" "$filelist" \
       "$top" "$dut" "$seed" "$plusargs"
@@ -248,7 +300,7 @@ done
 passed=0
 failed=$bad
 known_count=0
-while IFS='|' read -r name _ _ _ _ teng _; do
+while IFS='|' read -r name _ _ _ _ teng _ long; do
   fails=""
   for engine in $(test_engines "$teng"); do
     result=$(cat "$out/$name/$engine.result" 2>/dev/null || echo "FAIL $engine: no result")
@@ -260,7 +312,11 @@ while IFS='|' read -r name _ _ _ _ teng _; do
   if [ -z "$fails" ]; then
     passed=$((passed + 1))
     line="PASS   $name"
-    [ -n "$teng" ] && line="$line (engines: $teng only)"
+    if [ -n "$long" ] && [ "${TEST_MODE:-}" != long ]; then
+      line="$line (engines: $teng here, $long in make test-long)"
+    elif [ -n "$teng" ]; then
+      line="$line (engines: $teng only)"
+    fi
     [ -n "$listed" ] && line="$line (listed as a known issue, now passes)"
   elif [ -n "$listed" ]; then
     known_count=$((known_count + 1))
