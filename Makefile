@@ -17,7 +17,7 @@ include tools/flow.mk
 
 export JOBS TEST_TIMEOUT
 
-.PHONY: help ci check-tools lint elab test test-long coverage mutants formal mutants-draw mutants-equiv bench-cpll bench-tcd model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal mutants-draw mutants-equiv bench-cpll bench-tcd model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -25,8 +25,9 @@ help:
 	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS))"
 	@echo "make elab          synthesis lint of each build"
 	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
-	@echo "make mutants       dv/mutants/mutants.tsv against the catching tests"
-	@echo "make test-long     Verilator runs of the tests narrowed to the simulator, dv/tests/long.list (outside CI)"
+	@echo "make mutants       the rows of dv/mutants/ci.list against the tests that their rows name"
+	@echo "make mutants-full  every mutant against its unit's tests and the top-level tests (outside CI)"
+	@echo "make test-long     the runs that tests.list moves out of CI (long=) and dv/tests/long.list (outside CI)"
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
 	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
@@ -81,10 +82,20 @@ mutants:
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/mutants.txt
 	@MUTANT_OUT=$(BUILD_DIR)/mutants RESULTS=$(RESULTS)/mutants.txt dv/mutants/run.sh $(MUTANTS)
 
+# every row against its unit's tests and the top-level tests of its builds (outside CI)
+mutants-full:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/mutants-full.txt
+	@MUTANT_MODE=full MUTANT_OUT=$(BUILD_DIR)/mutants-full RESULTS=$(RESULTS)/mutants-full.txt \
+	  dv/mutants/run.sh $(MUTANTS)
+
+# The runs that tests.list moves out of CI with long=ENGINES, and the lines of long.list
 test-long:
-	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test-long.txt
-	@TEST_LIST=dv/tests/long.list TEST_OUT=$(BUILD_DIR)/test-long RESULTS=$(RESULTS)/test-long.txt \
-	  TEST_TIMEOUT=7200 dv/tests/run.sh $(TESTS)
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test-long.txt; status=0; \
+	for list in dv/tests/tests.list dv/tests/long.list; do \
+	  TEST_MODE=$$([ $$list = dv/tests/tests.list ] && echo long) TEST_LIST=$$list ALLOW_EMPTY=1 \
+	    TEST_OUT=$(BUILD_DIR)/test-long RESULTS=$(RESULTS)/test-long.txt TEST_TIMEOUT=7200 \
+	    dv/tests/run.sh $(TESTS) || status=1; \
+	done; exit $$status
 
 coverage:
 	@rm -f $(RESULTS)/coverage.txt; mkdir -p $(RESULTS) $(BUILD_DIR)/coverage

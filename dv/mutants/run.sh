@@ -1,22 +1,29 @@
 #!/usr/bin/env bash
-# Apply each row of dv/mutants/mutants.tsv to a copy of rtl/ and run its test
+# Apply rows of dv/mutants/mutants.tsv to a copy of rtl/ and run their tests in the simulator
 #
-# usage: dv/mutants/run.sh [ID...]     (no ids: every row)
+# usage: dv/mutants/run.sh [ID...]     (no ids: the rows in dv/mutants/ci.list)
+# Each row runs against the test it names. With MUTANT_MODE=full (no ids: every row) it runs
+# instead against the unit tests whose file list holds its file and then the top-level tests of
+# every build that holds it, shortest first, until one of them kills it.
 set -u
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+ci_rows=${MUTANT_CI:-dv/mutants/ci.list}
 known=${KNOWN_LIST:-dv/tests/known_issues.list}
+durations=${TEST_DURATIONS:-dv/tests/durations.tsv}
+mode=${MUTANT_MODE:-ci}
 out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 jobs=${JOBS:-$(nproc)}
 results=${RESULTS:-}
 root=$(pwd)
 self=$(realpath "$0")
 
-# one mutant: writes its verdict to $out/ID.result
+# one mutant: writes its verdict to $out/ID.result. TESTS is one test or several, run in turn
+# until one kills the mutant. A build error or a wall-clock time-out is no kill.
 one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local work=$out/$id verdict
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
+  local work=$out/$id verdict="" test result timed_out=""
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$work/rtl"
@@ -41,19 +48,68 @@ one() {
     verdict="NOT_FOUND old text at $file:$line"
   else
     mv "$work/mutated" "$work/$file"
-    (cd "$work" && ENGINES=sim CHECK_BUILD=1 JOBS=1 TEST_OUT="$work/test" \
-      RESULTS="" "$root/dv/tests/run.sh" "$test") >"$work/run.log" 2>&1
-    if grep -qE "^PASS   $test( |\$)" "$work/run.log"; then
+    for test in $tests; do
+      (cd "$work" && ENGINES=sim CHECK_BUILD=1 JOBS=1 TEST_OUT="$work/test" \
+        RESULTS="" "$root/dv/tests/run.sh" "$test") >>"$work/run.log" 2>&1
+      result=$(cat "$work/test/$test/sim.result" 2>/dev/null)
+      if grep -qE "^PASS   $test( |\$)" "$work/run.log"; then
+        continue
+      elif grep -q "BUILD_ERROR" <<<"$result"; then
+        verdict=BUILD_ERROR
+      elif grep -q "timed out" <<<"$result"; then
+        timed_out="$timed_out $test"
+        continue
+      elif grep -q "^FAIL   $test:" "$work/run.log"; then
+        verdict="KILLED by $test"
+      else
+        verdict="NOT_RUN test $test, see $work/run.log"
+      fi
+      break
+    done
+    if [ -z "$verdict" ] && [ -n "$timed_out" ]; then
+      verdict="TIMED_OUT in${timed_out}, no kill"
+    elif [ -z "$verdict" ]; then
       verdict=SURVIVED
-    elif grep -q "BUILD_ERROR" "$work/test/$test/sim.result" 2>/dev/null; then
-      verdict=BUILD_ERROR
-    elif grep -q "^FAIL   $test:" "$work/run.log"; then
-      verdict=KILLED
-    else
-      verdict="NOT_RUN test $test, see $work/run.log"
     fi
   fi
   echo "$verdict" >"$out/$id.result"
+}
+
+# every source file a file list names, through its -f lines
+expand_list() {
+  local item rest
+  [ -f "$1" ] || return 0
+  sed -e 's/#.*//' "$1" | while read -r item rest; do
+    case $item in
+      -f | -F) expand_list "$rest" ;;
+      +* | -* | "") ;;
+      *) echo "$item" ;;
+    esac
+  done
+}
+
+# The tests of the full campaign for one file of a unit: the unit's own tests, the other unit
+# tests whose file list holds the file, then the top-level tests whose file list holds it, each
+# group shortest first by its simulator time.
+campaign_tests() {
+  local file=$1 unit=$2 modules
+  modules=" $(grep -oE '^\s*module\s+[A-Za-z0-9_]+' "$file" | awk '{ print $2 }' | tr '\n' ' ') "
+  sed 's/#.*//' dv/tests/tests.list | awk 'NF >= 3 {
+      split($1, words, "_"); dut = "rbx_" words[1]
+      for (i = 4; i <= NF; i++) if ($i ~ /^dut=/) dut = substr($i, 5)
+      print $1, $2, dut }' |
+    while read -r name list dut; do
+      grep -qxF "$file" "$lists/$(tr '/' '_' <<<"$list")" || continue
+      case $list in
+        dv/tb/*) group=2 ;;
+        *) group=1 ;;
+      esac
+      if [ $group = 1 ] && { [[ $name == "$unit" || $name == "$unit"_* ]] || [[ $modules == *" $dut "* ]]; }; then
+        group=0
+      fi
+      seconds=$(awk -v n="$name" '$1 == n && $2 == "sim" { print $3; exit }' "$durations" 2>/dev/null)
+      echo "$group ${seconds:-600} $name"
+    done | sort -k1,1n -k2,2n -k3,3 | awk '{ printf "%s ", $3 }'
 }
 
 if [ "${1:-}" = --one ]; then
@@ -63,10 +119,27 @@ if [ "${1:-}" = --one ]; then
 fi
 
 mkdir -p "$out"
-rows=$(awk -F'\t' -v want=" $* " '
+want=" $* "
+if [ $# = 0 ] && [ "$mode" != full ]; then
+  want=" $(sed -e 's/#.*//' "$ci_rows" 2>/dev/null | tr -s ' \n' ' ') "
+fi
+rows=$(awk -F'\t' -v want="$want" '
   /^#/ || NF == 0 || $1 == "id" { next }
   want != "  " && index(want, " " $1 " ") == 0 { next }
   { print }' "$table")
+
+# the full campaign's tests for each row, from the file lists of tests.list
+if [ "$mode" = full ]; then
+  lists=$out/lists
+  mkdir -p "$lists"
+  for list in $(sed 's/#.*//' dv/tests/tests.list | awk 'NF >= 3 { print $2 }' | sort -u); do
+    expand_list "$list" >"$lists/$(tr '/' '_' <<<"$list")"
+  done
+  rows=$(while IFS=$'\t' read -r id unit file line old new test; do
+    tests=$(campaign_tests "$file" "$unit")
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "${tests:-$test}"
+  done <<<"$rows")
+fi
 if [ -z "$rows" ]; then
   echo "no mutants in $table"
   echo "0 passed, 0 failed"
@@ -90,7 +163,7 @@ awk -F'\t' '{ printf "%s\n%s\n%s\n%s\n%s\n%s\n", $1, $3, $4, $5, $6, $7 }' <<<"$
 while IFS=$'\t' read -r id unit file line old new test; do
   verdict=$(cat "$out/$id.result" 2>/dev/null || echo "NOT_RUN")
   case $verdict in
-    KILLED)
+    KILLED*)
       passed=$((passed + 1))
       status=PASS
       ;;
@@ -113,10 +186,34 @@ while IFS=$'\t' read -r id unit file line old new test; do
       status=FAIL
       ;;
   esac
+  [ "$mode" != full ] || test="$(wc -w <<<"$test") tests"
   report=$(printf '%-6s %s %s %s:%s %s: %s' "$status" "$id" "$unit" "$file" "$line" "$test" "$verdict")
   echo "$report"
   [ -n "$results" ] && echo "$report" >>"$results"
 done <<<"$rows"
+
+# killed, survived and equivalent rows of each unit. A row with a proof in dv/mutants/equiv
+# counts as equivalent whatever its run gave.
+while IFS=$'\t' read -r id unit _; do
+  verdict=$(cat "$out/$id.result" 2>/dev/null || echo NOT_RUN)
+  if [ -f "dv/mutants/equiv/$id.eqy" ]; then
+    echo "$unit equivalent"
+  else
+    echo "$unit ${verdict%% *}"
+  fi
+done <<<"$rows" | awk '
+  { unit[$1] = 1; count[$1, $2]++ }
+  END {
+    printf "%-12s %7s %9s %11s %6s\n", "unit", "killed", "survived", "equivalent", "other"
+    for (u in unit) {
+      other = 0
+      for (key in count) {
+        split(key, part, SUBSEP)
+        if (part[1] == u && part[2] != "KILLED" && part[2] != "SURVIVED" && part[2] != "equivalent") other += count[key]
+      }
+      printf "%-12s %7d %9d %11d %6d\n", u, count[u, "KILLED"], count[u, "SURVIVED"], count[u, "equivalent"], other
+    }
+  }' | (read -r header; echo "$header"; sort) | tee "$out/units.txt"
 
 [ $known_count -gt 0 ] && echo "$known_count survivors waived or listed as known issues"
 echo "$passed passed, $failed failed"
