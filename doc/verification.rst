@@ -56,9 +56,12 @@ The same copying makes a task that many tests call expensive. The register acces
 ``rng_measure_delay`` therefore hand their arguments to a process of their own and wait for it, so their
 bodies are compiled once. A group that adds a heavy task shared by several of its tests can do the same.
 
-Built this way with line and branch coverage, at four jobs and two builds at a time on an eight-core machine
-with a load average between 20 and 27, the base build took 7.6 minutes, the acquisition build 8.3 minutes and
-the ranging build 5.4 minutes. Each build is meant to stay within ten minutes at four jobs.
+Most of a top-level build is the design and the testbench, not the tests. In Verilator the groups of one RTL
+build therefore share one build, compiled from the union of their file lists, as ``dv/tests/vlt_builds.list``
+says: one for the five regenerative groups and one for the two command-receiver groups. The simulator still runs
+each group from its own list, because it seeds the random state of each process in the order of declaration, so
+a shared list would change the stimulus of every test. A new group joins the shared build of its RTL build by a
+name on that line.
 
 Test plan
 ---------
@@ -136,16 +139,80 @@ Test plan
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, and the output-stage checker bound in every telecommand test
 
-A line of ``dv/tests/tests.list`` narrowed to ``engines=sim`` takes too long in Verilator for the test budget. Its
-Verilator run is in ``dv/tests/long.list`` and runs with ``make test-long``, outside CI.
+CI and its time budget
+----------------------
+
+CI runs ``make ci`` on a fresh clone (``.ci/run``). It must end within the specification's 120 minutes on a machine
+with two cores, and we keep it under 90 minutes there, with the same checks as on a larger machine. ``make test``
+takes most of that time, and there the Verilator runs of the top-level tests cost most, because Verilator runs the
+top-level testbench about four to seven times slower than the simulator (``lock_track_0``: 58 CPU seconds against
+16, telecommand tests about 20,000 clocks a second against 150,000).
+
+``dv/tests/run.sh`` keeps the two cores busy to the end. Verilator builds and the runs of both engines share one
+pool of ``JOBS`` slots (the number of cores), and each task starts as soon as a slot is free and its build is done,
+longest first by the CPU times in ``dv/tests/durations.tsv``, so that the last task to end is a short one. A
+build ranks with the longest run that waits for it. A test or build without a time there counts as long and
+starts early. Every run writes its time next to its log and the runner collects them in
+``build/test/durations.tsv``, which is copied over the committed table when tests are added. At the end
+``make test`` prints the CPU minutes of its builds and runs and their half, the wall time that two cores need at
+least.
+
+The builds are made cheaper in three ways. The generated C++ is compiled at ``-O1`` instead of Verilator's
+``-Os``, which took a fifth less CPU time on the base group (155 against 197 s) and ran as fast, with the same
+coverage file. Verilator's runtime library, about 25 CPU seconds a build, is compiled once a run and copied into
+every build (``dv/tests/runtime_cache.sh``). The top-level groups of one RTL build share a build (see above):
+the five regenerative groups built together took 501 CPU seconds, where the design and testbench alone take
+about 140 in each separate build.
+
+A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
+(``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
+CI. A test added to CI must leave ``make test`` within about 120 CPU minutes, so that coverage, the proofs, the CI
+mutants and the model check fit in the rest. The runs that stay out of CI are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - Reason
+   * - Verilator runs of ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_ber_32k``, ``tcd_bench_ber``, ``tcd_bench_ebn0``,
+       ``tc_32k_64k``, ``tc_1k_16k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``, ``lock_noise_alone``,
+       ``review_narrow_reacq``, ``meas_code_p60k``, ``regen_coh_switch``
+     - Each would take a large part of the time budget in Verilator.
+   * - Verilator runs of ``lock_track_m100k``, ``lock_track_0``, ``lock_track_p100k``, ``acq_lock_0``,
+       ``acq_lock_p100k``, ``acq_lock_m100k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``, ``rng_delay_p100k_2m``,
+       ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``, ``transp_delay_p200k_2m``,
+       ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
+       ``transp_delay_p200k_tone``
+     - Inner points of a sweep, and the slowest chip rate. CI runs every point in the simulator and the Doppler end
+       points in Verilator. ``make coverage`` checks in every CI run that the Verilator runs left in CI reach the
+       coverage target.
+   * - Verilator runs of ``phase_err_short`` and ``rng_jitter_top``
+     - Measurements of 1.5 to 8.6 M clocks that the simulator makes in CI at a fraction of the cost.
+   * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
+       ``tc_reset_core``
+     - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
+       telecommand tests run the same unit in Verilator.
+   * - ``make mutants-full``
+     - Every mutant against all its tests, up to several hours. CI runs the rows of ``dv/mutants/ci.list``.
+   * - ``make bench-cpll``, ``make bench-tcd``, the full-length lists of the benches
+     - Full-length statistics, hours of simulation.
+   * - ``make mutants-equiv``, ``make synth``
+     - Equivalence proofs of the waived mutants, and synthesis of each build.
 
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` from the RTL of each unit once its own tests pass, with the
-fault picked from the operators in ``dv/mutants/operators.txt``. Each row names the test that must catch it. ``make mutants``
-applies every row to a copy of ``rtl/`` and runs that test. A survivor either gets a stronger test or is proved equivalent by
-eqy (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
+fault picked from the operators in ``dv/mutants/operators.txt``. ``make mutants-draw`` draws with ``dv/mutants/draw.sh``:
+every file of a unit gets at least its share of six rows, half of the unit's rows fall on control lines where the file
+allows, and a unit's rows that are already in the table count, so a later draw only adds rows. Each row names the test
+that must catch it. A mutant is applied to a copy of ``rtl/`` and run in the simulator. ``make mutants`` runs the rows of
+``dv/mutants/ci.list`` against their named tests in CI. ``make mutants-full`` runs every row against the unit tests whose
+file list holds its file, its own unit's tests first, and then against the top-level tests of every build that holds the
+file, shortest first, until one kills it, and prints killed, survived and equivalent rows per unit. A build error or a
+wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
+(``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
 Coverage
 --------
