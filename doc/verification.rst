@@ -151,8 +151,8 @@ top-level testbench about four to seven times slower than the simulator (``lock_
 ``dv/tests/run.sh`` keeps the two cores busy to the end. Verilator builds and the runs of both engines share one
 pool of ``JOBS`` slots (the number of cores), and each task starts as soon as a slot is free and its build is done,
 longest first by the CPU times in ``dv/tests/durations.tsv``, so that the last task to end is a short one. A
-build ranks with the longest run that waits for it. A test or build without a time there counts as long and
-starts early. Every run writes its time next to its log and the runner collects them in
+build ranks with the longest run that waits for it. A test or build without a time there gets a guess by its
+kind (a top-level Verilator run 300 s, a top-level build 600 s), so a new top-level test starts early. Every run writes its time next to its log and the runner collects them in
 ``build/test/durations.tsv``, which is copied over the committed table when tests are added. At the end
 ``make test`` prints the CPU minutes of its builds and runs and their half, the wall time that two cores need at
 least.

@@ -8,7 +8,7 @@
 # Builds and runs share JOBS slots and start longest first, by the CPU times
 # in dv/tests/durations.tsv (or in the output folder, once measured there), so
 # that the last task to end is a short one. A run or build without a measured
-# time counts as long.
+# time gets a guess by its kind.
 set -u
 
 list=${TEST_LIST:-dv/tests/tests.list}
@@ -235,19 +235,31 @@ declare -A cost=()
 while IFS=$'\t' read -r name engine seconds; do
   [ -n "$seconds" ] && cost["$name $engine"]=$seconds
 done < <(sed -e '/^#/d' "$durations" 2>/dev/null; measured_times)
-unknown_cost=900
+
+# A run or build without a measured time gets a guess by its kind: top-level work is long, and
+# Verilator runs it several times slower than the simulator.
+guess() {
+  case $1:$2 in
+    build:*/vlt/* | build:dv/tb/*) echo 600 ;;
+    build:*) echo 60 ;;
+    vlt:dv/tb/*) echo 300 ;;
+    sim:dv/tb/*) echo 60 ;;
+    vlt:*) echo 60 ;;
+    *) echo 20 ;;
+  esac
+}
 
 # One task a line, longest first: rank|kind|build it waits for|arguments. A build ranks with
 # the longest run that waits for it.
 declare -A build_rank=() build_args=()
 while IFS='|' read -r name filelist top dut seed teng plusargs _; do
   for engine in $(test_engines "$teng"); do
-    run_cost=${cost["$name $engine"]:-$unknown_cost}
+    run_cost=${cost["$name $engine"]:-$(guess "$engine" "$filelist")}
     key=-
     if [ "$engine" = vlt ]; then
       list=$(vlt_list "$filelist")
       key=$(build_key "$list" "$top")
-      build_cost=${cost["$key build"]:-$unknown_cost}
+      build_cost=${cost["$key build"]:-$(guess build "$list")}
       [ "${build_rank[$key]:-0}" -ge $((build_cost + run_cost)) ] ||
         build_rank[$key]=$((build_cost + run_cost))
       build_args[$key]="$list|$top"
