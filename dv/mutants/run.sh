@@ -156,8 +156,13 @@ if [ "$(printf '%s' "$waived" | grep -c .)" -gt 2 ]; then
   failed=1
 fi
 
+# rows whose first test is longest start first, so that the last to end is a short one
 rm -f "$out"/*.result
-awk -F'\t' '{ printf "%s\n%s\n%s\n%s\n%s\n%s\n", $1, $3, $4, $5, $6, $7 }' <<<"$rows" |
+while IFS=$'\t' read -r id _ file line old new tests; do
+  seconds=$(awk -v n="${tests%% *}" '$1 == n && $2 == "sim" { print $3; exit }' "$durations" 2>/dev/null)
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "${seconds:-600}" "$id" "$file" "$line" "$old" "$new" "$tests"
+done <<<"$rows" | sort -t$'\t' -k1,1nr |
+  awk -F'\t' '{ printf "%s\n%s\n%s\n%s\n%s\n%s\n", $2, $3, $4, $5, $6, $7 }' |
   xargs -d '\n' -n 6 -P "$jobs" "$self" --one
 
 while IFS=$'\t' read -r id unit file line old new test; do
