@@ -57,9 +57,28 @@ module rbx_tc_sink #(
     ref_start.push_back(start_clock);
   endtask
 
+  // Bits that overlap an outage of the uplink are left unchecked too. An open outage ends at the
+  // largest clock until it is closed.
+  longint ref_gap_start[$];
+  longint ref_gap_end[$];
+
+  task automatic gap_open(input longint clock);
+    ref_gap_start.push_back(clock);
+    ref_gap_end.push_back(64'h7FFF_FFFF_FFFF_FFFF);
+  endtask
+
+  task automatic gap_close(input longint clock);
+    if (ref_gap_end.size() > 0) ref_gap_end[ref_gap_end.size()-1] = clock;
+  endtask
+
   function automatic bit ref_checkable(input int index);
-    if (index + 1 < ref_start.size()) return ref_start[index+1] <= ref_valid_end;
-    return ref_start[index] + ref_period <= ref_valid_end;
+    longint first;
+    longint last;
+    first = ref_start[index];
+    last  = (index + 1 < ref_start.size()) ? ref_start[index+1] : ref_start[index] + ref_period;
+    if (last > ref_valid_end) return 1'b0;
+    foreach (ref_gap_start[g]) if (first < ref_gap_end[g] && last > ref_gap_start[g]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------

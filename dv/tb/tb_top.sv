@@ -690,6 +690,12 @@ module tb_top;
   `RBX_TEST("rng_jitter_top", test_rng_jitter_top())
 `endif
 `ifdef RBX_TC_TESTS
+  `define RBX_TC_COMMON
+`endif
+`ifdef RBX_TC_LOCK_TESTS
+  `define RBX_TC_COMMON
+`endif
+`ifdef RBX_TC_COMMON
   // The telecommand tests are built apart, like the ranging tests.
   int tc_ref_fed = 0;
   always @(posedge clk) begin
@@ -699,12 +705,20 @@ module tb_top;
     end
   end
   `include "tc_common.svh"
+`endif
+`ifdef RBX_TC_TESTS
   `include "tc_rates.svh"
   `include "tc_stream.svh"
   `include "tc_commit.svh"
   `include "tc_step.svh"
   `include "tc_reset.svh"
   `include "tc_cmdrx.svh"
+`endif
+`ifdef RBX_TC_LOCK_TESTS
+  // bits under lock from the first, and the carrier taken away while commands flow
+  `include "tc_lock.svh"
+  `RBX_TEST_IF(tc_lock_point(test_name), test_tc_lock(tc_lock_rate, tc_lock_sc_hz, tc_lock_seed))
+  `RBX_TEST("tc_carrier_outage", test_tc_carrier_outage())
 `endif
 `ifdef RBX_MEAS_TESTS
   // The measurement-latch and transparent tests are built apart as well, one list per build.
@@ -800,6 +814,13 @@ module tb_top;
   `RBX_TEST("review_false_lock_idle", test_review_false_lock_idle())
   `RBX_TEST("review_commit_disable", test_review_commit_disable())
   `RBX_TEST("review_reset_assert", test_review_reset_assert())
+  // turnaround commits against the apply, and the carrier loop's events
+  `include "xnco_commit.svh"
+  `include "cpll_events.svh"
+  `RBX_TEST("review_xnco_sweep", test_xnco_commit_sweep())
+  `RBX_TEST("review_xnco_held", test_xnco_commit_held())
+  `RBX_TEST("review_false_lock_once", test_cpll_false_lock_once())
+  `RBX_TEST("review_sat_preset", test_cpll_sat_preset())
 `endif
 
   // The processes above claim their test in the first time step, and a name that none of them
