@@ -42,6 +42,23 @@ Failing tests
        15 ns only, and a longer record is needed to tell a bias from wander. The first two passed before the tests were moved
        from a settling count of 4, which the specification does not cover, to 16. ``transp_delay_m100k_100k`` runs outside
        CI (``dv/tests/meas_transp_full.list``).
+   * - ``review_xnco_sweep``, ``review_xnco_held``
+     - A coherent or M/N commit that the turnaround NCO takes 1 to 18 clocks before an apply leaves that apply without q and
+       r, so EXACT rises and the downlink takes the new slope one apply (64 clocks) later. With the carrier loop disabled,
+       so that no new word comes, EXACT never rises after the commit.
+   * - ``review_false_lock_once``
+     - With the false-lock step off, the false-lock event is raised at every decision (11 events in 10 decisions) rather
+       than once per detection.
+   * - ``review_sat_preset``
+     - The first update after a preset saturates the phase error (PHASE_ERR at 2^23, with the amplitude floor off) without
+       raising the saturation event, in six of six attempts.
+   * - ``tc_carrier_outage``
+     - While carrier lock is low the Costas and DTTL integrators run on noise: the subcarrier word moved by 599 Hz and the
+       symbol word by 343 bit/s. Nothing entered the outputs without lock, and the bits after relock were right.
+   * - ``tc_lock_bits_32k_s7``
+     - Bit lock rose 96 symbols after enable, before the DTTL had settled, and the 42nd bit under ``tc_lock`` was wrong.
+       The other seven seeds at 32 kbit/s and the two 1 kbit/s seeds run so far pass, helped by the start-up kick of the
+       empty amplitude filters.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -100,6 +117,9 @@ Their Verilator runs are listed in ``dv/tests/long.list`` and run with ``make te
      - 4 to 25 minutes at about 20,000 clocks a second
    * - ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_ber_32k``, ``tcd_bench_ber``, ``tcd_bench_ebn0``
      - over ten minutes; the bench's Verilator build alone takes about 15 CPU minutes
+   * - ``tc_lock_bits_32k_s1`` to ``_s4``, ``tc_lock_bits_1k_s1``, ``tc_carrier_outage``; ``tc_lock_bits_32k_s5`` to
+       ``_s8`` and ``tc_lock_bits_1k_s2`` to ``_s8`` run only in ``make test-long``, in both engines
+     - 2 to 10 minutes at 32 kbit/s and 9 to 60 minutes at 1 kbit/s, most of it the DTTL pull-in
 
 Weaknesses
 ----------

@@ -133,11 +133,28 @@ Test plan
        SFDR at the top level, coherent switch while ranging in both transponder builds
      - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_filter``, ``transp_sfdr``,
        ``transp_coh_switch``, ``regen_coh_switch``
+   * - telecommand bits under ``tc_lock`` right from the first bit at 12 dB, from eight random starts of the subcarrier
+       and symbol phase at 32 kbit/s and at 1 kbit/s, on the stream and the serial output; the uplink carrier taken away
+       while commands flow and brought back
+     - ``tc_lock_bits_32k_s1`` to ``tc_lock_bits_32k_s8``, ``tc_lock_bits_1k_s1`` to ``tc_lock_bits_1k_s8``,
+       ``tc_carrier_outage``
+   * - turnaround commits (M/N and into coherent mode) at every distance to the next apply, with a moving, a constant and a
+       held carrier word, against EXACT, the turnaround checker and the DAC monitor; one false-lock event per detection
+       with the step off; the saturation event on the first update after a preset
+     - ``review_xnco_sweep``, ``review_xnco_held``, ``review_false_lock_once``, ``review_sat_preset``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, and the output-stage checker bound in every telecommand test
 
 A line of ``dv/tests/tests.list`` narrowed to ``engines=sim`` takes too long in Verilator for the test budget. Its
 Verilator run is in ``dv/tests/long.list`` and runs with ``make test-long``, outside CI.
+
+The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). Their length is set
+by the DTTL pull-in, which takes about 5 / B_L at the recommended bandwidth once bit lock waits for symbol timing: up to
+1.2e7 clocks for a seed at 32 kbit/s and 7e7 at 1 kbit/s. ``make test`` therefore runs the seeds 1 to 4 at 32 kbit/s,
+seed 1 at 1 kbit/s and ``tc_carrier_outage`` in the simulator only, about 15 CPU minutes in all at the simulator's
+speed of about 160,000 clocks a second. Their Verilator runs and both engines of the other seeds (5 to 8 at 32 kbit/s,
+2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``. Each seed fixes the noise and bits of the uplink generator and the
+clock at which the demodulator is enabled, drawn over four bits after carrier lock.
 
 Mutants
 -------
