@@ -1,8 +1,8 @@
 // tc_lock_bits_32k_s1 to _s8 and tc_lock_bits_1k_s1 to _s8: every bit under tc_lock,
 // from the first, right at 12 dB from a random subcarrier and symbol phase at enable.
 // tc_carrier_outage: the uplink carrier goes away while commands flow and comes back.
-// Lengths: up to 1.5e7 clocks at 32 kbit/s and 5e7 at 1 kbit/s, most of it the DTTL pull-in, and
-// 8e6 for the outage.
+// Lengths on the current design: 2.4e6 clocks at 32 kbit/s, 1.1e7 to 1.3e7 at 1 kbit/s and 4e6 for
+// the outage. Once bit lock waits for the DTTL, about 5 / B_L, a seed takes about 1.2e7 and 7e7.
 
 localparam real TC_LOCK_EBN0_DB = 12.0;
 
@@ -54,7 +54,8 @@ endfunction
 // ---------------------------------------------------------------------
 // no bit enters the outputs without bit lock and carrier lock
 
-// With TREADY always high, a bit decided in clock t is taken in clock t + 1.
+// With TREADY always high, a bit decided in clock t is taken in clock t + 1. Bit lock falls in the
+// clock after carrier lock, so a bit may enter in the first clock without carrier lock.
 bit tc_entry_watch = 1'b0;
 int unsigned tc_entry_errors = 0;
 bit tc_lock_before = 1'b0;
