@@ -117,9 +117,10 @@ Their Verilator runs are listed in ``dv/tests/long.list`` and run with ``make te
      - 4 to 25 minutes at about 20,000 clocks a second
    * - ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_ber_32k``, ``tcd_bench_ber``, ``tcd_bench_ebn0``
      - over ten minutes; the bench's Verilator build alone takes about 15 CPU minutes
-   * - ``tc_lock_bits_32k_s1`` to ``_s4``, ``tc_lock_bits_1k_s1``, ``tc_carrier_outage``; ``tc_lock_bits_32k_s5`` to
-       ``_s8`` and ``tc_lock_bits_1k_s2`` to ``_s8`` run only in ``make test-long``, in both engines
-     - 2 to 10 minutes at 32 kbit/s and 9 to 60 minutes at 1 kbit/s, most of it the DTTL pull-in
+   * - ``tc_lock_bits_32k_s3``, ``tc_lock_bits_32k_s4``, ``tc_lock_bits_1k_s1``; ``tc_lock_bits_32k_s5`` to ``_s8``
+       and ``tc_lock_bits_1k_s2`` to ``_s8`` run only in ``make test-long``, in both engines
+     - about 1.5 CPU minutes a seed at 32 kbit/s and 8 at 1 kbit/s in Verilator; the eight seeds at each rate are kept out
+       of CI to hold its time
 
 Weaknesses
 ----------
