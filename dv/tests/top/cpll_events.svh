@@ -119,11 +119,14 @@ endtask
 localparam real SAT_PRESET_HZ = 50.0e3;
 localparam int SAT_PRESET_D = 10;
 localparam int SAT_PRESET_ATTEMPTS = 6;
+localparam int SAT_PRESET_FLOOR_ATTEMPTS = 2;
+localparam real SAT_PRESET_AMP = 0.5;
 localparam int SAT_PRESET_APPLY_CLOCKS = 48;
 
 // Long dumps leave time to read PHASE_ERR between the first and the second update. The floor
 // is off (it acts as one dump LSB), so while the amplitude estimate is empty the detector gain is
-// that of a unit amplitude and any carrier saturates it.
+// that of a unit amplitude and any carrier saturates it. Two more attempts set the floor to half the
+// carrier, as the numerics section advises, which keeps the first error within a few radians.
 task automatic test_cpll_sat_preset();
   cpll_setup_t setup;
   logic [31:0] flags;
@@ -133,7 +136,7 @@ task automatic test_cpll_sat_preset();
   int saturated;
   set_watchdog(1_500_000);
   start_up();
-  uplink_carrier(0.5, SAT_PRESET_HZ, 0.0, 70.0);
+  uplink_carrier(SAT_PRESET_AMP, SAT_PRESET_HZ, 0.0, 70.0);
   ddc_enable();
   setup = cpll_default(SAT_PRESET_HZ + 100.0);
   setup.wide_bl_hz = 10.0;
@@ -144,8 +147,11 @@ task automatic test_cpll_sat_preset();
   commit(1 << RBX_GRP_DDC, 100);
 
   saturated = 0;
-  for (int attempt = 0; attempt < SAT_PRESET_ATTEMPTS; attempt++) begin
+  for (int attempt = 0; attempt < SAT_PRESET_ATTEMPTS + SAT_PRESET_FLOOR_ATTEMPTS; attempt++) begin
     int error_value;
+    bit floored;
+    floored = (attempt >= SAT_PRESET_ATTEMPTS);
+    if (floored) setup.amp_floor = 2 * amp_floor_for(SAT_PRESET_AMP);
     cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_CTRL, 32'd0);
     commit(1 << RBX_GRP_CPLL, 100);
     wait_clocks(1000 + 1531 * attempt);
@@ -174,7 +180,13 @@ task automatic test_cpll_sat_preset();
     error_value = int'($signed(error_word[23:0]));
     $display("attempt %0d: first update's phase error %0d (%.3f rad), RECIP 0x%08h, FLAGS.CPLL_SAT %0b",
              attempt, error_value, $itor(error_value) / 65536.0, recip, flags[RBX_FLAG_CPLL_SAT]);
-    if (error_value >= 8388607 || error_value <= -8388607) begin
+    if (floored) begin
+      check(error_value < 4 * 65536 && error_value > -4 * 65536, $sformatf(
+            "attempt %0d: first phase error %.3f rad within 4 rad with the floor at half the carrier",
+            attempt, $itor(error_value) / 65536.0));
+      check(!flags[RBX_FLAG_CPLL_SAT], $sformatf(
+            "attempt %0d: no saturation event with the floor at half the carrier", attempt));
+    end else if (error_value >= 8388607 || error_value <= -8388607) begin
       saturated++;
       check(flags[RBX_FLAG_CPLL_SAT], $sformatf(
             "attempt %0d: saturated phase error on the first update after the preset raises evt_sat",
@@ -184,6 +196,6 @@ task automatic test_cpll_sat_preset();
             "attempt %0d: no saturation event without a saturated phase error", attempt));
     end
   end
-  check(saturated > 0, $sformatf("%0d of %0d first updates saturated the phase error", saturated,
-                                 SAT_PRESET_ATTEMPTS));
+  check(saturated > 0, $sformatf("%0d of %0d first updates without a floor saturated the phase error",
+                                 saturated, SAT_PRESET_ATTEMPTS));
 endtask

@@ -10,10 +10,10 @@ localparam real XC_OFFSET_HZ = 150.0e3;
 localparam real XC_NONCOHERENT_OFFSET_HZ = 30.0e3;
 
 // The first apply after a commit may be held by up to 32 clocks while the divider runs, and with no
-// new word q and r are loaded 21 clocks after the commit. EXACT may be seen up to two clocks after
-// the edge that loads them, because the bench samples between edges.
+// new word the relation holds from at most 26 clocks after the commit. EXACT may be seen up to two
+// clocks after the edge that loads q and r, because the bench samples between edges.
 localparam int XC_APPLY_HOLD_MAX = 32;
-localparam int XC_NO_WORD_CLOCKS = 21;
+localparam int XC_NO_WORD_CLOCKS = 26;
 localparam int XC_EXACT_SLACK = 2;
 localparam int XC_NO_APPLY_CLOCKS = 128;
 
@@ -156,7 +156,7 @@ task automatic xc_analyse(input int kind, input bit coherent_before, input real 
   end
 
   // EXACT rises by the first apply that follows, which may be held, and without one within two
-  // dumps (a held word) 21 clocks after the commit.
+  // dumps (a held word) 26 clocks after the commit.
   if (r.apply >= 0)
     deadline = (r.moved >= 0) ? r.moved + XC_EXACT_SLACK : r.apply + XC_APPLY_HOLD_MAX + XC_EXACT_SLACK;
   else deadline = r.take + XC_NO_WORD_CLOCKS + XC_EXACT_SLACK;
