@@ -119,8 +119,8 @@ Their Verilator runs are listed in ``dv/tests/long.list`` and run with ``make te
      - over ten minutes; the bench's Verilator build alone takes about 15 CPU minutes
    * - ``tc_lock_bits_32k_s3``, ``tc_lock_bits_32k_s4``, ``tc_lock_bits_1k_s1``; ``tc_lock_bits_32k_s5`` to ``_s8``
        and ``tc_lock_bits_1k_s2`` to ``_s8`` run only in ``make test-long``, in both engines
-     - about 1.5 CPU minutes a seed at 32 kbit/s and 8 at 1 kbit/s in Verilator; the eight seeds at each rate are kept out
-       of CI to hold its time
+     - about 1.5 CPU minutes a seed at 32 kbit/s and 7 to 12 at 1 kbit/s in Verilator; the eight seeds at each rate
+       are kept out of CI to hold its time
 
 Weaknesses
 ----------

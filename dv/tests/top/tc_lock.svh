@@ -1,8 +1,7 @@
 // tc_lock_bits_32k_s1 to _s8 and tc_lock_bits_1k_s1 to _s8: every bit under tc_lock,
 // from the first, right at 12 dB from a random subcarrier and symbol phase at enable.
 // tc_carrier_outage: the uplink carrier goes away while commands flow and comes back.
-// Lengths on the current design: 2.4e6 clocks at 32 kbit/s, 1.1e7 to 1.3e7 at 1 kbit/s and 4e6 for
-// the outage. Once bit lock waits for the DTTL, about 5 / B_L, a seed takes about 1.2e7 and 7e7.
+// Lengths: 2.4e6 to 3.4e6 clocks at 32 kbit/s, 1.1e7 to 1.9e7 at 1 kbit/s and 3.5e6 for the outage.
 
 localparam real TC_LOCK_EBN0_DB = 12.0;
 
