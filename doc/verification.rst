@@ -154,8 +154,8 @@ carrier lock. A seed takes 2.4e6 to 3.4e6 clocks at 32 kbit/s and 1.1e7 to 1.9e7
 ``tc_carrier_outage`` 3.5e6 clocks, both on the current design and with bit lock waiting for symbol timing. ``make
 test`` runs seeds 1 and 2 at 32 kbit/s and the outage in both engines, and seeds 3 and 4 at 32 kbit/s and seed 1 at
 1 kbit/s in the simulator only (about 3 CPU minutes in the simulator, which runs this testbench at about 180,000
-clocks a second, and about 5 in Verilator at 27,000). The Verilator runs of those three and both engines of the other seeds (5 to 8
-at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``.
+clocks a second, and about 5 in Verilator at 27,000). The Verilator runs of those three and both engines of the
+other seeds (5 to 8 at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``.
 
 Mutants
 -------
