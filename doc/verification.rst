@@ -136,6 +136,15 @@ Test plan
        SFDR at the top level, coherent switch while ranging in both transponder builds
      - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_filter``, ``transp_sfdr``,
        ``transp_coh_switch``, ``regen_coh_switch``
+   * - telecommand bits under ``tc_lock`` right from the first bit at 12 dB, from eight random starts of the subcarrier
+       and symbol phase at 32 kbit/s and at 1 kbit/s, on the stream and the serial output; the uplink carrier taken away
+       while commands flow and brought back
+     - ``tc_lock_bits_32k_s1`` to ``tc_lock_bits_32k_s8``, ``tc_lock_bits_1k_s1`` to ``tc_lock_bits_1k_s8``,
+       ``tc_carrier_outage``
+   * - turnaround commits (M/N and into coherent mode) at every distance to the next apply, with a moving, a constant and a
+       held carrier word, against EXACT, the turnaround checker and the DAC monitor; one false-lock event per detection
+       with the step off; the saturation event on the first update after a preset
+     - ``review_xnco_sweep``, ``review_xnco_held``, ``review_false_lock_once``, ``review_sat_preset``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,
        and the output-stage checker bound in every telecommand test
@@ -200,6 +209,15 @@ mutants and the model check fit in the rest. The runs that stay out of CI are th
      - Full-length statistics, hours of simulation.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the waived mutants, and synthesis of each build.
+
+The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
+noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
+carrier lock. A seed takes 2.4e6 to 3.4e6 clocks at 32 kbit/s and 1.1e7 to 1.9e7 clocks at 1 kbit/s, and
+``tc_carrier_outage`` 3.5e6 clocks, both on the current design and with bit lock waiting for symbol timing. ``make
+test`` runs seeds 1 and 2 at 32 kbit/s and the outage in both engines, and seeds 3 and 4 at 32 kbit/s and seed 1 at
+1 kbit/s in the simulator only (about 3 CPU minutes in the simulator, which runs this testbench at about 180,000
+clocks a second, and about 5 in Verilator at 27,000). The Verilator runs of those three and both engines of the
+other seeds (5 to 8 at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``.
 
 Mutants
 -------
