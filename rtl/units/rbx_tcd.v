@@ -92,7 +92,15 @@ module rbx_tcd #(
   wire tcd_sc_ok = (tcd_sc_nominal >= RBX_TCD_SC_MIN) && (tcd_sc_nominal <= RBX_TCD_SC_MAX);
   wire tcd_ratio_ok = ({1'b0, tcd_sc_nominal} >= {tcd_sym_nominal, 1'b0});
   wire tcd_range_err = ~(tcd_sym_ok & tcd_sc_ok & tcd_ratio_ok);
-  wire tcd_run = tcd_en_bit & ~tcd_range_err;
+  // The run enable is registered, because the range compares and the enable of every register in the
+  // loops do not fit one clock together. The units start and stop one clock after the settings.
+  reg tcd_run_q;
+  wire tcd_run = tcd_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tcd_run_q <= 1'b0;
+    else tcd_run_q <= tcd_en_bit & ~tcd_range_err;
+  end
 
   assign tcd_idle = tcd_range_err;
 
@@ -145,8 +153,13 @@ module rbx_tcd #(
       .out_sat  (tcd_cic_sat)
   );
 
+  // Both loops hold while the carrier is unlocked, because the arms then carry no subcarrier.
+  wire tcd_hold = ~cpll_lock;
+
   // subcarrier NCO and arms
   wire [39:0] tcd_sc_freq;
+  wire [39:0] tcd_sc_step;
+  wire tcd_sc_step_valid;
   wire tcd_arm_valid;
   wire [16:0] tcd_arm_i;
   wire [16:0] tcd_arm_q;
@@ -156,16 +169,18 @@ module rbx_tcd #(
   // verilator lint_on UNUSEDSIGNAL
 
   rbx_tcd_mix u_mix (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .mix_en   (tcd_run),
-      .mix_freq (tcd_sc_freq),
-      .cic_valid(tcd_cic_valid),
-      .cic_data (tcd_cic_data),
-      .arm_valid(tcd_arm_valid),
-      .arm_i    (tcd_arm_i),
-      .arm_q    (tcd_arm_q),
-      .mix_phase(tcd_sc_phase)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mix_en        (tcd_run),
+      .mix_freq      (tcd_sc_freq),
+      .mix_step      (tcd_sc_step),
+      .mix_step_valid(tcd_sc_step_valid),
+      .cic_valid     (tcd_cic_valid),
+      .cic_data      (tcd_cic_data),
+      .arm_valid     (tcd_arm_valid),
+      .arm_i         (tcd_arm_i),
+      .arm_q         (tcd_arm_q),
+      .mix_phase     (tcd_sc_phase)
   );
 
   // Costas loop
@@ -173,25 +188,28 @@ module rbx_tcd #(
   wire tcd_costas_sat;
 
   rbx_tcd_costas u_costas (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .costas_en       (tcd_run),
-      .arm_valid       (tcd_arm_valid),
-      .arm_i           (tcd_arm_i),
-      .arm_q           (tcd_arm_q),
-      .sym_start       (tcd_sym_start),
-      .seg_shift       (tcd_seg_shift),
-      .costas_nominal  (tcd_sc_nominal),
-      .costas_aid_en   (tcd_aid_en),
-      .costas_aid_ratio(cfg_active[32*RBX_TCD_W_SC_AID+:RBX_TCD_AID_W]),
-      .cpll_freq       (cpll_freq),
-      .costas_k1       (cfg_active[32*RBX_TCD_W_COSTAS_K1+:22]),
-      .costas_k2       (cfg_active[32*RBX_TCD_W_COSTAS_K2+:22]),
-      .costas_amp_shift(tcd_amp_shift),
-      .costas_amp_floor(tcd_amp_floor),
-      .costas_freq     (tcd_sc_freq),
-      .costas_amplitude(tcd_costas_amp),
-      .costas_sat      (tcd_costas_sat)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .costas_en              (tcd_run),
+      .costas_hold            (tcd_hold),
+      .arm_valid              (tcd_arm_valid),
+      .arm_i                  (tcd_arm_i),
+      .arm_q                  (tcd_arm_q),
+      .sym_start              (tcd_sym_start),
+      .seg_shift              (tcd_seg_shift),
+      .costas_nominal         (tcd_sc_nominal),
+      .costas_aid_en          (tcd_aid_en),
+      .costas_aid_ratio       (cfg_active[32*RBX_TCD_W_SC_AID+:RBX_TCD_AID_W]),
+      .cpll_freq              (cpll_freq),
+      .costas_k1              (cfg_active[32*RBX_TCD_W_COSTAS_K1+:22]),
+      .costas_k2              (cfg_active[32*RBX_TCD_W_COSTAS_K2+:22]),
+      .costas_amp_shift       (tcd_amp_shift),
+      .costas_amp_floor       (tcd_amp_floor),
+      .costas_freq            (tcd_sc_freq),
+      .costas_phase_step      (tcd_sc_step),
+      .costas_phase_step_valid(tcd_sc_step_valid),
+      .costas_amplitude       (tcd_costas_amp),
+      .costas_sat             (tcd_costas_sat)
   );
 
   // DTTL and integrate-and-dump
@@ -204,34 +222,43 @@ module rbx_tcd #(
   wire [39:0] tcd_sym_freq;
   wire [23:0] tcd_sym_amp;
   wire tcd_dttl_sat;
+  wire [23:0] tcd_sym_err;
+  wire tcd_sym_err_live;
+  wire tcd_sym_trans;
 
   rbx_tcd_dttl u_dttl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dttl_en       (tcd_run),
-      .arm_valid     (tcd_arm_valid),
-      .arm_i         (tcd_arm_i),
-      .arm_q         (tcd_arm_q),
-      .dttl_nominal  (tcd_sym_nominal),
-      .dttl_shift    (tcd_sym_shift),
-      .dttl_k1       (cfg_active[32*RBX_TCD_W_DTTL_K1+:22]),
-      .dttl_k2       (cfg_active[32*RBX_TCD_W_DTTL_K2+:22]),
-      .dttl_amp_shift(tcd_amp_shift),
-      .dttl_amp_floor(tcd_amp_floor),
-      .sym_start     (tcd_sym_start),
-      .sym_half      (tcd_sym_half),
-      .dump_valid    (tcd_dump_valid),
-      .dump_i        (tcd_dump_i),
-      .dump_q        (tcd_dump_q),
-      .soft_bit      (tcd_soft),
-      .soft_valid    (tcd_soft_valid),
-      .dttl_freq     (tcd_sym_freq),
-      .dttl_amplitude(tcd_sym_amp),
-      .dttl_sat      (tcd_dttl_sat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dttl_en        (tcd_run),
+      .dttl_hold      (tcd_hold),
+      .arm_valid      (tcd_arm_valid),
+      .arm_i          (tcd_arm_i),
+      .arm_q          (tcd_arm_q),
+      .dttl_nominal   (tcd_sym_nominal),
+      .dttl_shift     (tcd_sym_shift),
+      .dttl_k1        (cfg_active[32*RBX_TCD_W_DTTL_K1+:22]),
+      .dttl_k2        (cfg_active[32*RBX_TCD_W_DTTL_K2+:22]),
+      .dttl_amp_shift (tcd_amp_shift),
+      .dttl_amp_floor (tcd_amp_floor),
+      .sym_start      (tcd_sym_start),
+      .sym_half       (tcd_sym_half),
+      .dump_valid     (tcd_dump_valid),
+      .dump_i         (tcd_dump_i),
+      .dump_q         (tcd_dump_q),
+      .soft_bit       (tcd_soft),
+      .soft_valid     (tcd_soft_valid),
+      .dttl_freq      (tcd_sym_freq),
+      .dttl_amplitude (tcd_sym_amp),
+      .dttl_error     (tcd_sym_err),
+      .dttl_error_live(tcd_sym_err_live),
+      .dttl_transition(tcd_sym_trans),
+      .dttl_sat       (tcd_dttl_sat)
   );
 
   // bit lock and Eb/N0
   wire tcd_bit_lock;
+  wire tcd_sym_lock;
+  wire tcd_sc_pass;
   wire [7:0] tcd_pass_run;
   wire [7:0] tcd_fail_run;
   wire [23:0] tcd_metric;
@@ -241,26 +268,31 @@ module rbx_tcd #(
   wire tcd_evt_loss;
 
   rbx_tcd_lock u_lock (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lock_en    (tcd_run),
-      .dump_valid (tcd_dump_valid),
-      .dump_i     (tcd_dump_i),
-      .dump_q     (tcd_dump_q),
-      .cpll_lock  (cpll_lock),
-      .lock_thr   (tcd_thr_word[RBX_TCD_THR_LSB+:RBX_TCD_THR_W]),
-      .lock_win   (tcd_thr_word[RBX_TCD_LOCK_WIN_LSB+:RBX_TCD_WIN_W]),
-      .lock_cnt   (tcd_lock_cnt),
-      .loss_cnt   (tcd_loss_cnt),
-      .ebn0_win   (tcd_thr_word[RBX_TCD_EBN0_WIN_LSB+:RBX_TCD_WIN_W]),
-      .bit_lock   (tcd_bit_lock),
-      .evt_lock   (tcd_evt_lock),
-      .evt_loss   (tcd_evt_loss),
-      .pass_run   (tcd_pass_run),
-      .fail_run   (tcd_fail_run),
-      .lock_metric(tcd_metric),
-      .ebn0       (tcd_ebn0),
-      .ebn0_valid (tcd_ebn0_valid)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lock_en       (tcd_run),
+      .dump_valid    (tcd_dump_valid),
+      .dump_i        (tcd_dump_i),
+      .dump_q        (tcd_dump_q),
+      .sym_error     (tcd_sym_err),
+      .sym_error_live(tcd_sym_err_live),
+      .sym_transition(tcd_sym_trans),
+      .cpll_lock     (cpll_lock),
+      .lock_thr      (tcd_thr_word[RBX_TCD_THR_LSB+:RBX_TCD_THR_W]),
+      .lock_win      (tcd_thr_word[RBX_TCD_LOCK_WIN_LSB+:RBX_TCD_WIN_W]),
+      .lock_cnt      (tcd_lock_cnt),
+      .loss_cnt      (tcd_loss_cnt),
+      .ebn0_win      (tcd_thr_word[RBX_TCD_EBN0_WIN_LSB+:RBX_TCD_WIN_W]),
+      .bit_lock      (tcd_bit_lock),
+      .sym_lock      (tcd_sym_lock),
+      .sc_pass       (tcd_sc_pass),
+      .evt_lock      (tcd_evt_lock),
+      .evt_loss      (tcd_evt_loss),
+      .pass_run      (tcd_pass_run),
+      .fail_run      (tcd_fail_run),
+      .lock_metric   (tcd_metric),
+      .ebn0          (tcd_ebn0),
+      .ebn0_valid    (tcd_ebn0_valid)
   );
 
   // outputs
@@ -326,6 +358,8 @@ module rbx_tcd #(
     tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_EN] = tcd_en_bit;
     tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_BIT_LOCK] = tcd_bit_lock;
     tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_RANGE] = tcd_range_err;
+    tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_SYM_LOCK] = tcd_sym_lock;
+    tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_SC_PASS] = tcd_sc_pass;
     tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_PASS_RUN_LSB+:8] = tcd_pass_run;
     tcd_stat[32*RBX_TCD_S_STATE+RBX_TCD_STATE_FAIL_RUN_LSB+:8] = tcd_fail_run;
     tcd_stat[32*RBX_TCD_S_SC_FREQ_LO+:32] = tcd_sc_freq[31:0];

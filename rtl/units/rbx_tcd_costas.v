@@ -3,11 +3,13 @@
 // Both arms are summed over segments that end at a symbol start or after 1024 samples, so a segment
 // never spans two symbols. Each segment is scaled by 2^-seg_shift, and sign(I) times Q goes to the loop,
 // normalized by the amplitude of the segments that are a whole symbol or 1024 samples long. The loop
-// output is the subcarrier word, carrier-aided through cpll_freq times the aid ratio.
+// output is the subcarrier word, carrier-aided through cpll_freq times the aid ratio. The first two
+// errors after a start step the subcarrier phase directly, so the loop starts near zero phase error.
 module rbx_tcd_costas (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        costas_en,
+    input  wire        costas_hold,
     input  wire        arm_valid,
     input  wire [16:0] arm_i,
     input  wire [16:0] arm_q,
@@ -22,6 +24,8 @@ module rbx_tcd_costas (
     input  wire [ 3:0] costas_amp_shift,
     input  wire [23:0] costas_amp_floor,
     output wire [39:0] costas_freq,
+    output wire [39:0] costas_phase_step,
+    output wire        costas_phase_step_valid,
     output wire [23:0] costas_amplitude,
     output wire        costas_sat
 );
@@ -141,45 +145,67 @@ module rbx_tcd_costas (
   wire [DW:0] costas_q_ext = {costas_q_q[DW-1], costas_q_q};
   wire [DW:0] costas_error = costas_i_q[DW-1] ? -costas_q_ext : costas_q_ext;
   wire [DW-1:0] costas_abs_i = costas_i_q[DW-1] ? -costas_i_q : costas_i_q;
+  wire [DW-1:0] costas_abs_q = costas_q_q[DW-1] ? -costas_q_q : costas_q_q;
   wire [DW-1:0] costas_amp_in = (costas_i_q == DUMP_MIN[DW-1:0]) ? DUMP_MAX[DW-1:0] : costas_abs_i;
+
+  // Start value of the amplitude: max + min / 4 of abs(I) and abs(Q), within -12 and +3 percent of
+  // the magnitude, so the load does not depend on the subcarrier phase.
+  wire [DW-1:0] costas_big = (costas_abs_i > costas_abs_q) ? costas_abs_i : costas_abs_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the two low bits fall off in the quarter
+  wire [DW-1:0] costas_small = (costas_abs_i > costas_abs_q) ? costas_abs_q : costas_abs_i;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [DW:0] costas_mag = {1'b0, costas_big} + {3'b000, costas_small[DW-1:2]};
+  wire [DW-1:0] costas_amp_start = (costas_mag > {1'b0, DUMP_MAX[DW-1:0]}) ? DUMP_MAX[DW-1:0] :
+      costas_mag[DW-1:0];
 
   // loop
   // verilator lint_off UNUSEDSIGNAL
   // the error, reciprocal, integrator and the unused soft value are only observed by the testbench
   wire costas_update;
   wire [23:0] costas_err;
+  wire costas_err_live;
   wire [23:0] costas_recip;
   wire [63:0] costas_integ;
   wire [5:0] costas_soft;
   wire costas_soft_valid;
   // verilator lint_on UNUSEDSIGNAL
 
-  rbx_tcd_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .loop_en        (costas_en),
-      .dump_valid     (costas_scaled_q),
-      .dump_amp_update(costas_amp_update_q),
-      .dump_error     (costas_error),
-      .dump_amp       (costas_amp_in),
-      .dump_scale     ({DW{1'b0}}),
-      .loop_nominal   (costas_nominal),
-      .loop_k1        (costas_k1),
-      .loop_k2        (costas_k2),
-      .loop_aid_en    (costas_aid_en),
-      .loop_aid_ratio (costas_aid_ratio),
-      .cpll_freq      (cpll_freq),
-      .loop_amp_shift (costas_amp_shift),
-      .loop_amp_floor (costas_amp_floor),
-      .loop_freq      (costas_freq),
-      .loop_update    (costas_update),
-      .loop_amplitude (costas_amplitude),
-      .loop_error     (costas_err),
-      .loop_recip     (costas_recip),
-      .loop_integ     (costas_integ),
-      .loop_soft      (costas_soft),
-      .loop_soft_valid(costas_soft_valid),
-      .loop_sat       (costas_sat)
+  // The first two errors after a start step the subcarrier phase, by 2^40 / (2 pi) words per radian.
+  rbx_tcd_loop #(
+      .PRESETS    (2),
+      .PRESET_GAIN(2670177)
+  ) u_loop (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .loop_en              (costas_en),
+      .loop_hold            (costas_hold),
+      .dump_valid           (costas_scaled_q),
+      .dump_amp_update      (costas_amp_update_q),
+      .dump_error           (costas_error),
+      .dump_amp             (costas_amp_in),
+      .dump_amp_start       (costas_amp_start),
+      .dump_scale           ({DW{1'b0}}),
+      .loop_nominal         (costas_nominal),
+      .loop_k1              (costas_k1),
+      .loop_k2              (costas_k2),
+      .loop_aid_en          (costas_aid_en),
+      .loop_aid_ratio       (costas_aid_ratio),
+      .cpll_freq            (cpll_freq),
+      .loop_amp_shift       (costas_amp_shift),
+      .loop_amp_floor       (costas_amp_floor),
+      .loop_freq            (costas_freq),
+      .loop_phase_step      (costas_phase_step),
+      .loop_phase_step_valid(costas_phase_step_valid),
+      .loop_update          (costas_update),
+      .loop_amplitude       (costas_amplitude),
+      .loop_error           (costas_err),
+      .loop_error_live      (costas_err_live),
+      .loop_recip           (costas_recip),
+      .loop_integ           (costas_integ),
+      .loop_soft            (costas_soft),
+      .loop_soft_valid      (costas_soft_valid),
+      .loop_sat             (costas_sat)
   );
 
 endmodule

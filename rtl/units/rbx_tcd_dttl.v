@@ -8,6 +8,7 @@ module rbx_tcd_dttl (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        dttl_en,
+    input  wire        dttl_hold,
     input  wire        arm_valid,
     input  wire [16:0] arm_i,
     input  wire [16:0] arm_q,
@@ -26,6 +27,9 @@ module rbx_tcd_dttl (
     output wire        soft_valid,
     output wire [39:0] dttl_freq,
     output wire [23:0] dttl_amplitude,
+    output wire [23:0] dttl_error,
+    output wire        dttl_error_live,
+    output wire        dttl_transition,
     output wire        dttl_sat
 );
 
@@ -57,33 +61,41 @@ module rbx_tcd_dttl (
     end
   endfunction
 
-  // symbol NCO
+  // Symbol NCO. The wrap and the mid-symbol crossing are registered before they close a dump, because
+  // the phase sum and the wide accumulators do not fit one clock together, so a symbol starts with the
+  // first arm sample from the clock after the wrap.
   wire [39:0] dttl_freq_now;
   reg [39:0] dttl_phase_q;
   wire [40:0] dttl_phase_sum = {1'b0, dttl_phase_q} + {1'b0, dttl_freq_now};
-  wire dttl_wrap = dttl_phase_sum[40];
-  wire dttl_mid = ~dttl_phase_q[39] & dttl_phase_sum[39];
+  reg dttl_wrap_q;
+  reg dttl_mid_q;
   reg dttl_wrap_pend_q;
   reg dttl_mid_pend_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dttl_phase_q     <= 40'd0;
+      dttl_wrap_q      <= 1'b0;
+      dttl_mid_q       <= 1'b0;
       dttl_wrap_pend_q <= 1'b0;
       dttl_mid_pend_q  <= 1'b0;
     end else if (!dttl_en) begin
       dttl_phase_q     <= 40'd0;
+      dttl_wrap_q      <= 1'b0;
+      dttl_mid_q       <= 1'b0;
       dttl_wrap_pend_q <= 1'b0;
       dttl_mid_pend_q  <= 1'b0;
     end else begin
       dttl_phase_q     <= dttl_phase_sum[39:0];
-      dttl_wrap_pend_q <= ~arm_valid & (dttl_wrap_pend_q | dttl_wrap);
-      dttl_mid_pend_q  <= ~arm_valid & (dttl_mid_pend_q | dttl_mid);
+      dttl_wrap_q      <= dttl_phase_sum[40];
+      dttl_mid_q       <= ~dttl_phase_q[39] & dttl_phase_sum[39];
+      dttl_wrap_pend_q <= ~arm_valid & (dttl_wrap_pend_q | dttl_wrap_q);
+      dttl_mid_pend_q  <= ~arm_valid & (dttl_mid_pend_q | dttl_mid_q);
     end
   end
 
-  wire dttl_start = dttl_en & arm_valid & (dttl_wrap_pend_q | dttl_wrap);
-  wire dttl_mid_start = dttl_en & arm_valid & (dttl_mid_pend_q | dttl_mid);
+  wire dttl_start = dttl_en & arm_valid & (dttl_wrap_pend_q | dttl_wrap_q);
+  wire dttl_mid_start = dttl_en & arm_valid & (dttl_mid_pend_q | dttl_mid_q);
 
   // integrate and dump
   wire signed [SW-1:0] dttl_arm_i = {{(SW - AW) {arm_i[AW-1]}}, arm_i};
@@ -194,56 +206,93 @@ module rbx_tcd_dttl (
     end
   end
 
+  wire dttl_trans_now = (dttl_i_q[DW-1] != dttl_sign_prev_q);
   wire [DW:0] dttl_m_ext = {dttl_m_q[DW-1], dttl_m_q};
-  wire [DW:0] dttl_error = (dttl_i_q[DW-1] == dttl_sign_prev_q) ? {(DW + 1) {1'b0}} :
+  wire [DW:0] dttl_raw_error = !dttl_trans_now ? {(DW + 1) {1'b0}} :
       dttl_i_q[DW-1] ? -dttl_m_ext : dttl_m_ext;
   wire [DW-1:0] dttl_abs_i = dttl_i_q[DW-1] ? -dttl_i_q : dttl_i_q;
   wire [DW-1:0] dttl_amp_in = (dttl_i_q == DUMP_MIN[DW-1:0]) ? DUMP_MAX[DW-1:0] : dttl_abs_i;
 
+  // Start value of the amplitude: max + min / 4 of the larger of abs(D) and abs(M), and abs(DQ), so
+  // that neither the symbol phase nor the subcarrier phase at the start makes it small.
+  wire [DW-1:0] dttl_abs_m = dttl_m_q[DW-1] ? -dttl_m_q : dttl_m_q;
+  wire [DW-1:0] dttl_abs_q = dttl_q_q[DW-1] ? -dttl_q_q : dttl_q_q;
+  wire [DW-1:0] dttl_in_phase = (dttl_abs_i > dttl_abs_m) ? dttl_abs_i : dttl_abs_m;
+  wire [DW-1:0] dttl_big = (dttl_in_phase > dttl_abs_q) ? dttl_in_phase : dttl_abs_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the two low bits fall off in the quarter
+  wire [DW-1:0] dttl_small = (dttl_in_phase > dttl_abs_q) ? dttl_abs_q : dttl_in_phase;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [DW:0] dttl_mag = {1'b0, dttl_big} + {3'b000, dttl_small[DW-1:2]};
+  wire [DW-1:0] dttl_amp_start = (dttl_mag > {1'b0, DUMP_MAX[DW-1:0]}) ? DUMP_MAX[DW-1:0] :
+      dttl_mag[DW-1:0];
+
+  // transition flag of the last dump, for the timing lock test
+  reg dttl_trans_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_trans_q <= 1'b0;
+    end else if (dttl_scaled_q) begin
+      dttl_trans_q <= dttl_trans_now;
+    end
+  end
+
   // loop
   wire dttl_loop_sat;
-  // verilator lint_off UNUSEDSIGNAL
-  // the error, reciprocal and integrator are only observed by the testbench
-  wire dttl_update;
   wire [23:0] dttl_err;
+  wire dttl_err_live;
+  // verilator lint_off UNUSEDSIGNAL
+  // the reciprocal and integrator are only observed by the testbench
+  wire dttl_update;
   wire [23:0] dttl_recip;
   wire [63:0] dttl_integ;
   // verilator lint_on UNUSEDSIGNAL
 
   rbx_tcd_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .loop_en        (dttl_en),
-      .dump_valid     (dttl_scaled_q),
-      .dump_amp_update(1'b1),
-      .dump_error     (dttl_error),
-      .dump_amp       (dttl_amp_in),
-      .dump_scale     (dttl_i_q),
-      .loop_nominal   (dttl_nominal),
-      .loop_k1        (dttl_k1),
-      .loop_k2        (dttl_k2),
-      .loop_aid_en    (1'b0),
-      .loop_aid_ratio (24'd0),
-      .cpll_freq      (40'd0),
-      .loop_amp_shift (dttl_amp_shift),
-      .loop_amp_floor (dttl_amp_floor),
-      .loop_freq      (dttl_freq_now),
-      .loop_update    (dttl_update),
-      .loop_amplitude (dttl_amplitude),
-      .loop_error     (dttl_err),
-      .loop_recip     (dttl_recip),
-      .loop_integ     (dttl_integ),
-      .loop_soft      (soft_bit),
-      .loop_soft_valid(soft_valid),
-      .loop_sat       (dttl_loop_sat)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .loop_en              (dttl_en),
+      .loop_hold            (dttl_hold),
+      .dump_valid           (dttl_scaled_q),
+      .dump_amp_update      (1'b1),
+      .dump_error           (dttl_raw_error),
+      .dump_amp             (dttl_amp_in),
+      .dump_amp_start       (dttl_amp_start),
+      .dump_scale           (dttl_i_q),
+      .loop_nominal         (dttl_nominal),
+      .loop_k1              (dttl_k1),
+      .loop_k2              (dttl_k2),
+      .loop_aid_en          (1'b0),
+      .loop_aid_ratio       (24'd0),
+      .cpll_freq            (40'd0),
+      .loop_amp_shift       (dttl_amp_shift),
+      .loop_amp_floor       (dttl_amp_floor),
+      .loop_freq            (dttl_freq_now),
+      // verilator lint_off PINCONNECTEMPTY
+      .loop_phase_step      (),
+      .loop_phase_step_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .loop_update          (dttl_update),
+      .loop_amplitude       (dttl_amplitude),
+      .loop_error           (dttl_err),
+      .loop_error_live      (dttl_err_live),
+      .loop_recip           (dttl_recip),
+      .loop_integ           (dttl_integ),
+      .loop_soft            (soft_bit),
+      .loop_soft_valid      (soft_valid),
+      .loop_sat             (dttl_loop_sat)
   );
 
-  assign sym_start  = dttl_start;
-  assign sym_half   = dttl_phase_q[39];
-  assign dump_valid = dttl_scaled_q;
-  assign dump_i     = dttl_i_q;
-  assign dump_q     = dttl_q_q;
-  assign dttl_freq  = dttl_freq_now;
-  assign dttl_sat   = dttl_loop_sat | dttl_dump_sat_q;
+  assign sym_start       = dttl_start;
+  assign sym_half        = dttl_phase_q[39];
+  assign dump_valid      = dttl_scaled_q;
+  assign dump_i          = dttl_i_q;
+  assign dump_q          = dttl_q_q;
+  assign dttl_freq       = dttl_freq_now;
+  assign dttl_sat        = dttl_loop_sat | dttl_dump_sat_q;
+  assign dttl_error      = dttl_err;
+  assign dttl_error_live = dttl_err_live;
+  assign dttl_transition = dttl_trans_q;
 
 endmodule

@@ -1,7 +1,9 @@
 // Bit-lock detector and Eb/N0 estimate of the telecommand demodulator
 //
 // A lock window of 2^lock_win symbols passes when the sum of abs(I) - abs(Q) reaches thr times the sum
-// of abs(I) + abs(Q). An Eb/N0 window of 2^ebn0_win symbols gives S1 = sum abs(D) and S2 = sum D^2, and
+// of abs(I) + abs(Q) and symbol timing is locked. Timing lock is decided in each window that holds a
+// transition: the mean magnitude of the DTTL's normalized error on transitions must stay within
+// 5/16 symbol to gain lock and within 5/8 to keep it. An Eb/N0 window of 2^ebn0_win symbols gives S1 = sum abs(D) and S2 = sum D^2, and
 // the estimate S1^2 / (2 (2^ebn0_win S2 - S1^2)) is taken as a difference of base-2 logs, each from a
 // one-bit-per-clock normalizer and the shared log2 table, so no division is needed.
 module rbx_tcd_lock (
@@ -11,6 +13,9 @@ module rbx_tcd_lock (
     input  wire        dump_valid,
     input  wire [23:0] dump_i,
     input  wire [23:0] dump_q,
+    input  wire [23:0] sym_error,
+    input  wire        sym_error_live,
+    input  wire        sym_transition,
     input  wire        cpll_lock,
     input  wire [15:0] lock_thr,
     input  wire [ 3:0] lock_win,
@@ -18,6 +23,8 @@ module rbx_tcd_lock (
     input  wire [ 7:0] loss_cnt,
     input  wire [ 3:0] ebn0_win,
     output wire        bit_lock,
+    output wire        sym_lock,
+    output wire        sc_pass,
     output wire        evt_lock,
     output wire        evt_loss,
     output wire [ 7:0] pass_run,
@@ -69,7 +76,7 @@ module rbx_tcd_lock (
       lock_abs_i_q <= lock_abs_i;
       lock_abs_q_q <= lock_abs_q;
     end else if (lock_step_q != 4'd0) begin
-      lock_step_q <= (lock_step_q == 4'd9) ? 4'd0 : lock_step_q + 4'd1;
+      lock_step_q <= (lock_step_q == 4'd11) ? 4'd0 : lock_step_q + 4'd1;
     end
   end
 
@@ -155,6 +162,58 @@ module rbx_tcd_lock (
     end
   end
 
+  // Symbol timing: sum of min(abs(e), 1) and count of transitions, closed at step 6 after the DTTL
+  // error of the symbol is out, and compared at step 7.
+  localparam integer TW = RBX_TCD_SYM_SUM_W;
+  localparam [TW-1:0] ERR_ONE = 1 << RBX_TCD_ERR_FRAC;
+  wire [23:0] sym_abs = sym_error[23] ? -sym_error : sym_error;
+  wire [TW-1:0] sym_term = (!sym_error_live || !sym_transition) ? {TW{1'b0}} :
+      (sym_abs >= ERR_ONE[23:0]) ? ERR_ONE : {{(TW - 24) {1'b0}}, sym_abs};
+  wire sym_count_one = sym_error_live & sym_transition;
+  reg [TW-1:0] sym_sum_q;
+  reg [8:0] sym_count_q;
+  reg [TW-1:0] sym_sum_done_q;
+  reg [8:0] sym_count_done_q;
+  reg sym_lock_q;
+  reg lock_q;
+
+  // thresholds times the count: 5/16 and 5/8 with 16 fraction bits
+  wire [TW-1:0] sym_count_ext = {{(TW - 9) {1'b0}}, sym_count_done_q};
+  wire [TW-1:0] sym_gain_limit = (sym_count_ext << 14) + (sym_count_ext << 12);
+  wire [TW-1:0] sym_keep_limit = (sym_count_ext << 15) + (sym_count_ext << 13);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_sum_q        <= {TW{1'b0}};
+      sym_count_q      <= 9'd0;
+      sym_sum_done_q   <= {TW{1'b0}};
+      sym_count_done_q <= 9'd0;
+      sym_lock_q       <= 1'b0;
+    end else if (!lock_en) begin
+      sym_sum_q        <= {TW{1'b0}};
+      sym_count_q      <= 9'd0;
+      sym_sum_done_q   <= {TW{1'b0}};
+      sym_count_done_q <= 9'd0;
+      sym_lock_q       <= 1'b0;
+    end else begin
+      if (!cpll_lock) sym_lock_q <= 1'b0;
+      if (lock_step_q == 4'd6) begin
+        if (lock_end_q) begin
+          sym_sum_q        <= {TW{1'b0}};
+          sym_count_q      <= 9'd0;
+          sym_sum_done_q   <= sym_sum_q + sym_term;
+          sym_count_done_q <= sym_count_q + {8'd0, sym_count_one};
+        end else begin
+          sym_sum_q   <= sym_sum_q + sym_term;
+          sym_count_q <= sym_count_q + {8'd0, sym_count_one};
+        end
+      end
+      if (lock_step_q == 4'd7 && lock_end_q && cpll_lock && sym_count_done_q != 9'd0) begin
+        sym_lock_q <= (sym_sum_done_q <= (lock_q ? sym_keep_limit : sym_gain_limit));
+      end
+    end
+  end
+
   reg signed [MUL_W-1:0] lock_mul_a;
   reg signed [MUL_W-1:0] lock_mul_b;
 
@@ -197,7 +256,6 @@ module rbx_tcd_lock (
   // lock decision at step 8
   reg [7:0] pass_run_q;
   reg [7:0] fail_run_q;
-  reg lock_q;
   reg lock_evt_lock_q;
   reg lock_evt_loss_q;
   reg signed [DW-1:0] lock_metric_q;
@@ -205,7 +263,9 @@ module rbx_tcd_lock (
     {(MUL_P - LW - 16) {lock_diff_done_q[LW-1]}}, lock_diff_done_q, 16'd0
   };
   wire lock_decide = (lock_step_q == 4'd8) && lock_end_q;
-  wire lock_pass = (lock_lhs >= lock_mul_p) && cpll_lock;
+  wire lock_sc_pass = (lock_lhs >= lock_mul_p) && cpll_lock;
+  wire lock_pass = lock_sc_pass && sym_lock_q;
+  reg lock_sc_pass_q;
   wire lock_pass_reached = ({1'b0, pass_run_q} + 9'd1 >= {1'b0, lock_cnt});
   wire lock_fail_reached = ({1'b0, fail_run_q} + 9'd1 >= {1'b0, loss_cnt});
   // verilator lint_off UNUSEDSIGNAL
@@ -221,21 +281,25 @@ module rbx_tcd_lock (
       lock_evt_lock_q <= 1'b0;
       lock_evt_loss_q <= 1'b0;
       lock_metric_q   <= {DW{1'b0}};
+      lock_sc_pass_q  <= 1'b0;
     end else begin
       lock_evt_lock_q <= 1'b0;
       lock_evt_loss_q <= 1'b0;
       if (!lock_en) begin
-        pass_run_q    <= 8'd0;
-        fail_run_q    <= 8'd0;
-        lock_q        <= 1'b0;
-        lock_metric_q <= {DW{1'b0}};
+        pass_run_q     <= 8'd0;
+        fail_run_q     <= 8'd0;
+        lock_q         <= 1'b0;
+        lock_metric_q  <= {DW{1'b0}};
+        lock_sc_pass_q <= 1'b0;
       end else if (!cpll_lock && lock_q) begin
         pass_run_q      <= 8'd0;
         fail_run_q      <= 8'd0;
         lock_q          <= 1'b0;
         lock_evt_loss_q <= 1'b1;
+        lock_sc_pass_q  <= 1'b0;
       end else if (lock_decide) begin
-        lock_metric_q <= lock_mean[DW-1:0];
+        lock_metric_q  <= lock_mean[DW-1:0];
+        lock_sc_pass_q <= lock_sc_pass;
         if (lock_pass) begin
           fail_run_q <= 8'd0;
           if (!lock_q && lock_pass_reached) begin
@@ -259,19 +323,40 @@ module rbx_tcd_lock (
     end
   end
 
-  // Eb/N0: S1^2 and 2^w S2 - S1^2, normalized one bit per clock
+  // Eb/N0: S1^2 and 2^w S2 - S1^2, normalized one bit per clock. S1^2 goes to the normalizer at
+  // step 9, the difference is taken in two halves at steps 9 and 10, and the normalizer starts at
+  // step 11.
+  localparam integer XH = XW / 2;
   reg [XW-1:0] ebn0_sig_q;
   reg [XW-1:0] ebn0_var_q;
   reg [6:0] ebn0_sig_exp_q;
   reg [6:0] ebn0_var_exp_q;
   reg ebn0_norm_q;
   reg ebn0_zero_q;
+  reg [XW-1:0] ebn0_s2_scaled_q;
+  reg [XH-1:0] ebn0_var_lo_q;
+  reg ebn0_borrow_q;
   wire [XW-1:0] ebn0_s2_scaled = {{(XW - S2W) {1'b0}}, ebn0_s2_done_q} << ebn0_win_done_q;
-  wire [XW-1:0] ebn0_s1_square = lock_mul_p[XW-1:0];
-  wire [XW-1:0] ebn0_var_now = ebn0_s2_scaled - ebn0_s1_square;
+  wire [XH:0] ebn0_var_lo = {1'b0, ebn0_s2_scaled_q[XH-1:0]} - {1'b0, lock_mul_p[XH-1:0]};
+  wire [XW-XH-1:0] ebn0_var_hi = ebn0_s2_scaled_q[XW-1:XH] - ebn0_sig_q[XW-1:XH] -
+      {{(XW - XH - 1) {1'b0}}, ebn0_borrow_q};
   wire ebn0_sig_done = ebn0_sig_q[XW-1] | (ebn0_sig_exp_q == 7'd0);
   wire ebn0_var_done = ebn0_var_q[XW-1] | (ebn0_var_exp_q == 7'd0);
   wire [6:0] ebn0_top = XW[6:0] - 7'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ebn0_s2_scaled_q <= {XW{1'b0}};
+      ebn0_var_lo_q    <= {XH{1'b0}};
+      ebn0_borrow_q    <= 1'b0;
+    end else begin
+      ebn0_s2_scaled_q <= ebn0_s2_scaled;
+      if (lock_step_q == 4'd9) begin
+        ebn0_var_lo_q <= ebn0_var_lo[XH-1:0];
+        ebn0_borrow_q <= ebn0_var_lo[XH];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,12 +369,14 @@ module rbx_tcd_lock (
     end else if (!lock_en) begin
       ebn0_norm_q <= 1'b0;
     end else if (lock_step_q == 4'd9 && ebn0_end_q) begin
-      ebn0_sig_q     <= ebn0_s1_square;
-      ebn0_var_q     <= ebn0_var_now;
+      ebn0_sig_q <= lock_mul_p[XW-1:0];
+    end else if (lock_step_q == 4'd10 && ebn0_end_q) begin
+      ebn0_var_q <= {ebn0_var_hi, ebn0_var_lo_q};
+    end else if (lock_step_q == 4'd11 && ebn0_end_q) begin
       ebn0_sig_exp_q <= ebn0_top;
       ebn0_var_exp_q <= ebn0_top;
       ebn0_norm_q    <= 1'b1;
-      ebn0_zero_q    <= (ebn0_var_now == {XW{1'b0}}) || (ebn0_s1_square == {XW{1'b0}});
+      ebn0_zero_q    <= (ebn0_var_q == {XW{1'b0}}) || (ebn0_sig_q == {XW{1'b0}});
     end else if (ebn0_norm_q) begin
       if (!ebn0_sig_done) begin
         ebn0_sig_q     <= ebn0_sig_q << 1;
@@ -317,16 +404,19 @@ module rbx_tcd_lock (
       .data (ebn0_var_frac)
   );
 
-  // 10 log10(2) is 771 / 256; the log difference has 10 fraction bits and the result 8
+  // 10 log10(2) is 771 / 256; the log difference has 10 fraction bits and the result 8. The
+  // difference, the scaled value and the rounded result each take a clock after the normalizer ends.
   wire signed [17:0] ebn0_diff = $signed(
       {1'b0, ebn0_sig_exp_q, ebn0_sig_frac}
   ) - $signed(
       {1'b0, ebn0_var_exp_q, ebn0_var_frac}
   ) - 18'sd1024;
-  wire signed [27:0] ebn0_diff_ext = {{10{ebn0_diff[17]}}, ebn0_diff};
+  reg signed [17:0] ebn0_diff_q;
+  reg signed [27:0] ebn0_scaled_q;
+  wire signed [27:0] ebn0_diff_ext = {{10{ebn0_diff_q[17]}}, ebn0_diff_q};
   wire signed [27:0] ebn0_scaled = (ebn0_diff_ext <<< 9) + (ebn0_diff_ext <<< 8) + (ebn0_diff_ext <<< 1) + ebn0_diff_ext;
-  wire signed [17:0] ebn0_quo = ebn0_scaled[27:10];
-  wire [9:0] ebn0_rem = ebn0_scaled[9:0];
+  wire signed [17:0] ebn0_quo = ebn0_scaled_q[27:10];
+  wire [9:0] ebn0_rem = ebn0_scaled_q[9:0];
   wire ebn0_up = (ebn0_rem > 10'd512) || (ebn0_rem == 10'd512 && ebn0_quo[0]);
   // verilator lint_off UNUSEDSIGNAL
   // the estimate is below 2^15 LSB in magnitude (at most 190 dB)
@@ -335,19 +425,33 @@ module rbx_tcd_lock (
   reg signed [EW-1:0] ebn0_q;
   reg ebn0_valid_q;
   reg ebn0_norm_last_q;
+  reg [2:0] ebn0_fin_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ebn0_diff_q   <= 18'sd0;
+      ebn0_scaled_q <= 28'sd0;
+    end else begin
+      ebn0_diff_q   <= ebn0_diff;
+      ebn0_scaled_q <= ebn0_scaled;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ebn0_q           <= {EW{1'b0}};
       ebn0_valid_q     <= 1'b0;
       ebn0_norm_last_q <= 1'b0;
+      ebn0_fin_q       <= 3'd0;
     end else if (!lock_en) begin
       ebn0_q           <= {EW{1'b0}};
       ebn0_valid_q     <= 1'b0;
       ebn0_norm_last_q <= 1'b0;
+      ebn0_fin_q       <= 3'd0;
     end else begin
       ebn0_norm_last_q <= ebn0_norm_q;
-      if (ebn0_norm_last_q && !ebn0_norm_q) begin
+      ebn0_fin_q       <= {ebn0_fin_q[1:0], ebn0_norm_last_q & ~ebn0_norm_q};
+      if (ebn0_fin_q[2]) begin
         ebn0_valid_q <= 1'b1;
         if (ebn0_zero_q) ebn0_q <= {1'b0, {(EW - 1) {1'b1}}};
         else ebn0_q <= ebn0_rounded[EW-1:0];
@@ -356,6 +460,8 @@ module rbx_tcd_lock (
   end
 
   assign bit_lock    = lock_q;
+  assign sym_lock    = sym_lock_q;
+  assign sc_pass     = lock_sc_pass_q;
   assign evt_lock    = lock_evt_lock_q;
   assign evt_loss    = lock_evt_loss_q;
   assign pass_run    = pass_run_q;

@@ -2,17 +2,26 @@
 //
 // The Costas loop and the DTTL each use one copy. At every dump the raw error is multiplied by the
 // reciprocal of a low-passed amplitude, so the loop gain does not follow the signal level. The
-// integrator and the proportional term are frequency words with 24 fraction bits, so coefficient
-// commits are bumpless. All products (error, aid, the scaled soft value and both gains) share one
-// multiplier on consecutive clocks after the dump.
-module rbx_tcd_loop (
+// amplitude is loaded from the first full dump after an enable or a carrier drop, and the error stays
+// zero until the reciprocal of that load is ready, so the first updates run at the designed gain.
+// The first PRESETS errors after that step the NCO phase (PRESET_GAIN words per unit error) instead of
+// driving the loop. While loop_hold is high the error is zero, so the integrator holds. The integrator and the
+// proportional term are frequency words with 24 fraction bits, so coefficient commits are bumpless.
+// All products (error, aid, the scaled soft value and both gains) share one multiplier on
+// consecutive clocks after the dump.
+module rbx_tcd_loop #(
+    parameter integer PRESETS = 0,
+    parameter integer PRESET_GAIN = 0
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        loop_en,
+    input  wire        loop_hold,
     input  wire        dump_valid,
     input  wire        dump_amp_update,
     input  wire [24:0] dump_error,
     input  wire [23:0] dump_amp,
+    input  wire [23:0] dump_amp_start,
     input  wire [23:0] dump_scale,
     input  wire [39:0] loop_nominal,
     input  wire [21:0] loop_k1,
@@ -26,8 +35,11 @@ module rbx_tcd_loop (
     output wire        loop_update,
     output wire [23:0] loop_amplitude,
     output wire [23:0] loop_error,
+    output wire        loop_error_live,
     output wire [23:0] loop_recip,
     output wire [63:0] loop_integ,
+    output wire [39:0] loop_phase_step,
+    output wire        loop_phase_step_valid,
     output wire [ 5:0] loop_soft,
     output wire        loop_soft_valid,
     output wire        loop_sat
@@ -50,91 +62,69 @@ module rbx_tcd_loop (
   localparam integer MUL_P = MUL_A + MUL_B;
   localparam [IW-1:0] INT_MAX = {1'b0, {(IW - 1) {1'b1}}};
   localparam [IW-1:0] INT_MIN = {1'b1, {(IW - 1) {1'b0}}};
-
-  // convergent arithmetic right shift
-  function automatic signed [MUL_P+IF:0] shift_round(input signed [MUL_P+IF:0] value,
-                                                     input integer shift);
-    reg signed [MUL_P+IF:0] quo;
-    reg [MUL_P+IF:0] rem;
-    reg [MUL_P+IF:0] half;
-    begin
-      if (shift <= 0) begin
-        shift_round = value;
-      end else begin
-        quo  = value >>> shift;
-        rem  = value & ((({{(MUL_P + IF) {1'b0}}, 1'b1}) << shift) - 1'b1);
-        half = {{(MUL_P + IF) {1'b0}}, 1'b1} << (shift - 1);
-        if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-        shift_round = quo;
-      end
-    end
-  endfunction
-
-  // loop term from a mantissa product: value * 2^(IF - shift). The product is below 2^39 in
-  // magnitude, so TW bits hold every left shift and the rounding runs on TW bits only.
   localparam integer TW = IW + 2;
+  localparam [MUL_A-1:0] PRESET_WORD = {{(MUL_A - 32) {1'b0}}, PRESET_GAIN[31:0]};
 
-  function automatic signed [TW-1:0] term_round(input signed [TW-1:0] value, input integer shift);
-    reg signed [TW-1:0] quo;
-    reg [TW-1:0] rem;
-    reg [TW-1:0] half;
-    begin
-      quo  = value >>> shift;
-      rem  = value & ((({{(TW - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
-      half = {{(TW - 1) {1'b0}}, 1'b1} << (shift - 1);
-      if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-      term_round = quo;
-    end
-  endfunction
-
+  // Right shift by s >= 1 with the convergent round-up bit kept apart, so that the shift and the
+  // increment fall in different clocks. The bit is the guard bit, and with it either a sticky bit
+  // below or an odd quotient.
   // verilator lint_off UNUSEDSIGNAL
-  // a mantissa times the error is below 2^39, so the bits above 40 only repeat the sign
-  function automatic signed [MUL_P+IF:0] loop_term(input signed [MUL_P-1:0] product,
-                                                   input [5:0] shift_code);
-    reg signed [TW-1:0] wide;
-    reg signed [TW-1:0] term;
-    integer shift;
+  // only the guard bit and the one above it are read from the shifted value
+  function automatic round_up(input [TW-1:0] value, input integer shift);
+    reg [TW-1:0] from_guard;
+    reg [TW-1:0] below;
     begin
-      shift = {26'd0, shift_code};
-      wide  = {{(TW - 41) {product[40]}}, product[40:0]};
-      if (shift <= IF) term = wide <<< (IF - shift);
-      else term = term_round(wide, shift - IF);
-      loop_term = {{(MUL_P + IF + 1 - TW) {term[TW-1]}}, term};
+      from_guard = value >> (shift - 1);
+      below = value << (TW - shift + 1);
+      round_up = from_guard[0] & ((|below) | from_guard[1]);
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // amplitude filter step: convergent shift by 0 to 15
-  function automatic signed [A_W:0] amp_round(input signed [A_W:0] value, input [3:0] shift_code);
-    reg signed [A_W:0] quo;
-    reg [A_W:0] rem;
-    reg [A_W:0] half;
-    integer shift;
-    begin
-      shift = {28'd0, shift_code};
-      if (shift == 0) begin
-        amp_round = value;
-      end else begin
-        quo  = value >>> shift;
-        rem  = value & ((({{A_W{1'b0}}, 1'b1}) << shift) - 1'b1);
-        half = {{A_W{1'b0}}, 1'b1} << (shift - 1);
-        if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-        amp_round = quo;
-      end
-    end
+  // the product with the sign repeated to TW bits
+  // verilator lint_off UNUSEDSIGNAL
+  // a mantissa times the error is below 2^39, so the bits above 40 only repeat the sign
+  function automatic signed [TW-1:0] widen(input signed [MUL_P-1:0] product);
+    widen = {{(TW - MUL_P) {product[MUL_P-1]}}, product};
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Amplitude filter, 8 fraction bits below the dump LSB. The difference, the rounded step and the sum
-  // each take a clock, because the variable shift and the wide adds do not fit one clock together.
+  // Dumps taken by the loop. The first dump after an enable or a carrier drop began before it, so it
+  // is passed over.
+  reg  loop_skip_q;
+  wire loop_take = dump_valid & ~loop_skip_q & ~loop_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_skip_q <= 1'b1;
+    end else if (!loop_en || loop_hold) begin
+      loop_skip_q <= 1'b1;
+    end else if (dump_valid) begin
+      loop_skip_q <= 1'b0;
+    end
+  end
+
+  // Amplitude filter, 8 fraction bits below the dump LSB. The difference, the shifted step with its
+  // round-up bit, and the sum each take a clock. The first full dump loads the filter.
   reg signed [A_W-1:0] loop_amp_q;
   reg signed [A_W:0] loop_amp_diff_q;
   reg signed [A_W:0] loop_amp_step_q;
+  reg loop_amp_up_q;
+  reg [DW-1:0] loop_amp_start_q;
   reg [1:0] loop_amp_go_q;
+  reg loop_amp_loaded_q;
   wire signed [A_W:0] loop_amp_diff = {dump_amp[DW-1], dump_amp, {AF{1'b0}}} - {loop_amp_q[A_W-1], loop_amp_q};
-  wire signed [A_W:0] loop_amp_step = amp_round(loop_amp_diff_q, loop_amp_shift);
+  wire [3:0] loop_amp_shift_used = loop_amp_shift;
+  wire signed [A_W:0] loop_amp_quo = loop_amp_diff_q >>> loop_amp_shift_used;
+  wire [TW-1:0] loop_amp_diff_wide = {{(TW - A_W - 1) {loop_amp_diff_q[A_W]}}, loop_amp_diff_q};
+  wire [3:0] loop_amp_shift_nz = (loop_amp_shift_used == 4'd0) ? 4'd1 : loop_amp_shift_used;
+  wire loop_amp_up = (loop_amp_shift_used != 4'd0) && round_up(
+      loop_amp_diff_wide, {28'd0, loop_amp_shift_nz}
+  );
   // verilator lint_off UNUSEDSIGNAL
   // the filter output lies between its old value and the input, so the top bits repeat the sign
-  wire signed [A_W+1:0] loop_amp_next = {{2{loop_amp_q[A_W-1]}}, loop_amp_q} + {loop_amp_step_q[A_W], loop_amp_step_q};
+  wire signed [A_W+1:0] loop_amp_next = {{2{loop_amp_q[A_W-1]}}, loop_amp_q} +
+      {loop_amp_step_q[A_W], loop_amp_step_q} + {{(A_W + 1) {1'b0}}, loop_amp_up_q};
   // verilator lint_on UNUSEDSIGNAL
 
   reg signed [DW:0] loop_el_q;
@@ -142,25 +132,39 @@ module rbx_tcd_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_amp_q      <= {A_W{1'b0}};
-      loop_amp_diff_q <= {(A_W + 1) {1'b0}};
-      loop_amp_step_q <= {(A_W + 1) {1'b0}};
-      loop_amp_go_q   <= 2'b00;
-      loop_el_q       <= {(DW + 1) {1'b0}};
+      loop_amp_q        <= {A_W{1'b0}};
+      loop_amp_diff_q   <= {(A_W + 1) {1'b0}};
+      loop_amp_step_q   <= {(A_W + 1) {1'b0}};
+      loop_amp_up_q     <= 1'b0;
+      loop_amp_start_q  <= {DW{1'b0}};
+      loop_amp_go_q     <= 2'b00;
+      loop_amp_loaded_q <= 1'b0;
+      loop_el_q         <= {(DW + 1) {1'b0}};
     end else if (!loop_en) begin
-      loop_amp_q      <= {A_W{1'b0}};
-      loop_amp_diff_q <= {(A_W + 1) {1'b0}};
-      loop_amp_step_q <= {(A_W + 1) {1'b0}};
-      loop_amp_go_q   <= 2'b00;
-      loop_el_q       <= {(DW + 1) {1'b0}};
+      loop_amp_q        <= {A_W{1'b0}};
+      loop_amp_diff_q   <= {(A_W + 1) {1'b0}};
+      loop_amp_step_q   <= {(A_W + 1) {1'b0}};
+      loop_amp_up_q     <= 1'b0;
+      loop_amp_start_q  <= {DW{1'b0}};
+      loop_amp_go_q     <= 2'b00;
+      loop_amp_loaded_q <= 1'b0;
+      loop_el_q         <= {(DW + 1) {1'b0}};
     end else begin
-      loop_amp_go_q   <= {loop_amp_go_q[0], dump_valid & dump_amp_update};
-      loop_amp_step_q <= loop_amp_step;
+      loop_amp_go_q   <= loop_hold ? 2'b00 : {loop_amp_go_q[0], loop_take & dump_amp_update};
+      loop_amp_step_q <= loop_amp_quo;
+      loop_amp_up_q   <= loop_amp_up;
       if (dump_valid) begin
-        loop_amp_diff_q <= loop_amp_diff;
-        loop_el_q       <= dump_error;
+        loop_amp_diff_q  <= loop_amp_diff;
+        loop_amp_start_q <= dump_amp_start;
+        loop_el_q        <= dump_error;
       end
-      if (loop_amp_go_q[1]) loop_amp_q <= loop_amp_next[A_W-1:0];
+      if (loop_hold) begin
+        loop_amp_loaded_q <= 1'b0;
+      end else if (loop_amp_go_q[1]) begin
+        loop_amp_loaded_q <= 1'b1;
+        if (loop_amp_loaded_q) loop_amp_q <= loop_amp_next[A_W-1:0];
+        else loop_amp_q <= {loop_amp_start_q, {AF{1'b0}}};
+      end
     end
   end
 
@@ -174,15 +178,27 @@ module rbx_tcd_loop (
     end
   end
 
-  // reciprocal of the amplitude magnitude, rerun continuously
+  // Reciprocal of the amplitude magnitude, rerun continuously. The divisor is registered, so a
+  // division sees the load one clock after it.
   wire [DW-1:0] loop_amp_mag = loop_amp_int[DW-1] ? -loop_amp_int : loop_amp_int;
   wire [DW-1:0] loop_floor = (loop_amp_floor < RBX_TCD_AMP_FLOOR_MIN[DW-1:0]) ? RBX_TCD_AMP_FLOOR_MIN[DW-1:0] : loop_amp_floor;
-  wire [DW-1:0] loop_den = (loop_amp_mag < loop_floor) ? loop_floor : loop_amp_mag;
+  reg [DW-1:0] loop_den_q;
+  reg loop_den_loaded_q;
   wire loop_div_busy;
   wire loop_div_done;
   wire [RBX_TCD_RECIP_NUM_W-1:0] loop_div_quo;
   reg loop_div_start;
   reg [RW-1:0] loop_recip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_den_q        <= {DW{1'b0}};
+      loop_den_loaded_q <= 1'b0;
+    end else begin
+      loop_den_q        <= (loop_amp_mag < loop_floor) ? loop_floor : loop_amp_mag;
+      loop_den_loaded_q <= loop_amp_loaded_q & ~loop_hold;
+    end
+  end
 
   rbx_divu #(
       .NUM_W(RBX_TCD_RECIP_NUM_W),
@@ -193,7 +209,7 @@ module rbx_tcd_loop (
       .rst_n(rst_n),
       .start(loop_div_start),
       .num  ({1'b1, {(RBX_TCD_RECIP_NUM_W - 1) {1'b0}}}),
-      .den  (loop_den),
+      .den  (loop_den_q),
       .busy (loop_div_busy),
       .done (loop_div_done),
       .quo  (loop_div_quo),
@@ -202,12 +218,21 @@ module rbx_tcd_loop (
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // The reciprocal is ready once a division that started after the load has finished.
+  reg loop_div_loaded_q;
+  reg loop_ready_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_div_start <= 1'b0;
-      loop_recip_q   <= {RW{1'b0}};
+      loop_div_start    <= 1'b0;
+      loop_div_loaded_q <= 1'b0;
+      loop_ready_q      <= 1'b0;
+      loop_recip_q      <= {RW{1'b0}};
     end else begin
       loop_div_start <= loop_en & ~loop_div_busy & ~loop_div_start;
+      if (loop_div_start) loop_div_loaded_q <= loop_den_loaded_q;
+      if (!loop_en || loop_hold) loop_ready_q <= 1'b0;
+      else if (loop_div_done) loop_ready_q <= loop_div_loaded_q;
       if (loop_div_done) begin
         if (|loop_div_quo[RBX_TCD_RECIP_NUM_W-1:RW-1]) loop_recip_q <= {1'b0, {(RW - 1) {1'b1}}};
         else loop_recip_q <= loop_div_quo[RW-1:0];
@@ -216,17 +241,42 @@ module rbx_tcd_loop (
   end
 
   // product schedule after each dump
-  reg [3:0] loop_step_q;
+  localparam integer LAST_STEP = 18;
+  reg [4:0] loop_step_q;
+  reg loop_use_q;
+  reg [1:0] loop_presets_q;
+  reg loop_preset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_step_q <= 4'd0;
-    end else if (!loop_en) begin
-      loop_step_q <= 4'd0;
+      loop_use_q    <= 1'b0;
+      loop_preset_q <= 1'b0;
     end else if (dump_valid) begin
-      loop_step_q <= 4'd1;
-    end else if (loop_step_q != 4'd0) begin
-      loop_step_q <= (loop_step_q == 4'd13) ? 4'd0 : loop_step_q + 4'd1;
+      loop_use_q    <= loop_en & loop_ready_q & loop_take;
+      loop_preset_q <= loop_en & loop_ready_q & loop_take & (loop_presets_q != 2'd0);
+    end
+  end
+
+  // phase presets left after the start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_presets_q <= 2'd0;
+    end else if (!loop_en || !loop_ready_q) begin
+      loop_presets_q <= PRESETS[1:0];
+    end else if (dump_valid && loop_take && loop_presets_q != 2'd0) begin
+      loop_presets_q <= loop_presets_q - 2'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q <= 5'd0;
+    end else if (!loop_en) begin
+      loop_step_q <= 5'd0;
+    end else if (dump_valid) begin
+      loop_step_q <= 5'd1;
+    end else if (loop_step_q != 5'd0) begin
+      loop_step_q <= (loop_step_q == LAST_STEP[4:0]) ? 5'd0 : loop_step_q + 5'd1;
     end
   end
 
@@ -242,31 +292,34 @@ module rbx_tcd_loop (
   ) : $signed(
       {1'b0, loop_recip_q}
   );
-
   // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
     loop_mul_a = {MUL_A{1'b0}};
     loop_mul_b = {MUL_B{1'b0}};
     case (loop_step_q)
-      4'd1: begin
+      5'd1: begin
         loop_mul_a = {{(MUL_A - DW - 1) {loop_el_q[DW]}}, loop_el_q};
         loop_mul_b = loop_recip_signed[MUL_B-1:0];
       end
-      4'd2: begin
+      5'd2: begin
         loop_mul_a = cpll_freq;
         loop_mul_b = loop_aid_ratio;
       end
-      4'd3: begin
+      5'd3: begin
         loop_mul_a = {{(MUL_A - DW) {loop_scale_q[DW-1]}}, loop_scale_q};
         loop_mul_b = loop_recip_signed[MUL_B-1:0];
       end
-      4'd5: begin
+      5'd6: begin
         loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k1[15:0]};
-        loop_mul_b = loop_err_q;
+        loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
       end
-      4'd6: begin
+      5'd7: begin
         loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k2[15:0]};
+        loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
+      end
+      5'd8: begin
+        loop_mul_a = PRESET_WORD;
         loop_mul_b = loop_err_q;
       end
       default: ;
@@ -289,42 +342,81 @@ module rbx_tcd_loop (
       .p(loop_mul_p)
   );
 
-  // normalized error: (E - L) / |A| with 16 fraction bits
-  wire signed [MUL_P+IF:0] loop_err_wide = shift_round(
-      {{(IF + 1) {loop_mul_p[MUL_P-1]}}, loop_mul_p}, 13
-  );
-  // The error is limited to plus or minus two, because the amplitude estimate starts from zero and
-  // the first updates would otherwise kick the integrator far out of the pull-in range.
-  localparam integer ERR_LIMIT = 2 << RBX_TCD_ERR_FRAC;
-  localparam signed [EW-1:0] ERR_MAX = ERR_LIMIT[EW-1:0];
-  wire loop_err_hi = (loop_err_wide > $signed({{(MUL_P + IF + 1 - EW) {1'b0}}, ERR_MAX}));
-  wire loop_err_lo = (loop_err_wide < -$signed({{(MUL_P + IF + 1 - EW) {1'b0}}, ERR_MAX}));
+  // Products leave the multiplier three clocks after they enter it. Each is shifted with its round-up
+  // bit kept apart in the clock it leaves, and the bit is added in the next one: the error (E - L) / |A|
+  // with 16 fraction bits at step 4, the aid at step 5, the soft value at step 6 and the two loop terms
+  // at steps 9 and 10.
+  wire signed [TW-1:0] loop_p_wide = widen(loop_mul_p);
+  reg signed [TW-1:0] loop_quo_q;
+  reg loop_up_q;
+  reg loop_quo_hi_q;
+  reg loop_quo_lo_q;
+  reg loop_quo_over_q;
+  reg loop_quo_under_q;
+  reg [5:0] loop_shift;
+  reg signed [TW-1:0] loop_quo;
+  reg loop_up;
 
-  // loop terms
-  // verilator lint_off UNUSEDSIGNAL
-  // the terms fit 65 bits, see loop_term_q
-  wire signed [MUL_P+IF:0] loop_k1_term = loop_term(loop_mul_p, loop_k1[21:16]);
-  wire signed [MUL_P+IF:0] loop_k2_term = loop_term(loop_mul_p, loop_k2[21:16]);
-  // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL
-  // |cpll_freq * ratio| < 2^62, so the aid is below 2^30 words
-  wire signed [MUL_P+IF:0] loop_aid_term = shift_round(
-      {{(IF + 1) {loop_mul_p[MUL_P-1]}}, loop_mul_p}, RBX_TCD_AID_FRAC
-  );
+  always @(*) begin
+    case (loop_step_q)
+      5'd4: loop_shift = 6'd13;
+      5'd5: loop_shift = RBX_TCD_AID_FRAC[5:0];
+      5'd6: loop_shift = RBX_TCD_RECIP_NUM_W[5:0] - 6'd4;
+      5'd9: loop_shift = loop_k1[21:16];
+      5'd10: loop_shift = loop_k2[21:16];
+      default: loop_shift = 6'd13;
+    endcase
+  end
 
-  // verilator lint_on UNUSEDSIGNAL
+  // A loop term is the mantissa product times 2^(IF - shift): a left shift up to IF, a rounded right
+  // shift beyond it. The product is below 2^39 in magnitude, so TW bits hold every left shift.
+  wire loop_term_step = (loop_step_q == 5'd9) || (loop_step_q == 5'd10);
+  wire loop_left = loop_term_step && (loop_shift <= IF[5:0]);
+  wire [5:0] loop_left_by = IF[5:0] - loop_shift;
+  wire [5:0] loop_right_by = loop_term_step ? loop_shift - IF[5:0] : loop_shift;
 
-  // soft value: 8 (dump / amplitude), limited to plus or minus 31 and never zero
-  // verilator lint_off UNUSEDSIGNAL
-  // the quotient of a dump by its floored amplitude is below 2^24, so the top bits repeat the sign
-  wire signed [MUL_P+IF:0] loop_soft_wide = shift_round(
-      {{(IF + 1) {loop_mul_p[MUL_P-1]}}, loop_mul_p}, RBX_TCD_RECIP_NUM_W - 1 - 3
-  );
-  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin
+    if (loop_left) begin
+      loop_quo = loop_p_wide <<< loop_left_by;
+      loop_up  = 1'b0;
+    end else begin
+      loop_quo = loop_p_wide >>> loop_right_by;
+      loop_up  = round_up(loop_p_wide, {26'd0, loop_right_by});
+    end
+  end
+
+  // bounds of the error and the soft value, checked on the quotient before the round-up bit
   localparam integer SW = RBX_TCD_SOFT_W;
   localparam [SW-1:0] SOFT_MAX = RBX_TCD_SOFT_MAX[SW-1:0];
-  wire loop_soft_hi = (loop_soft_wide > $signed({{(MUL_P + IF + 1 - SW) {1'b0}}, SOFT_MAX}));
-  wire loop_soft_lo = (loop_soft_wide < -$signed({{(MUL_P + IF + 1 - SW) {1'b0}}, SOFT_MAX}));
+  localparam signed [EW-1:0] ERR_MAX = {1'b0, {(EW - 1) {1'b1}}};
+  localparam signed [TW-1:0] ERR_TOP = {{(TW - EW) {1'b0}}, ERR_MAX};
+  localparam signed [TW-1:0] SOFT_TOP = {{(TW - SW) {1'b0}}, SOFT_MAX};
+  wire signed [TW-1:0] loop_top = (loop_step_q == 5'd4) ? ERR_TOP : SOFT_TOP;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_quo_q       <= {TW{1'b0}};
+      loop_up_q        <= 1'b0;
+      loop_quo_hi_q    <= 1'b0;
+      loop_quo_lo_q    <= 1'b0;
+      loop_quo_over_q  <= 1'b0;
+      loop_quo_under_q <= 1'b0;
+    end else begin
+      loop_quo_q       <= loop_quo;
+      loop_up_q        <= loop_up;
+      loop_quo_hi_q    <= (loop_quo >= loop_top);
+      loop_quo_over_q  <= (loop_quo > loop_top);
+      loop_quo_lo_q    <= (loop_quo < -loop_top);
+      loop_quo_under_q <= (loop_quo < -loop_top - 1);
+    end
+  end
+
+  // the rounded value and its bounds: above the top, or below minus the top
+  wire signed [TW-1:0] loop_rounded = loop_quo_q + {{(TW - 1) {1'b0}}, loop_up_q};
+  wire loop_above = loop_quo_over_q | (loop_quo_hi_q & loop_up_q);
+  wire loop_below = loop_quo_under_q | (loop_quo_lo_q & ~loop_up_q);
+
+  // soft value: 8 (dump / amplitude), limited to plus or minus 31 and never zero
   reg [SW-1:0] loop_soft_q;
   reg loop_soft_valid_q;
 
@@ -333,22 +425,24 @@ module rbx_tcd_loop (
       loop_soft_q       <= {SW{1'b0}};
       loop_soft_valid_q <= 1'b0;
     end else begin
-      loop_soft_valid_q <= loop_en && (loop_step_q == 4'd6);
+      loop_soft_valid_q <= loop_en && (loop_step_q == 5'd7);
       // A soft value that rounds to zero keeps the sign of the dump, so the hard decision is always the
       // sign of the dump itself.
-      if (loop_step_q == 4'd6) begin
-        if (loop_soft_hi) loop_soft_q <= SOFT_MAX;
-        else if (loop_soft_lo) loop_soft_q <= -SOFT_MAX;
-        else if (loop_soft_wide[SW-1:0] == {SW{1'b0}})
+      if (loop_step_q == 5'd7) begin
+        if (loop_above) loop_soft_q <= SOFT_MAX;
+        else if (loop_below) loop_soft_q <= -SOFT_MAX;
+        else if (loop_rounded[SW-1:0] == {SW{1'b0}})
           loop_soft_q <= loop_scale_q[DW-1] ? {SW{1'b1}} : {{(SW - 1) {1'b0}}, 1'b1};
-        else loop_soft_q <= loop_soft_wide[SW-1:0];
+        else loop_soft_q <= loop_rounded[SW-1:0];
       end
     end
   end
 
+  reg loop_err_live_q;
   reg signed [IW-1:0] loop_prop_q;
   reg signed [IW-1:0] loop_int_q;
   reg signed [41:0] loop_aid_q;
+  reg signed [43:0] loop_base_q;
   reg [39:0] loop_freq_q;
   reg loop_update_q;
   reg loop_sat_q;
@@ -368,84 +462,122 @@ module rbx_tcd_loop (
     end
   endfunction
 
-  // Shifted terms, the integrator sum and the output word each get a clock of their own, because the
-  // variable shifts and the wide sums do not fit one clock together.
-  // The terms are below 2^63 (a 16-bit mantissa times an error below 2^23, times at most 2^24), and the
-  // output word is below 2^41.
-  reg signed [IW:0] loop_term_q;
-  reg signed [IW:0] loop_ctrl_sum_q;
+  // The wide sums are split in two halves of HW bits, each in a clock of its own, with the carry
+  // registered between them: the integrator plus the k2 term at steps 12 and 13, and the new
+  // integrator plus the proportional term at steps 15 and 16.
+  // The terms are below 2^63 (a 16-bit mantissa times an error below 2^23, times at most 2^24), and
+  // the output word is below 2^41.
+  localparam integer HW = TW / 2;
+  reg signed [TW-1:0] loop_sum_b_q;
+  reg [HW-1:0] loop_sum_lo_q;
+  reg loop_sum_carry_q;
+  reg signed [TW-1:0] loop_sum_q;
   reg signed [41:0] loop_ctrl_q;
-  wire signed [TW-1:0] loop_term_ext = {loop_term_q[IW], loop_term_q};
-  wire signed [TW-1:0] loop_int_sum = {{2{loop_int_q[IW-1]}}, loop_int_q} + loop_term_ext;
-  wire signed [IW:0] loop_ctrl_sum = {loop_int_q[IW-1], loop_int_q} + {loop_prop_q[IW-1], loop_prop_q};
+  wire signed [TW-1:0] loop_int_ext = {{(TW - IW) {loop_int_q[IW-1]}}, loop_int_q};
+  wire signed [TW-1:0] loop_prop_ext = {{(TW - IW) {loop_prop_q[IW-1]}}, loop_prop_q};
+  wire signed [TW-1:0] loop_add_b = (loop_step_q >= 5'd14) ? loop_prop_ext : loop_sum_b_q;
+  wire [HW:0] loop_sum_lo = {1'b0, loop_int_ext[HW-1:0]} + {1'b0, loop_add_b[HW-1:0]};
+  wire [TW-HW-1:0] loop_sum_hi = loop_int_ext[TW-1:HW] + loop_add_b[TW-1:HW] +
+      {{(TW - HW - 1) {1'b0}}, loop_sum_carry_q};
+  wire signed [TW-1:0] loop_sum_full = {loop_sum_hi, loop_sum_lo_q};
+  wire signed [IW-1:0] loop_int_next = sat_int(loop_sum_q);
   // verilator lint_off UNUSEDSIGNAL
-  // (I + p) 2^-24 fits 41 bits
-  wire signed [MUL_P+IF:0] loop_ctrl_word = shift_round(
-      {{(MUL_P + IF - IW) {loop_ctrl_sum_q[IW]}}, loop_ctrl_sum_q}, IF
-  );
+  // (I + P) 2^-24 fits 41 bits, and the round-up bit is added with the base word
+  wire signed [TW-1:0] loop_ctrl_quo = loop_sum_q >>> IF;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [MUL_P+IF:0] loop_freq_sum = {{(MUL_P + IF - 41) {loop_ctrl_q[41]}}, loop_ctrl_q} + {{(MUL_P + IF - 41) {loop_aid_q[41]}}, loop_aid_q} +
-      {{(MUL_P + IF - 40) {1'b0}}, loop_nominal};
+  wire loop_ctrl_up = round_up(loop_sum_q, IF);
+  reg loop_ctrl_up_q;
+  wire signed [43:0] loop_aid_ext = {{2{loop_aid_q[41]}}, loop_aid_q};
+  wire signed [43:0] loop_ctrl_ext = {{2{loop_ctrl_q[41]}}, loop_ctrl_q};
+  wire signed [43:0] loop_freq_sum = loop_ctrl_ext + loop_base_q + {43'd0, loop_ctrl_up_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_err_q    <= {EW{1'b0}};
-      loop_term_q   <= {(IW + 1) {1'b0}};
-      loop_ctrl_sum_q <= {(IW + 1) {1'b0}};
-      loop_ctrl_q   <= 42'd0;
-      loop_prop_q   <= {IW{1'b0}};
-      loop_int_q    <= {IW{1'b0}};
-      loop_aid_q    <= 42'd0;
-      loop_freq_q   <= 40'd0;
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
+      loop_err_q       <= {EW{1'b0}};
+      loop_err_live_q  <= 1'b0;
+      loop_sum_b_q     <= {TW{1'b0}};
+      loop_sum_lo_q    <= {HW{1'b0}};
+      loop_sum_carry_q <= 1'b0;
+      loop_sum_q       <= {TW{1'b0}};
+      loop_ctrl_q      <= 42'd0;
+      loop_ctrl_up_q   <= 1'b0;
+      loop_prop_q      <= {IW{1'b0}};
+      loop_int_q       <= {IW{1'b0}};
+      loop_aid_q       <= 42'd0;
+      loop_base_q      <= 44'd0;
+      loop_freq_q      <= 40'd0;
+      loop_update_q    <= 1'b0;
+      loop_sat_q       <= 1'b0;
     end else if (!loop_en) begin
-      loop_err_q    <= {EW{1'b0}};
-      loop_term_q   <= {(IW + 1) {1'b0}};
-      loop_ctrl_sum_q <= {(IW + 1) {1'b0}};
-      loop_ctrl_q   <= 42'd0;
-      loop_prop_q   <= {IW{1'b0}};
-      loop_int_q    <= {IW{1'b0}};
-      loop_aid_q    <= 42'd0;
-      loop_freq_q   <= loop_nominal;
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
+      loop_err_q       <= {EW{1'b0}};
+      loop_err_live_q  <= 1'b0;
+      loop_sum_b_q     <= {TW{1'b0}};
+      loop_sum_lo_q    <= {HW{1'b0}};
+      loop_sum_carry_q <= 1'b0;
+      loop_sum_q       <= {TW{1'b0}};
+      loop_ctrl_q      <= 42'd0;
+      loop_ctrl_up_q   <= 1'b0;
+      loop_prop_q      <= {IW{1'b0}};
+      loop_int_q       <= {IW{1'b0}};
+      loop_aid_q       <= 42'd0;
+      loop_base_q      <= 44'd0;
+      loop_freq_q      <= loop_nominal;
+      loop_update_q    <= 1'b0;
+      loop_sat_q       <= 1'b0;
     end else begin
       loop_update_q <= 1'b0;
       loop_sat_q    <= 1'b0;
+      loop_sum_lo_q <= loop_sum_lo[HW-1:0];
+      loop_sum_carry_q <= loop_sum_lo[HW];
       case (loop_step_q)
-        4'd4: begin
-          if (loop_err_hi) loop_err_q <= ERR_MAX;
-          else if (loop_err_lo) loop_err_q <= -ERR_MAX;
-          else loop_err_q <= loop_err_wide[EW-1:0];
+        5'd5: begin
+          loop_err_live_q <= loop_use_q & ~loop_preset_q;
+          if (!loop_use_q) begin
+            loop_err_q <= {EW{1'b0}};
+          end else if (loop_above) begin
+            loop_err_q <= ERR_MAX;
+            loop_sat_q <= 1'b1;
+          end else if (loop_below) begin
+            loop_err_q <= -ERR_MAX;
+            loop_sat_q <= 1'b1;
+          end else begin
+            loop_err_q <= loop_rounded[EW-1:0];
+          end
         end
-        4'd5: begin
-          loop_aid_q <= loop_aid_en ? loop_aid_term[41:0] : 42'd0;
+        5'd6: begin
+          // |cpll_freq * ratio| < 2^62, so the aid is below 2^30 words
+          loop_aid_q <= loop_aid_en ? loop_rounded[41:0] : 42'd0;
         end
-        4'd8: begin
-          loop_term_q <= loop_k1_term[IW:0];
+        5'd7: begin
+          loop_base_q <= loop_aid_ext + {4'd0, loop_nominal};
         end
-        4'd9: begin
-          loop_prop_q <= sat_int(loop_term_ext);
-          loop_sat_q  <= over_int(loop_term_ext);
-          loop_term_q <= loop_k2_term[IW:0];
+        5'd10: begin
+          loop_prop_q <= sat_int(loop_rounded);
+          loop_sat_q  <= over_int(loop_rounded);
         end
-        4'd10: begin
-          loop_int_q <= sat_int(loop_int_sum);
-          loop_sat_q <= over_int(loop_int_sum);
+        5'd11: begin
+          loop_sum_b_q <= loop_rounded;
         end
-        4'd11: begin
-          loop_ctrl_sum_q <= loop_ctrl_sum;
+        5'd13: begin
+          loop_sum_q <= loop_sum_full;
         end
-        4'd12: begin
-          loop_ctrl_q <= loop_ctrl_word[41:0];
+        5'd14: begin
+          loop_int_q <= loop_int_next;
+          loop_sat_q <= over_int(loop_sum_q);
         end
-        4'd13: begin
+        5'd16: begin
+          loop_sum_q <= loop_sum_full;
+        end
+        5'd17: begin
+          loop_ctrl_q    <= loop_ctrl_quo[41:0];
+          loop_ctrl_up_q <= loop_ctrl_up;
+        end
+        5'd18: begin
           loop_update_q <= 1'b1;
           if (loop_freq_sum < 0) begin
             loop_freq_q <= 40'd0;
             loop_sat_q  <= 1'b1;
-          end else if (loop_freq_sum > $signed({{(MUL_P + IF - 39) {1'b0}}, {40{1'b1}}})) begin
+          end else if (loop_freq_sum > $signed({4'd0, {40{1'b1}}})) begin
             loop_freq_q <= {40{1'b1}};
             loop_sat_q  <= 1'b1;
           end else begin
@@ -454,6 +586,20 @@ module rbx_tcd_loop (
         end
         default: ;
       endcase
+    end
+  end
+
+  // phase step of a preset: the error times PRESET_GAIN, modulo a whole cycle
+  reg [39:0] loop_phase_step_q;
+  reg loop_phase_step_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_phase_step_q       <= 40'd0;
+      loop_phase_step_valid_q <= 1'b0;
+    end else begin
+      loop_phase_step_valid_q <= loop_en && loop_preset_q && (loop_step_q == 5'd11);
+      if (loop_step_q == 5'd11) loop_phase_step_q <= loop_mul_p[39:0];
     end
   end
 
@@ -471,14 +617,17 @@ module rbx_tcd_loop (
     end
   end
 
-  assign loop_freq       = loop_fresh_q ? loop_nominal : loop_freq_q;
-  assign loop_update     = loop_update_q;
-  assign loop_amplitude  = loop_amp_int;
-  assign loop_error      = loop_err_q;
-  assign loop_recip      = loop_recip_q;
-  assign loop_integ      = loop_int_q;
-  assign loop_sat        = loop_sat_q;
-  assign loop_soft       = loop_soft_q;
-  assign loop_soft_valid = loop_soft_valid_q;
+  assign loop_freq             = loop_fresh_q ? loop_nominal : loop_freq_q;
+  assign loop_update           = loop_update_q;
+  assign loop_amplitude        = loop_amp_int;
+  assign loop_error            = loop_err_q;
+  assign loop_error_live       = loop_err_live_q;
+  assign loop_recip            = loop_recip_q;
+  assign loop_integ            = loop_int_q;
+  assign loop_sat              = loop_sat_q;
+  assign loop_soft             = loop_soft_q;
+  assign loop_phase_step       = loop_phase_step_q;
+  assign loop_phase_step_valid = loop_phase_step_valid_q;
+  assign loop_soft_valid       = loop_soft_valid_q;
 
 endmodule

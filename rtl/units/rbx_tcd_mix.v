@@ -8,6 +8,8 @@ module rbx_tcd_mix (
     input  wire        rst_n,
     input  wire        mix_en,
     input  wire [39:0] mix_freq,
+    input  wire [39:0] mix_step,
+    input  wire        mix_step_valid,
     input  wire        cic_valid,
     input  wire [15:0] cic_data,
     output wire        arm_valid,
@@ -25,16 +27,24 @@ module rbx_tcd_mix (
   localparam integer AW = RBX_TCD_ARM_W;
   localparam integer LAT = RBX_SINCOS_LAT;
 
-  // subcarrier NCO
+  // Subcarrier NCO. A phase step from the loop is added to the word of the next clock.
   reg [39:0] mix_phase_q;
+  reg [39:0] mix_stepped_q;
+  reg mix_apply_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mix_phase_q <= 40'd0;
+      mix_phase_q   <= 40'd0;
+      mix_stepped_q <= 40'd0;
+      mix_apply_q   <= 1'b0;
     end else if (!mix_en) begin
-      mix_phase_q <= 40'd0;
+      mix_phase_q   <= 40'd0;
+      mix_stepped_q <= 40'd0;
+      mix_apply_q   <= 1'b0;
     end else begin
-      mix_phase_q <= mix_phase_q + mix_freq;
+      mix_stepped_q <= mix_freq + mix_step;
+      mix_apply_q   <= mix_step_valid;
+      mix_phase_q   <= mix_phase_q + (mix_apply_q ? mix_stepped_q : mix_freq);
     end
   end
 

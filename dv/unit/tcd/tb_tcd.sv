@@ -156,6 +156,7 @@ module tb_tcd;
   endtask
 
   bit ack_at_start;
+  int starts_passed;
 
   task automatic commit(input integer limit, output integer waited);
     begin
@@ -163,7 +164,9 @@ module tb_tcd;
       cfg_pending <= 1'b1;
       @(posedge clk);
       waited = 0;
+      starts_passed = 0;
       while (!cfg_ack && waited < limit) begin
+        if (dut.tcd_sym_start) starts_passed++;
         @(posedge clk);
         waited++;
       end

@@ -1,4 +1,5 @@
-// rbx_tcd_loop: error, soft value, integrator and frequency word against an integer model (60 k clocks)
+// rbx_tcd_loop: start-up load, hold, and the error, soft value, integrator and frequency word against an
+// integer model (60 k clocks)
 module tb_tcd_loop;
 
   localparam int TRIALS = 300;
@@ -8,10 +9,12 @@ module tb_tcd_loop;
   always #5 clk = ~clk;
 
   reg loop_en = 1'b0;
+  reg loop_hold = 1'b0;
   reg dump_valid = 1'b0;
   reg dump_amp_update = 1'b1;
   reg [24:0] dump_error = '0;
   reg [23:0] dump_amp = '0;
+  reg [23:0] dump_amp_start = '0;
   reg [23:0] dump_scale = '0;
   reg [39:0] loop_nominal = '0;
   reg [21:0] loop_k1 = '0;
@@ -25,6 +28,7 @@ module tb_tcd_loop;
   wire loop_update;
   wire [23:0] loop_amplitude;
   wire [23:0] loop_error;
+  wire loop_error_live;
   wire [23:0] loop_recip;
   wire [63:0] loop_integ;
   wire [5:0] loop_soft;
@@ -35,10 +39,12 @@ module tb_tcd_loop;
       .clk(clk),
       .rst_n(rst_n),
       .loop_en(loop_en),
+      .loop_hold(loop_hold),
       .dump_valid(dump_valid),
       .dump_amp_update(dump_amp_update),
       .dump_error(dump_error),
       .dump_amp(dump_amp),
+      .dump_amp_start(dump_amp_start),
       .dump_scale(dump_scale),
       .loop_nominal(loop_nominal),
       .loop_k1(loop_k1),
@@ -52,6 +58,7 @@ module tb_tcd_loop;
       .loop_update(loop_update),
       .loop_amplitude(loop_amplitude),
       .loop_error(loop_error),
+      .loop_error_live(loop_error_live),
       .loop_recip(loop_recip),
       .loop_integ(loop_integ),
       .loop_soft(loop_soft),
@@ -118,10 +125,88 @@ module tb_tcd_loop;
       @(negedge clk);
       dump_error = 25'(error_value);
       dump_amp   = 24'(amp_in);
+      dump_amp_start = 24'(amp_in);
       dump_scale = 24'(scale_value);
       dump_valid = 1'b1;
       @(negedge clk);
       dump_valid = 1'b0;
+    end
+  endtask
+
+  // one dump with a start value apart from the filter input, then the error and integrator after it
+  task automatic start_dump(input int error_value, input int amp_in, input int start_in,
+                            input longint err_expect, input bit live_expect, input string what);
+    longint integ_before;
+    begin
+      integ_before = $signed(loop_integ);
+      @(negedge clk);
+      dump_error = 25'(error_value);
+      dump_amp = 24'(amp_in);
+      dump_amp_start = 24'(start_in);
+      dump_scale = 24'd0;
+      dump_valid = 1'b1;
+      @(negedge clk);
+      dump_valid = 1'b0;
+      @(posedge clk iff loop_update);
+      @(posedge clk);
+      if ($signed(loop_error) != err_expect || loop_error_live !== live_expect) begin
+        errors++;
+        $display("%s: error %0d live %0d, expected %0d live %0d", what, $signed(loop_error),
+                 loop_error_live, err_expect, live_expect);
+      end
+      if (!live_expect && $signed(loop_integ) != integ_before) begin
+        errors++;
+        $display("%s: integrator moved from %0d to %0d", what, integ_before, $signed(loop_integ));
+      end
+      repeat (132) @(posedge clk);
+    end
+  endtask
+
+  function automatic longint norm_error(input int error_value, input int amp_value);
+    longint r;
+    r = (64'sd1 <<< 29) / clamp(amp_value, 64, 1 << 30);
+    if (r > 24'h7FFFFF) r = 24'h7FFFFF;
+    return clamp(round_div(longint'(error_value) * r, 13), -(1 << 23) + 1, (1 << 23) - 1);
+  endfunction
+
+  // Start-up and hold. The first dump after an enable or a hold is passed over, the next one loads
+  // the amplitude from its start value, and the error stays zero until the reciprocal of the load
+  // is ready.
+  task automatic start_and_hold();
+    begin
+      loop_k1 = {6'd20, 16'd40000};
+      loop_k2 = {6'd30, 16'd30000};
+      loop_amp_shift = 4'd6;
+      start_dump(3000, 5000, 5000, 0, 1'b0, "first dump after enable");
+      start_dump(3000, 900, 20000, 0, 1'b0, "loading dump");
+      if ($signed(loop_amplitude) != 20000) begin
+        errors++;
+        $display("amplitude %0d after the load, 20000 expected", $signed(loop_amplitude));
+      end
+      start_dump(3000, 20000, 1, norm_error(3000, 20000), 1'b1, "first update");
+      // a large error against the loaded amplitude is no longer limited to plus or minus two
+      start_dump(200000, 20000, 1, norm_error(200000, 20000), 1'b1, "large error");
+      model_int = $signed(loop_integ);
+      loop_hold = 1'b1;
+      start_dump(3000, 20000, 1, 0, 1'b0, "dump in hold");
+      if (loop_freq != 40'(longint'(loop_nominal) + round_div(model_int, 24))) begin
+        errors++;
+        $display("word %0d in hold, %0d expected", loop_freq,
+                 longint'(loop_nominal) + round_div(model_int, 24));
+      end
+      loop_hold = 1'b0;
+      start_dump(3000, 20000, 1, 0, 1'b0, "first dump after the hold");
+      start_dump(3000, 20000, 7000, 0, 1'b0, "loading dump after the hold");
+      start_dump(-3000, 7000, 7000, norm_error(-3000, 7000), 1'b1, "first update after the hold");
+      // back to the reset state for the trials
+      loop_en = 1'b0;
+      repeat (2) @(posedge clk);
+      loop_en = 1'b1;
+      loop_amp_shift = 4'd0;
+      dump(0, 1000, 0);
+      dump(0, 1000, 0);
+      repeat (132) @(posedge clk);
+      model_int = 0;
     end
   endtask
 
@@ -133,6 +218,7 @@ module tb_tcd_loop;
     rst_n = 1'b1;
     loop_nominal = 40'd1099511628;
     loop_en = 1'b1;
+    start_and_hold();
     for (int t = 0; t < TRIALS; t++) begin
       // amplitude from 16 to 2^22 with a log-uniform spread, floor sometimes above it
       amp_value = 16 << $urandom_range(0, 18);
@@ -155,7 +241,7 @@ module tb_tcd_loop;
       den = clamp(amp_value, (loop_amp_floor < 64) ? 64 : loop_amp_floor, 1 << 30);
       recip = (64'sd1 <<< 29) / den;
       if (recip > 24'h7FFFFF) recip = 24'h7FFFFF;
-      err_model = clamp(round_div(longint'(e_value) * recip, 13), -(1 << 17), 1 << 17);
+      err_model = clamp(round_div(longint'(e_value) * recip, 13), -(1 << 23) + 1, (1 << 23) - 1);
       soft_model = clamp(round_div(longint'(s_value) * recip, 26), -31, 31);
       if (soft_model == 0) soft_model = (s_value < 0) ? -1 : 1;
       prop = term_model(longint'(k1_mant) * err_model, k1_shift);
@@ -188,6 +274,9 @@ module tb_tcd_loop;
         loop_en = 1'b0;
         repeat (2) @(posedge clk);
         loop_en = 1'b1;
+        dump(0, 1000, 0);
+        dump(0, 1000, 0);
+        repeat (132) @(posedge clk);
         model_int = 0;
       end
       checked++;

@@ -258,7 +258,10 @@ task automatic case_commit();
     setup(64000.0, 32000.0, (k % 2) ? 320.0 : 160.0, (k % 2) ? 32.0 : 16.0, 4, 2, 4, 8);
     commit(4000, waited);
     if (!ack_at_start) fail("commit taken outside a symbol start");
-    if (waited > 2000) fail($sformatf("commit waited %0d clocks, more than a symbol", waited));
+    // A symbol start falls on a 1 Msps sample, so starts lie up to 64 clocks more than a symbol
+    // apart. The commit must take the first one after the request.
+    if (starts_passed != 0)
+      fail($sformatf("commit waited %0d clocks and passed %0d symbol starts", waited, starts_passed));
     $display("%s: commit %0d waited %0d clocks", test_name, k, waited);
   end
   wait_clocks(2000 * 30);
@@ -269,7 +272,9 @@ task automatic case_commit();
   cfg_next[32*RBX_TCD_W_SYM_FREQ_LO+:32] = 32'd0;
   cfg_next[32*RBX_TCD_W_SYM_FREQ_HI+:32] = 32'd0;
   commit(4000, waited);
-  if (!ack_at_start || waited > 2000) fail("commit of a zero symbol word not taken at the symbol start");
+  if (!ack_at_start || starts_passed != 0)
+    fail($sformatf("commit of a zero symbol word not taken at the first symbol start (waited %0d, %0d starts passed)",
+                   waited, starts_passed));
   wait_clocks(2);
   if (!stat(RBX_TCD_S_STATE)[RBX_TCD_STATE_RANGE]) fail("RANGE not set for a zero symbol word");
   if (tc_lock) fail("bit lock with a zero symbol word");
@@ -347,6 +352,351 @@ task automatic case_ber(input real sc_hz, input real bit_rate, input real ebn0_d
   if (n_loss != 0) fail("bit lock lost");
 endtask
 
+// Symbol-timing lock. LOCK_CNT = 255 keeps bit lock off, so every window is judged against the gain
+// limit of 5/16 symbol. With the DTTL gains at zero and the timing held about a quarter of a symbol
+// off, the windows must fail it, and after the DTTL has pulled in they must pass it, each as often
+// as the model of the specification allows. Then bit lock is let in and every bit delivered from
+// the first one is checked.
+int sym_windows = 0;
+int sym_passes = 0;
+int sc_passes = 0;
+bit sym_count_on = 1'b0;
+
+always @(posedge clk) begin
+  if (sym_count_on && dut.u_lock.lock_decide) begin
+    sym_windows++;
+    // the timing result of the window is in place at the decision step
+    if (dut.u_lock.sym_lock_q) sym_passes++;
+    if (dut.u_lock.lock_sc_pass) sc_passes++;
+  end
+end
+
+task automatic count_windows(input int windows);
+  sym_windows = 0;
+  sym_passes = 0;
+  sc_passes = 0;
+  sym_count_on = 1'b1;
+  while (sym_windows < windows) @(posedge clk);
+  sym_count_on = 1'b0;
+endtask
+
+always @(posedge clk) begin
+  if (sym_count_on && dut.u_lock.lock_decide && !dut.u_lock.sym_lock_q)
+    $display("%0d: timing test failed, sum %0.3f over %0d transitions", tick,
+             real'(dut.u_lock.sym_sum_done_q) / 65536.0, dut.u_lock.sym_count_done_q);
+end
+
+task automatic case_sym_lock();
+  int waited;
+  int errs;
+  int skip;
+  longint took;
+  real ebn0_low = 6.8;
+  sig_sc_hz = 64020.0;
+  sig_bit_rate = 32000.0;
+  sig_on = 1;
+  set_ebn0(12.0);
+  setup(64000.0, 32000.0, 320.0, 0.0, 4, 255, 4, 8);
+  cfg_next[32*RBX_TCD_W_DTTL_K1+:32] = 32'd0;
+  cfg_next[32*RBX_TCD_W_DTTL_K2+:32] = 32'd0;
+  commit(10, waited);
+  // The symbol NCO starts at phase zero; the CIC delays the signal by 10.5 samples at 8 Msps.
+  sig_bit_phase = 0.25 + 10.5 / 250.0;
+  wait_clocks(2000 * 200);
+
+  count_windows(100);
+  $display("%s: timing 0.25 symbol off, 12 dB: %0d of %0d windows pass the timing test, %0d the subcarrier test",
+           test_name, sym_passes, sym_windows, sc_passes);
+  // model: at most 1e-4 per window at a quarter symbol, and the subcarrier test passes
+  if (sym_passes > 2) fail($sformatf("%0d windows passed the timing test a quarter symbol off", sym_passes));
+  if (sc_passes < 95) fail($sformatf("only %0d windows passed the subcarrier test", sc_passes));
+  if (tc_lock) fail("bit lock with LOCK_CNT 255");
+
+  // A 1 percent DTTL pulls in and tracks. A commit of a narrower DTTL here would hand it the wide
+  // loop's integrator noise as a rate error, which it takes hundreds of symbols to remove.
+  setup(64000.0, 32000.0, 320.0, 320.0, 4, 255, 4, 8);
+  commit(4000, waited);
+  wait_clocks(2000 * 600);
+  count_windows(100);
+  $display("%s: timing locked, 12 dB: %0d of %0d windows pass the timing test", test_name, sym_passes,
+           sym_windows);
+  // model: the gain limit misses far below 1e-3 per window at 12 dB
+  if (sym_passes < 99) fail($sformatf("only %0d windows passed the timing test in lock", sym_passes));
+
+  // model: a miss of 0.22 per window at 6.8 dB; the bounds are four standard deviations
+  set_ebn0(ebn0_low);
+  wait_clocks(2000 * 100);
+  count_windows(100);
+  $display("%s: timing locked, %0.1f dB: %0d of %0d windows pass the timing test", test_name, ebn0_low,
+           sym_passes, sym_windows);
+  if (sym_passes < 61 || sym_passes > 95)
+    fail($sformatf("%0d of 100 windows passed the timing test at %0.1f dB, 61 to 95 expected", sym_passes,
+                   ebn0_low));
+
+  // bit lock let in: every bit from the first one under tc_lock
+  set_ebn0(12.0);
+  wait_clocks(2000 * 50);
+  skip = stream_bits.size();
+  setup(64000.0, 32000.0, 320.0, 320.0, 4, 4, 4, 8);
+  commit(4000, waited);
+  wait_lock(2000 * 200, took);
+  if (!tc_lock) begin
+    fail("no bit lock after LOCK_CNT was lowered");
+    return;
+  end
+  wait_clocks(2000 * 240);
+  check_bits("stream", stream_bits, skip, 200, errs);
+  if (errs != 0) fail($sformatf("%0d stream bit errors from the first bit under lock", errs));
+  check_bits("serial", serial_bits, skip, 200, errs);
+  if (errs != 0) fail($sformatf("%0d serial bit errors from the first bit under lock", errs));
+endtask
+
+// Carrier drop. While cpll_lock is low both integrators hold, bit lock is off and the subcarrier
+// word stays put. When the carrier returns, the loops pass over the first dump, load the amplitudes
+// from the next one and update at the designed gain: the first errors lie within plus or minus one,
+// where an empty amplitude gave the full error range. Every bit under the new bit lock is right.
+task automatic case_hold();
+  int waited;
+  int errs;
+  int skip;
+  longint took;
+  longint costas_integ;
+  longint dttl_integ;
+  logic [31:0] sc_word;
+  real first_error;
+  real worst_error;
+  int updates;
+  sig_sc_hz = 64020.0;
+  sig_bit_rate = 32000.0 * (1.0 + rate_offset);
+  sig_on = 1;
+  set_ebn0(12.0);
+  setup(64000.0, 32000.0, 320.0, 32.0, 4, 2, 4, 8);
+  commit(10, waited);
+  wait_lock(2000 * 1500, took);
+  if (!tc_lock) begin
+    fail("no bit lock");
+    return;
+  end
+  wait_clocks(2000 * 200);
+
+  // carrier gone: noise alone, cpll_lock low
+  cpll_lock = 1'b0;
+  sig_on = 0;
+  wait_clocks(40);
+  costas_integ = $signed(dut.u_costas.costas_integ);
+  dttl_integ = $signed(dut.u_dttl.dttl_integ);
+  // the first update in hold drops the proportional term, after which the word is the nominal word
+  // plus the integrator
+  wait_clocks(2000 * 3);
+  sc_word = stat(RBX_TCD_S_SC_FREQ_LO);
+  if (sc_word != 32'($rtoi(64000.0 * WORD_PER_HZ + 0.5)) + 32'((costas_integ + 64'sd8388608) >>> 24))
+    fail($sformatf("subcarrier word %0d in hold, nominal plus integrator expected", sc_word));
+  if (tc_lock) fail("bit lock with the carrier unlocked");
+  wait_clocks(2000 * 300);
+  if ($signed(dut.u_costas.costas_integ) != costas_integ)
+    fail("Costas integrator moved while the carrier was unlocked");
+  if ($signed(dut.u_dttl.dttl_integ) != dttl_integ) fail("DTTL integrator moved while the carrier was unlocked");
+  if (stat(RBX_TCD_S_SC_FREQ_LO) != sc_word) fail("subcarrier word moved while the carrier was unlocked");
+  if (tc_lock || n_lock != 1) fail("bit lock regained while the carrier was unlocked");
+  if (stat(RBX_TCD_S_STATE)[RBX_TCD_STATE_SYM_LOCK]) fail("timing lock held while the carrier was unlocked");
+
+  // carrier back
+  n_sat = 0;
+  sig_on = 1;
+  cpll_lock = 1'b1;
+  skip = stream_bits.size();
+  updates = 0;
+  worst_error = 0.0;
+  while (updates < 8) begin
+    @(posedge clk);
+    if (dut.u_costas.u_loop.loop_update && dut.u_costas.u_loop.loop_err_live_q) begin
+      first_error = real'($signed(dut.u_costas.costas_err)) / 65536.0;
+      if (first_error < 0.0) first_error = -first_error;
+      if (first_error > worst_error) worst_error = first_error;
+      updates++;
+    end
+  end
+  $display("%s: largest Costas error of the first 8 updates after the carrier returned %0.3f rad", test_name,
+           worst_error);
+  if (worst_error > 1.0) fail($sformatf("Costas error %0.3f after the restart", worst_error));
+  wait_lock(2000 * 400, took);
+  if (!tc_lock) begin
+    fail("no bit lock after the carrier returned");
+    return;
+  end
+  $display("%s: bit lock %0d symbols after the carrier returned", test_name, took / 2000);
+  wait_clocks(2000 * 240);
+  check_bits("stream", stream_bits, skip, 200, errs);
+  if (errs != 0) fail($sformatf("%0d stream bit errors after the restart", errs));
+  check_bits("serial", serial_bits, skip, 200, errs);
+  if (errs != 0) fail($sformatf("%0d serial bit errors after the restart", errs));
+  if (n_sat != 0) fail("saturation after the restart");
+endtask
+
+// ---------------------------------------------------------------------
+// 4 bit/s
+
+// bit of the generator as the demodulator saw it about 100 clocks ago (CIC and arm delay)
+bit late_bit = 1'b1;
+bit late_prev = 1'b1;
+longint late_change = 0;
+bit late_seen = 1'b0;
+
+always @(posedge clk) begin
+  if (sent_bits.size() > 0 && sig_bit != late_seen) begin
+    late_prev   <= late_seen;
+    late_seen   <= sig_bit;
+    late_change <= tick;
+  end
+end
+
+function automatic bit bit_seen_before(input longint clocks);
+  return (tick - late_change < clocks) ? late_prev : late_seen;
+endfunction
+
+// Both NCOs start at phase zero when the demodulator starts. The generator is set to the phase that
+// reaches the arms at that moment, behind the CIC (10.5 samples at 8 Msps).
+task automatic start_aligned(input real sc_hz, input real bit_rate);
+  sig_sc_phase  = sc_hz * 10.5 / 8.0e6;
+  sig_bit_phase = bit_rate * 10.5 / 8.0e6;
+endtask
+
+// Jitter of the Costas loop and the DTTL at 4 bit/s, from an aligned start, over +seconds of signal.
+// Per update it gathers the phase error against the generator, the normalized error and, for the
+// detector gain, the dump times the sent bit. TCD_JITTER lines give the figures that
+// dv/bench/tcd/tcd_jitter_loss.py turns into jitter and Eb/N0 loss.
+bit jit_on = 1'b0;
+longint jit_c_n = 0;
+real jit_c_sum = 0.0;
+real jit_c_sq = 0.0;
+real jit_ce_sum = 0.0;
+real jit_ce_sq = 0.0;
+real jit_c_ib = 0.0;
+real jit_c_sb = 0.0;
+real jit_c_amp = 0.0;
+longint jit_d_n = 0;
+real jit_d_sum = 0.0;
+real jit_d_sq = 0.0;
+real jit_de_sum = 0.0;
+real jit_de_sq = 0.0;
+real jit_d_db = 0.0;
+real jit_d_amp = 0.0;
+
+always @(posedge clk) begin
+  real value;
+  real b;
+  if (jit_on && dut.u_costas.u_loop.loop_update && dut.u_costas.u_loop.loop_err_live_q) begin
+    // subcarrier phase error in radians, folded to plus or minus a quarter cycle
+    value = real'(dut.tcd_sc_phase) / 1099511627776.0 - sig_sc_phase;
+    value = value * 2.0 - $floor(value * 2.0 + 0.5);
+    value = value * 3.141592653589793;
+    b = bit_seen_before(2000) ? 1.0 : -1.0;
+    jit_c_n++;
+    jit_c_sum += value;
+    jit_c_sq += value * value;
+    jit_ce_sum += real'($signed(dut.u_costas.costas_err)) / 65536.0;
+    jit_ce_sq += (real'($signed(dut.u_costas.costas_err)) / 65536.0) ** 2;
+    jit_c_ib += real'($signed(dut.u_costas.costas_i_q)) * b;
+    jit_c_sb += ($signed(dut.u_costas.costas_i_q) < 0 ? -1.0 : 1.0) * b;
+    jit_c_amp += real'($signed(dut.tcd_costas_amp));
+  end
+  if (jit_on && dut.u_dttl.dttl_update && dut.u_dttl.dttl_err_live) begin
+    value = real'(dut.u_dttl.dttl_phase_q) / 1099511627776.0 - sig_bit_phase;
+    value = value - $floor(value + 0.5);
+    b = late_prev ? 1.0 : -1.0;
+    jit_d_n++;
+    jit_d_sum += value;
+    jit_d_sq += value * value;
+    jit_de_sum += real'($signed(dut.u_dttl.dttl_err)) / 65536.0;
+    jit_de_sq += (real'($signed(dut.u_dttl.dttl_err)) / 65536.0) ** 2;
+    jit_d_db += real'($signed(dut.u_dttl.dttl_i_q)) * b;
+    jit_d_amp += real'($signed(dut.tcd_sym_amp));
+  end
+end
+
+// loop gain per update from a coefficient word, m 2^(16 - s) words per unit error
+function automatic real gain_of(input logic [31:0] word, input real update_s);
+  return real'(word[15:0]) * (2.0 ** (16 - int'(word[21:16]))) * update_s * FCLK / 1099511627776.0;
+endfunction
+
+task automatic case_jitter();
+  int waited;
+  int errs;
+  real sc_hz = 2000.0;
+  real ebn0 = 7.0;
+  real seconds = 16.0;
+  real costas_bn = 0.02;
+  real dttl_bn = 0.004;
+  real t_seg = 1.024e-3;
+  real cm;
+  real dm;
+  void'($value$plusargs("sc=%f", sc_hz));
+  void'($value$plusargs("ebn0=%f", ebn0));
+  void'($value$plusargs("seconds=%f", seconds));
+  void'($value$plusargs("costas_bn=%f", costas_bn));
+  void'($value$plusargs("dttl_bn=%f", dttl_bn));
+  sig_sc_hz = sc_hz;
+  sig_bit_rate = 4.0;
+  sig_on = 1;
+  set_ebn0(ebn0);
+  setup(sc_hz, 4.0, costas_bn, dttl_bn, 0, 2, 4, 4);
+  commit(10, waited);
+  start_aligned(sc_hz, 4.0);
+  jit_on = 1'b1;
+  wait_clocks(longint'(seconds * FCLK));
+  jit_on = 1'b0;
+  cm = jit_c_sum / jit_c_n;
+  dm = jit_d_sum / jit_d_n;
+  $display("TCD_JITTER run sc_hz %0.1f ebn0_db %0.2f seconds %0.2f costas_bn %g dttl_bn %g", sc_hz, ebn0,
+           seconds, costas_bn, dttl_bn);
+  $display("TCD_JITTER costas n %0d T %g kp %g ki %g phase_mean %g phase_rms %g e_mean %g e_var %g s %g sign %g amp %g",
+           jit_c_n, t_seg, 6.283185307179586 * gain_of(cfg_next[32*RBX_TCD_W_COSTAS_K1+:32], t_seg),
+           6.283185307179586 * gain_of(cfg_next[32*RBX_TCD_W_COSTAS_K2+:32], t_seg), cm,
+           $sqrt(jit_c_sq / jit_c_n - cm * cm), jit_ce_sum / jit_c_n,
+           jit_ce_sq / jit_c_n - (jit_ce_sum / jit_c_n) ** 2, jit_c_ib / jit_c_n, jit_c_sb / jit_c_n,
+           jit_c_amp / jit_c_n);
+  $display("TCD_JITTER dttl n %0d T %g kp %g ki %g timing_mean %g timing_rms %g e_mean %g e_var %g s %g amp %g",
+           jit_d_n, 0.25, gain_of(cfg_next[32*RBX_TCD_W_DTTL_K1+:32], 0.25),
+           gain_of(cfg_next[32*RBX_TCD_W_DTTL_K2+:32], 0.25), dm, $sqrt(jit_d_sq / jit_d_n - dm * dm),
+           jit_de_sum / jit_d_n, jit_de_sq / jit_d_n - (jit_de_sum / jit_d_n) ** 2, jit_d_db / jit_d_n,
+           jit_d_amp / jit_d_n);
+  match_slack = 4;
+  if (stream_bits.size() >= 64 + 2) begin
+    check_bits("stream", stream_bits, 0, stream_bits.size() - 2, errs);
+    $display("TCD_JITTER bits %0d errors %0d", stream_bits.size() - 2, errs);
+  end else begin
+    $display("TCD_JITTER bits %0d errors unknown", stream_bits.size());
+  end
+  if (jit_c_n < 100 || jit_d_n < 8) fail("too few loop updates for the jitter");
+endtask
+
+// 4 bit/s on 2 kHz at 12 dB from an aligned start: bit lock on one-symbol windows, then 64 bits
+// decided and checked on both outputs from the first bit under lock (1.2e9 clocks, outside CI)
+task automatic case_lock_4();
+  int waited;
+  int errs;
+  longint took;
+  sig_sc_hz = 2000.0;
+  sig_bit_rate = 4.0;
+  sig_on = 1;
+  set_ebn0(12.0);
+  setup(2000.0, 4.0, 0.02, 0.004, 0, 2, 4, 4);
+  commit(10, waited);
+  start_aligned(2000.0, 4.0);
+  wait_lock(64'd16_000_000 * 12, took);
+  if (!tc_lock) begin
+    fail("no bit lock within 12 symbols");
+    return;
+  end
+  $display("%s: bit lock after %0d symbols", test_name, took / 16_000_000);
+  while (stream_bits.size() < 66 && tick < watchdog - 64'd20_000_000) @(posedge clk);
+  check_bits("stream", stream_bits, 0, 64, errs);
+  if (errs != 0) fail($sformatf("%0d stream bit errors", errs));
+  check_bits("serial", serial_bits, 0, 64, errs);
+  if (errs != 0) fail($sformatf("%0d serial bit errors", errs));
+  if (n_loss != 0) fail("bit lock lost");
+endtask
+
 task automatic run_case();
   case (test_name)
     "tcd_cic": case_cic();
@@ -360,6 +710,11 @@ task automatic run_case();
     "tcd_loss": case_loss();
     "tcd_commit": case_commit();
     "tcd_range": case_range();
-    default: fail("unknown test");
+    "tcd_sym_lock": case_sym_lock();
+    "tcd_hold": case_hold();
+    "tcd_lock_4": case_lock_4();
+    default:
+    if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
+    else fail("unknown test");
   endcase
 endtask
