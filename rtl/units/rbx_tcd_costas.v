@@ -3,8 +3,9 @@
 // Both arms are summed over segments that end at a symbol start or after 1024 samples, so a segment
 // never spans two symbols. Each segment is scaled by 2^-seg_shift, and sign(I) times Q goes to the loop,
 // normalized by the amplitude of the segments that are a whole symbol or 1024 samples long. The loop
-// output is the subcarrier word, carrier-aided through cpll_freq times the aid ratio. The first two
-// errors after a start step the subcarrier phase directly, so the loop starts near zero phase error.
+// output is the subcarrier word, carrier-aided through cpll_freq times the aid ratio. At high SNR the
+// first errors after a start step the subcarrier phase directly, so the loop starts near zero phase
+// error.
 module rbx_tcd_costas (
     input  wire        clk,
     input  wire        rst_n,
@@ -151,13 +152,7 @@ module rbx_tcd_costas (
   // Start value of the amplitude: max + min / 4 of abs(I) and abs(Q), within -12 and +3 percent of
   // the magnitude, so the load does not depend on the subcarrier phase.
   wire [DW-1:0] costas_big = (costas_abs_i > costas_abs_q) ? costas_abs_i : costas_abs_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // the two low bits fall off in the quarter
   wire [DW-1:0] costas_small = (costas_abs_i > costas_abs_q) ? costas_abs_q : costas_abs_i;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [DW:0] costas_mag = {1'b0, costas_big} + {3'b000, costas_small[DW-1:2]};
-  wire [DW-1:0] costas_amp_start = (costas_mag > {1'b0, DUMP_MAX[DW-1:0]}) ? DUMP_MAX[DW-1:0] :
-      costas_mag[DW-1:0];
 
   // loop
   // verilator lint_off UNUSEDSIGNAL
@@ -171,7 +166,8 @@ module rbx_tcd_costas (
   wire costas_soft_valid;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The first two errors after a start step the subcarrier phase, by 2^40 / (2 pi) words per radian.
+  // Two rounds of eight errors after a start step the subcarrier phase, by 2^40 / (2 pi) words per
+  // radian.
   rbx_tcd_loop #(
       .PRESETS    (2),
       .PRESET_GAIN(2670177)
@@ -184,7 +180,8 @@ module rbx_tcd_costas (
       .dump_amp_update      (costas_amp_update_q),
       .dump_error           (costas_error),
       .dump_amp             (costas_amp_in),
-      .dump_amp_start       (costas_amp_start),
+      .dump_start_big       (costas_big),
+      .dump_start_small     (costas_small),
       .dump_scale           ({DW{1'b0}}),
       .loop_nominal         (costas_nominal),
       .loop_k1              (costas_k1),

@@ -219,13 +219,7 @@ module rbx_tcd_dttl (
   wire [DW-1:0] dttl_abs_q = dttl_q_q[DW-1] ? -dttl_q_q : dttl_q_q;
   wire [DW-1:0] dttl_in_phase = (dttl_abs_i > dttl_abs_m) ? dttl_abs_i : dttl_abs_m;
   wire [DW-1:0] dttl_big = (dttl_in_phase > dttl_abs_q) ? dttl_in_phase : dttl_abs_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // the two low bits fall off in the quarter
   wire [DW-1:0] dttl_small = (dttl_in_phase > dttl_abs_q) ? dttl_abs_q : dttl_in_phase;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [DW:0] dttl_mag = {1'b0, dttl_big} + {3'b000, dttl_small[DW-1:2]};
-  wire [DW-1:0] dttl_amp_start = (dttl_mag > {1'b0, DUMP_MAX[DW-1:0]}) ? DUMP_MAX[DW-1:0] :
-      dttl_mag[DW-1:0];
 
   // transition flag of the last dump, for the timing lock test
   reg dttl_trans_q;
@@ -258,7 +252,8 @@ module rbx_tcd_dttl (
       .dump_amp_update      (1'b1),
       .dump_error           (dttl_raw_error),
       .dump_amp             (dttl_amp_in),
-      .dump_amp_start       (dttl_amp_start),
+      .dump_start_big       (dttl_big),
+      .dump_start_small     (dttl_small),
       .dump_scale           (dttl_i_q),
       .loop_nominal         (dttl_nominal),
       .loop_k1              (dttl_k1),

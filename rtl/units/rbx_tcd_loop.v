@@ -4,8 +4,8 @@
 // reciprocal of a low-passed amplitude, so the loop gain does not follow the signal level. The
 // amplitude is loaded from the first full dump after an enable or a carrier drop, and the error stays
 // zero until the reciprocal of that load is ready, so the first updates run at the designed gain.
-// The first PRESETS errors after that step the NCO phase (PRESET_GAIN words per unit error) instead of
-// driving the loop. While loop_hold is high the error is zero, so the integrator holds. The integrator and the
+// Then PRESETS rounds of eight errors step the NCO phase by their mean (PRESET_GAIN words per unit
+// error) instead of driving the loop, each only if the eight agree within 0.75, so noise does not. While loop_hold is high the error is zero, so the integrator holds. The integrator and the
 // proportional term are frequency words with 24 fraction bits, so coefficient commits are bumpless.
 // All products (error, aid, the scaled soft value and both gains) share one multiplier on
 // consecutive clocks after the dump.
@@ -21,7 +21,11 @@ module rbx_tcd_loop #(
     input  wire        dump_amp_update,
     input  wire [24:0] dump_error,
     input  wire [23:0] dump_amp,
-    input  wire [23:0] dump_amp_start,
+    input  wire [23:0] dump_start_big,
+    // verilator lint_off UNUSEDSIGNAL
+    // the two low bits fall off in the quarter
+    input  wire [23:0] dump_start_small,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [23:0] dump_scale,
     input  wire [39:0] loop_nominal,
     input  wire [21:0] loop_k1,
@@ -105,12 +109,19 @@ module rbx_tcd_loop #(
   end
 
   // Amplitude filter, 8 fraction bits below the dump LSB. The difference, the shifted step with its
-  // round-up bit, and the sum each take a clock. The first full dump loads the filter.
+  // round-up bit, and the sum each take a clock. The first full dump loads the filter with its start
+  // value, big + small / 4, formed in the clock after the dump.
   reg signed [A_W-1:0] loop_amp_q;
   reg signed [A_W:0] loop_amp_diff_q;
   reg signed [A_W:0] loop_amp_step_q;
   reg loop_amp_up_q;
   reg [DW-1:0] loop_amp_start_q;
+  reg [DW-1:0] loop_start_big_q;
+  reg [DW-3:0] loop_start_quarter_q;
+  wire [DW:0] loop_start_sum = {1'b0, loop_start_big_q} + {3'b000, loop_start_quarter_q};
+  wire [DW-1:0] loop_start_max = {1'b0, {(DW - 1) {1'b1}}};
+  wire [DW-1:0] loop_start = (loop_start_sum > {1'b0, loop_start_max}) ? loop_start_max :
+      loop_start_sum[DW-1:0];
   reg [1:0] loop_amp_go_q;
   reg loop_amp_loaded_q;
   wire signed [A_W:0] loop_amp_diff = {dump_amp[DW-1], dump_amp, {AF{1'b0}}} - {loop_amp_q[A_W-1], loop_amp_q};
@@ -132,32 +143,38 @@ module rbx_tcd_loop #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_amp_q        <= {A_W{1'b0}};
-      loop_amp_diff_q   <= {(A_W + 1) {1'b0}};
-      loop_amp_step_q   <= {(A_W + 1) {1'b0}};
-      loop_amp_up_q     <= 1'b0;
-      loop_amp_start_q  <= {DW{1'b0}};
-      loop_amp_go_q     <= 2'b00;
-      loop_amp_loaded_q <= 1'b0;
-      loop_el_q         <= {(DW + 1) {1'b0}};
+      loop_amp_q           <= {A_W{1'b0}};
+      loop_amp_diff_q      <= {(A_W + 1) {1'b0}};
+      loop_amp_step_q      <= {(A_W + 1) {1'b0}};
+      loop_amp_up_q        <= 1'b0;
+      loop_amp_start_q     <= {DW{1'b0}};
+      loop_start_big_q     <= {DW{1'b0}};
+      loop_start_quarter_q <= {(DW - 2) {1'b0}};
+      loop_amp_go_q        <= 2'b00;
+      loop_amp_loaded_q    <= 1'b0;
+      loop_el_q            <= {(DW + 1) {1'b0}};
     end else if (!loop_en) begin
-      loop_amp_q        <= {A_W{1'b0}};
-      loop_amp_diff_q   <= {(A_W + 1) {1'b0}};
-      loop_amp_step_q   <= {(A_W + 1) {1'b0}};
-      loop_amp_up_q     <= 1'b0;
-      loop_amp_start_q  <= {DW{1'b0}};
-      loop_amp_go_q     <= 2'b00;
-      loop_amp_loaded_q <= 1'b0;
-      loop_el_q         <= {(DW + 1) {1'b0}};
+      loop_amp_q           <= {A_W{1'b0}};
+      loop_amp_diff_q      <= {(A_W + 1) {1'b0}};
+      loop_amp_step_q      <= {(A_W + 1) {1'b0}};
+      loop_amp_up_q        <= 1'b0;
+      loop_amp_start_q     <= {DW{1'b0}};
+      loop_start_big_q     <= {DW{1'b0}};
+      loop_start_quarter_q <= {(DW - 2) {1'b0}};
+      loop_amp_go_q        <= 2'b00;
+      loop_amp_loaded_q    <= 1'b0;
+      loop_el_q            <= {(DW + 1) {1'b0}};
     end else begin
       loop_amp_go_q   <= loop_hold ? 2'b00 : {loop_amp_go_q[0], loop_take & dump_amp_update};
       loop_amp_step_q <= loop_amp_quo;
       loop_amp_up_q   <= loop_amp_up;
       if (dump_valid) begin
-        loop_amp_diff_q  <= loop_amp_diff;
-        loop_amp_start_q <= dump_amp_start;
-        loop_el_q        <= dump_error;
+        loop_amp_diff_q      <= loop_amp_diff;
+        loop_start_big_q     <= dump_start_big;
+        loop_start_quarter_q <= dump_start_small[DW-1:2];
+        loop_el_q            <= dump_error;
       end
+      if (loop_amp_go_q[0]) loop_amp_start_q <= loop_start;
       if (loop_hold) begin
         loop_amp_loaded_q <= 1'b0;
       end else if (loop_amp_go_q[1]) begin
@@ -244,7 +261,8 @@ module rbx_tcd_loop #(
   localparam integer LAST_STEP = 18;
   reg [4:0] loop_step_q;
   reg loop_use_q;
-  reg [1:0] loop_presets_q;
+  reg [1:0] loop_rounds_q;
+  reg [2:0] loop_gather_q;
   reg loop_preset_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -253,18 +271,21 @@ module rbx_tcd_loop #(
       loop_preset_q <= 1'b0;
     end else if (dump_valid) begin
       loop_use_q    <= loop_en & loop_ready_q & loop_take;
-      loop_preset_q <= loop_en & loop_ready_q & loop_take & (loop_presets_q != 2'd0);
+      loop_preset_q <= loop_en & loop_ready_q & loop_take & (loop_rounds_q != 2'd0);
     end
   end
 
-  // phase presets left after the start
+  // preset rounds left after the start, and errors gathered in the round
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_presets_q <= 2'd0;
+      loop_rounds_q <= 2'd0;
+      loop_gather_q <= 3'd0;
     end else if (!loop_en || !loop_ready_q) begin
-      loop_presets_q <= PRESETS[1:0];
-    end else if (dump_valid && loop_take && loop_presets_q != 2'd0) begin
-      loop_presets_q <= loop_presets_q - 2'd1;
+      loop_rounds_q <= PRESETS[1:0];
+      loop_gather_q <= 3'd0;
+    end else if (loop_step_q == 5'd6 && loop_preset_q) begin
+      loop_gather_q <= loop_gather_q + 3'd1;
+      if (loop_gather_q == 3'd7) loop_rounds_q <= loop_rounds_q - 2'd1;
     end
   end
 
@@ -279,6 +300,15 @@ module rbx_tcd_loop #(
       loop_step_q <= (loop_step_q == LAST_STEP[4:0]) ? 5'd0 : loop_step_q + 5'd1;
     end
   end
+
+  // errors of a preset round
+  reg signed [EW+2:0] loop_gather_sum_q;
+  reg signed [EW-1:0] loop_gather_min_q;
+  reg signed [EW-1:0] loop_gather_max_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the mean of eight errors fits the error width
+  wire signed [EW-1:0] loop_gather_mean = loop_gather_sum_q[EW+2:3];
+  // verilator lint_on UNUSEDSIGNAL
 
   // shared multiplier
   reg signed [MUL_A-1:0] loop_mul_a;
@@ -320,7 +350,7 @@ module rbx_tcd_loop #(
       end
       5'd8: begin
         loop_mul_a = PRESET_WORD;
-        loop_mul_b = loop_err_q;
+        loop_mul_b = loop_gather_mean;
       end
       default: ;
     endcase
@@ -349,10 +379,6 @@ module rbx_tcd_loop #(
   wire signed [TW-1:0] loop_p_wide = widen(loop_mul_p);
   reg signed [TW-1:0] loop_quo_q;
   reg loop_up_q;
-  reg loop_quo_hi_q;
-  reg loop_quo_lo_q;
-  reg loop_quo_over_q;
-  reg loop_quo_under_q;
   reg [5:0] loop_shift;
   reg signed [TW-1:0] loop_quo;
   reg loop_up;
@@ -391,30 +417,30 @@ module rbx_tcd_loop #(
   localparam signed [EW-1:0] ERR_MAX = {1'b0, {(EW - 1) {1'b1}}};
   localparam signed [TW-1:0] ERR_TOP = {{(TW - EW) {1'b0}}, ERR_MAX};
   localparam signed [TW-1:0] SOFT_TOP = {{(TW - SW) {1'b0}}, SOFT_MAX};
-  wire signed [TW-1:0] loop_top = (loop_step_q == 5'd4) ? ERR_TOP : SOFT_TOP;
+  wire signed [TW-1:0] loop_top = (loop_step_q == 5'd5) ? ERR_TOP : SOFT_TOP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_quo_q       <= {TW{1'b0}};
-      loop_up_q        <= 1'b0;
-      loop_quo_hi_q    <= 1'b0;
-      loop_quo_lo_q    <= 1'b0;
-      loop_quo_over_q  <= 1'b0;
-      loop_quo_under_q <= 1'b0;
+      loop_quo_q <= {TW{1'b0}};
+      loop_up_q  <= 1'b0;
     end else begin
-      loop_quo_q       <= loop_quo;
-      loop_up_q        <= loop_up;
-      loop_quo_hi_q    <= (loop_quo >= loop_top);
-      loop_quo_over_q  <= (loop_quo > loop_top);
-      loop_quo_lo_q    <= (loop_quo < -loop_top);
-      loop_quo_under_q <= (loop_quo < -loop_top - 1);
+      loop_quo_q <= loop_quo;
+      loop_up_q  <= loop_up;
     end
   end
 
   // the rounded value and its bounds: above the top, or below minus the top
   wire signed [TW-1:0] loop_rounded = loop_quo_q + {{(TW - 1) {1'b0}}, loop_up_q};
-  wire loop_above = loop_quo_over_q | (loop_quo_hi_q & loop_up_q);
-  wire loop_below = loop_quo_under_q | (loop_quo_lo_q & ~loop_up_q);
+  wire loop_above = (loop_quo_q > loop_top) | ((loop_quo_q == loop_top) & loop_up_q);
+  wire loop_below = (loop_quo_q < -loop_top - 1) | ((loop_quo_q == -loop_top - 1) & ~loop_up_q);
+
+  // the proportional term leaves the integrator range only if the quotient does, or if it is the
+  // largest value and rounds up
+  localparam signed [TW-1:0] INT_TOP = {{(TW - IW) {1'b0}}, INT_MAX};
+  wire loop_quo_wide = (loop_quo_q[TW-1:IW-1] != {(TW - IW + 1) {1'b0}}) &&
+      (loop_quo_q[TW-1:IW-1] != {(TW - IW + 1) {1'b1}});
+  wire loop_prop_over = loop_quo_wide | ((loop_quo_q == INT_TOP) & loop_up_q);
+  wire signed [IW-1:0] loop_prop_limit = loop_quo_q[TW-1] ? INT_MIN : INT_MAX;
 
   // soft value: 8 (dump / amplitude), limited to plus or minus 31 and never zero
   reg [SW-1:0] loop_soft_q;
@@ -552,8 +578,8 @@ module rbx_tcd_loop #(
           loop_base_q <= loop_aid_ext + {4'd0, loop_nominal};
         end
         5'd10: begin
-          loop_prop_q <= sat_int(loop_rounded);
-          loop_sat_q  <= over_int(loop_rounded);
+          loop_prop_q <= loop_prop_over ? loop_prop_limit : loop_rounded[IW-1:0];
+          loop_sat_q  <= loop_prop_over;
         end
         5'd11: begin
           loop_sum_b_q <= loop_rounded;
@@ -589,16 +615,40 @@ module rbx_tcd_loop #(
     end
   end
 
-  // phase step of a preset: the error times PRESET_GAIN, modulo a whole cycle
+  // Phase step of a preset round: the mean of its eight errors times PRESET_GAIN, modulo a whole
+  // cycle, taken only if the eight lie within 0.75 of each other.
+  localparam signed [EW:0] SPREAD_MAX = 3 << (RBX_TCD_ERR_FRAC - 2);
+  reg loop_preset_go_q;
   reg [39:0] loop_phase_step_q;
   reg loop_phase_step_valid_q;
+  wire signed [EW:0] loop_gather_spread = {loop_gather_max_q[EW-1], loop_gather_max_q} -
+      {loop_gather_min_q[EW-1], loop_gather_min_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loop_gather_sum_q       <= {(EW + 3) {1'b0}};
+      loop_gather_min_q       <= {EW{1'b0}};
+      loop_gather_max_q       <= {EW{1'b0}};
+      loop_preset_go_q        <= 1'b0;
       loop_phase_step_q       <= 40'd0;
       loop_phase_step_valid_q <= 1'b0;
     end else begin
-      loop_phase_step_valid_q <= loop_en && loop_preset_q && (loop_step_q == 5'd11);
+      if (loop_step_q == 5'd6 && loop_preset_q) begin
+        if (loop_gather_q == 3'd0) begin
+          loop_gather_sum_q <= {{3{loop_err_q[EW-1]}}, loop_err_q};
+          loop_gather_min_q <= loop_err_q;
+          loop_gather_max_q <= loop_err_q;
+        end else begin
+          loop_gather_sum_q <= loop_gather_sum_q + {{3{loop_err_q[EW-1]}}, loop_err_q};
+          if (loop_err_q < loop_gather_min_q) loop_gather_min_q <= loop_err_q;
+          if (loop_err_q > loop_gather_max_q) loop_gather_max_q <= loop_err_q;
+        end
+      end
+      if (loop_step_q == 5'd7) begin
+        loop_preset_go_q <= loop_preset_q && (loop_gather_q == 3'd0) &&
+            (loop_gather_spread <= SPREAD_MAX);
+      end
+      loop_phase_step_valid_q <= loop_en && loop_preset_go_q && (loop_step_q == 5'd11);
       if (loop_step_q == 5'd11) loop_phase_step_q <= loop_mul_p[39:0];
     end
   end

@@ -114,9 +114,9 @@ endtask
 // 4 bit/s on 2 kHz (tc_4bps_2k) and on 64 kHz with the carrier near +200 kHz (tc_4bps_64k, where
 // the subcarrier is 1.8 Hz off its nominal), both under a 10 kHz/s carrier ramp. A bit lasts
 // 16 M clocks, so in CI length the test covers carrier lock on the ramp, the subcarrier Costas
-// loop pulling in from a further 0.5 Hz off with carrier aiding and tracking for 0.4 s, and bit
-// lock on one-symbol windows. With +TC_BITS=n it goes on to n checked bits (16 M clocks a bit,
-// outside CI).
+// loop pulling in from a further 0.5 Hz off with carrier aiding and tracking for 0.4 s, and the
+// subcarrier lock test on one-symbol windows. With +TC_BITS=n it goes on to n checked bits
+// (16 M clocks a bit, outside CI).
 //
 // The subcarrier word carries the proportional term of each 1 ms segment, about 0.3 Hz RMS
 // here, so each check averages 64 reads 1 ms apart (0.04 Hz RMS) against a 0.15 Hz tolerance.
@@ -199,7 +199,9 @@ task automatic test_tc_4bps(input real sc_hz, input real offset_hz);
   end
   check(carrier_locked(), "carrier lock held on the ramp");
   stat_read(RBX_BLK_TCD, RBX_TCD_S_STATE, state);
-  check(state[RBX_TCD_STATE_BIT_LOCK], "bit lock on one-symbol windows within 0.5 s");
+  // Bit lock also waits for the DTTL, which pulls in over minutes at 4 bit/s, so the subcarrier
+  // test that bit lock alone stood for here is read from STATE.SC_PASS.
+  check(state[RBX_TCD_STATE_SC_PASS], "subcarrier lock test passed on one-symbol windows within 0.5 s");
   tc_status_report();
 
   if (extra_bits > 0) begin

@@ -14,7 +14,8 @@ module tb_tcd_loop;
   reg dump_amp_update = 1'b1;
   reg [24:0] dump_error = '0;
   reg [23:0] dump_amp = '0;
-  reg [23:0] dump_amp_start = '0;
+  reg [23:0] dump_start_big = '0;
+  reg [23:0] dump_start_small = '0;
   reg [23:0] dump_scale = '0;
   reg [39:0] loop_nominal = '0;
   reg [21:0] loop_k1 = '0;
@@ -44,7 +45,8 @@ module tb_tcd_loop;
       .dump_amp_update(dump_amp_update),
       .dump_error(dump_error),
       .dump_amp(dump_amp),
-      .dump_amp_start(dump_amp_start),
+      .dump_start_big(dump_start_big),
+      .dump_start_small(dump_start_small),
       .dump_scale(dump_scale),
       .loop_nominal(loop_nominal),
       .loop_k1(loop_k1),
@@ -125,7 +127,8 @@ module tb_tcd_loop;
       @(negedge clk);
       dump_error = 25'(error_value);
       dump_amp   = 24'(amp_in);
-      dump_amp_start = 24'(amp_in);
+      dump_start_big = 24'(amp_in);
+      dump_start_small = 24'd0;
       dump_scale = 24'(scale_value);
       dump_valid = 1'b1;
       @(negedge clk);
@@ -135,14 +138,16 @@ module tb_tcd_loop;
 
   // one dump with a start value apart from the filter input, then the error and integrator after it
   task automatic start_dump(input int error_value, input int amp_in, input int start_in,
-                            input longint err_expect, input bit live_expect, input string what);
+                            input int start_small, input longint err_expect, input bit live_expect,
+                            input string what);
     longint integ_before;
     begin
       integ_before = $signed(loop_integ);
       @(negedge clk);
       dump_error = 25'(error_value);
       dump_amp = 24'(amp_in);
-      dump_amp_start = 24'(start_in);
+      dump_start_big = 24'(start_in);
+      dump_start_small = 24'(start_small);
       dump_scale = 24'd0;
       dump_valid = 1'b1;
       @(negedge clk);
@@ -177,27 +182,28 @@ module tb_tcd_loop;
       loop_k1 = {6'd20, 16'd40000};
       loop_k2 = {6'd30, 16'd30000};
       loop_amp_shift = 4'd6;
-      start_dump(3000, 5000, 5000, 0, 1'b0, "first dump after enable");
-      start_dump(3000, 900, 20000, 0, 1'b0, "loading dump");
+      start_dump(3000, 5000, 5000, 0, 0, 1'b0, "first dump after enable");
+      // start value 19000 + 4003 / 4, rounded down
+      start_dump(3000, 900, 19000, 4003, 0, 1'b0, "loading dump");
       if ($signed(loop_amplitude) != 20000) begin
         errors++;
         $display("amplitude %0d after the load, 20000 expected", $signed(loop_amplitude));
       end
-      start_dump(3000, 20000, 1, norm_error(3000, 20000), 1'b1, "first update");
+      start_dump(3000, 20000, 1, 0, norm_error(3000, 20000), 1'b1, "first update");
       // a large error against the loaded amplitude is no longer limited to plus or minus two
-      start_dump(200000, 20000, 1, norm_error(200000, 20000), 1'b1, "large error");
+      start_dump(200000, 20000, 1, 0, norm_error(200000, 20000), 1'b1, "large error");
       model_int = $signed(loop_integ);
       loop_hold = 1'b1;
-      start_dump(3000, 20000, 1, 0, 1'b0, "dump in hold");
+      start_dump(3000, 20000, 1, 0, 0, 1'b0, "dump in hold");
       if (loop_freq != 40'(longint'(loop_nominal) + round_div(model_int, 24))) begin
         errors++;
         $display("word %0d in hold, %0d expected", loop_freq,
                  longint'(loop_nominal) + round_div(model_int, 24));
       end
       loop_hold = 1'b0;
-      start_dump(3000, 20000, 1, 0, 1'b0, "first dump after the hold");
-      start_dump(3000, 20000, 7000, 0, 1'b0, "loading dump after the hold");
-      start_dump(-3000, 7000, 7000, norm_error(-3000, 7000), 1'b1, "first update after the hold");
+      start_dump(3000, 20000, 1, 0, 0, 1'b0, "first dump after the hold");
+      start_dump(3000, 20000, 7000, 0, 0, 1'b0, "loading dump after the hold");
+      start_dump(-3000, 7000, 7000, 0, norm_error(-3000, 7000), 1'b1, "first update after the hold");
       // back to the reset state for the trials
       loop_en = 1'b0;
       repeat (2) @(posedge clk);
