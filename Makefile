@@ -33,6 +33,7 @@ help:
 	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
+	@echo "make bench-tcd-4bps Costas and DTTL jitter and the loss estimate at 4 bit/s (outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
 	@echo "make tool-versions versions of the tools"
@@ -115,6 +116,10 @@ bench-cpll:
 
 bench-tcd:
 	$(MAKE) -C dv/bench/tcd full OUT=$(abspath $(BUILD_DIR))/bench-tcd
+
+.PHONY: bench-tcd-4bps
+bench-tcd-4bps:
+	$(MAKE) -C dv/bench/tcd jitter-4bps OUT=$(abspath $(BUILD_DIR))/bench-tcd
 
 # Synthesis keeps these units apart so that their area is reported alone.
 SYNTH_SDC := syn/rbx_synth.sdc

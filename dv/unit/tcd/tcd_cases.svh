@@ -616,7 +616,9 @@ end
 
 // loop gain per update from a coefficient word, m 2^(16 - s) words per unit error
 function automatic real gain_of(input logic [31:0] word, input real update_s);
-  return real'(word[15:0]) * (2.0 ** (16 - int'(word[21:16]))) * update_s * FCLK / 1099511627776.0;
+  int shift;
+  shift = 16 - int'(word[21:16]);
+  return real'(word[15:0]) * $pow(2.0, real'(shift)) * update_s * FCLK / 1099511627776.0;
 endfunction
 
 task automatic case_jitter();
