@@ -181,3 +181,54 @@ were designed and verified, and were reviewed the same way.
      - medium
      - No design change. The specification recommends acquiring wide and committing a narrow set after lock.
      - not measured, listed in the known issues
+   * - 26
+     - The Costas and symbol amplitude estimates were filtered up from zero, so the first errors were normalized by the
+       amplitude floor and hit the limit of plus or minus 2 that existed only for this start. At 4 bit/s on 2 kHz the
+       subcarrier word was kicked by about 20 Hz when the demodulator started.
+     - medium
+     - Each loop passes over its first dump, loads its amplitude from the next full dump (a start value that does not
+       depend on the subcarrier phase or the timing), and keeps its error at zero until the reciprocal of the load is ready.
+       The limit is gone; the error saturates at its word range only. With the designed gain a 20 Hz loop that starts
+       a radian off still swung by 10 Hz and was 0.3 Hz off 100 ms later, so the Costas loop now steps its phase by the
+       mean of its first rounds of eight errors when they agree within 0.75 rad (at high SNR only).
+     - ``tcd_loop`` (start-up, load and first update against the model), ``tcd_hold``, ``tc_4bps_2k``
+   * - 27
+     - Bit lock looked at the subcarrier phase only, so it could rise while the DTTL was still pulling in, and bits under
+       ``tc_lock`` on both outputs were wrong (row 24).
+     - high
+     - A window also needs symbol-timing lock: the mean magnitude of the DTTL's normalized error on transitions within
+       5/16 symbol to gain lock and within 5/8 to keep it. The specification gives its miss and false-lock probabilities
+       from a Monte Carlo model.
+     - ``tcd_sym_lock`` (RTL window rates against the model, and every bit from the first one under lock),
+       ``tcd_hold``, ``tc_32k_64k``, ``tc_1k_16k``
+   * - 28
+     - The Costas and DTTL integrators kept running on noise while the carrier was unlocked, and started again from there.
+     - medium
+     - While ``cpll_lock`` is low both loops hold: zero error, integrator kept, NCO at the nominal word plus aid plus
+       integrator, amplitude not updated. When the carrier returns they start as after an enable.
+     - ``tcd_hold`` (integrators and word held, first errors within plus or minus 1 after the return, every bit right under
+       the new lock), ``tc_carrier_loss``
+   * - 29
+     - Paths in rbx_tcd failed before repair by logic depth: the range compares through the run enable to every loop
+       register (among them the Costas amplitude filter), the variable shift, rounding and wide sums of the loop filter in
+       one clock each, the Eb/N0 difference and its log scaling, and the symbol NCO carry into the wide dump accumulators.
+     - medium
+     - The run enable is registered. The loop filter shifts in one clock and adds the round-up bit in the next, and splits
+       its 66-bit sums in two halves over two clocks, still on one multiplier per loop (new word 19 clocks after the dump,
+       soft bit at 8). The Eb/N0 difference is split and its scaling takes two more clocks, and the symbol NCO wrap is
+       registered before it closes a dump.
+     - ``tcd_loop`` (bit exact against the model), every ``tcd_*`` and ``tc_*`` test, and the synthesis of the unit
+   * - 30
+     - ``tcd_commit`` allowed a commit to wait at most 2000 clocks, but symbol starts fall on 1 Msps samples and lie up to
+       63 clocks more than a symbol apart, so a correct commit could fail it.
+     - low
+     - The test now requires that the commit takes the first symbol start after the request, which is what the
+       specification says.
+     - ``tcd_commit``
+   * - 31
+     - With bit lock waiting for the DTTL, ``tc_4bps_2k`` and ``tc_4bps_64k`` could no longer check bit lock within
+       0.5 s at 4 bit/s, where a DTTL pulls in over minutes.
+     - low
+     - The tests check STATE.SC_PASS, the subcarrier lock test that bit lock alone stood for, with the same limit.
+       Bit lock at 4 bit/s is checked by ``tcd_lock_4`` (outside CI) from an aligned start.
+     - ``tc_4bps_2k``, ``tc_4bps_64k``, ``tcd_lock_4``

@@ -128,10 +128,15 @@ Weaknesses
        the false-lock step off, the false-lock event repeats at every decision. The first update after a preset can saturate
        the phase error for one update without raising the saturation event.
    * - rbx_tcd
-     - About 44,500 cells. Bit lock does not check symbol timing, so while the DTTL pulls in, some of the first bits under
-       ``tc_lock`` are wrong (4 of the first 64 at the recommended AMP_SHIFT of 6). The symbol NCO is not carrier-aided, so
-       the DTTL pulls in the bit-rate Doppler itself. The Costas integrator runs while the carrier is unlocked. The Eb/N0
-       estimate reads 1.4 dB high at 0 dB, as the specification states.
+     - About 44,500 cells before the loop filters were pipelined, which added about 900 registers. The symbol NCO is not
+       carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
+       wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
+       few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
+       bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
+       estimate reads 1.4 dB high at 0 dB, as the specification states. In a synthesis of the unit alone the paths
+       that still fail before repair are single wide operations that the synthesis builds small: the partial products of
+       the loop multipliers (rbx_mul), the halves of the loop sums, the Eb/N0 sum of squares (60 bits) and the NCO word
+       sums.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by

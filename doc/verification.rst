@@ -115,16 +115,18 @@ Test plan
      - ``review_narrow_reacq``, ``review_false_lock_idle``
    * - carrier lock floor on noise alone, stepped hand-over, rate average, readout after lock
      - ``lock_noise_alone``, ``cpll_handover_steps``, ``cpll_rate_average``, ``acq_readout_snr20``
-   * - telecommand demodulator: CIC, loop arithmetic, Costas and DTTL lock, stream, overflow, lock loss, commit, ranges
+   * - telecommand demodulator: CIC, loop arithmetic, Costas and DTTL lock, stream, overflow, lock loss, commit, ranges,
+       start-up load and presets, symbol-timing lock, carrier drop, 64 bits at 4 bit/s (outside CI)
      - ``tcd_cic``, ``tcd_loop``, ``tcd_lock_32k``, ``tcd_lock_16k``, ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_stream``,
-       ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``
+       ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
+       ``tcd_lock_4``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
        ``tc_overflow``, ``tc_lock_drop_queued``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_commit_idle``, ``tc_reset_core``, ``tc_reset_apb``, ``tc_cmdrx``
-   * - telecommand loss at 32 kbit/s and Eb/N0 estimate
-     - ``tcd_bench_ber``, ``tcd_bench_ebn0``, and ``make bench-tcd``
+   * - telecommand loss at 32 kbit/s and Eb/N0 estimate, and the jitter and loss estimate at 4 bit/s
+     - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, and ``make bench-tcd-4bps``
    * - measurement latch: carrier cycles against an integer sum, code fields, PPS and register latches, overrun, each
        build
      - ``meas``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,

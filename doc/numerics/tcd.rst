@@ -29,11 +29,11 @@ Units
    * - symbol dumps D, DQ and mid-symbol dump M
      - signed 24 bits, sum of the arm samples of the window times 2^-sd
    * - amplitudes (Costas and symbol)
-     - signed 32 bits, dump LSB with 8 fraction bits
+     - signed 32 bits, dump LSB with 8 fraction bits, loaded from the first full dump
    * - reciprocal R
      - unsigned 24 bits, floor(2^29 / max(amplitude, AMP_FLOOR, 64))
    * - error e
-     - signed 24 bits, 16 fraction bits, limited to plus or minus 2
+     - signed 24 bits, 16 fraction bits, saturating at its word range (about plus or minus 128)
    * - integrator and proportional term
      - frequency word with 24 fraction bits, signed 64 bits, saturating
    * - soft bit
@@ -136,6 +136,9 @@ Accumulator widths
    * - 2^w S2 and S1^2
      - 72
      - both below 2^70
+   * - symbol-timing test sum
+     - 26
+     - 2^8 transitions of min(abs(e), 1) with 16 fraction bits
    * - loop integrator
      - 64
      - a full-range word (2^40) with 24 fraction bits needs 65 bits of range; the integrator
@@ -174,6 +177,84 @@ We recommend BL of about 1 percent of the bit rate for the Costas loop and 0.1 p
 DTTL. A DTTL of 0.5 percent costs about 0.2 dB more at 32 kbit/s in our runs, because the full-width
 mid-symbol window makes its error noisy.
 
+Start-up and hold
+-----------------
+
+Each loop normalizes its error by the reciprocal of its amplitude estimate, so the estimate must
+be right before the first update. After EN is set, and after ``cpll_lock`` returns, a loop passes
+over its first dump, because that dump began before. The next full dump (a whole Costas segment, or
+any symbol dump) loads the estimate directly, and the following ones filter it as before. The
+Costas load is max + min / 4 of abs(I) and abs(Q) of the segment, which lies within -12 and +3
+percent of the magnitude of the segment, so a subcarrier phase error at the start does not make
+the estimate small. The DTTL load takes the larger of abs(D) and abs(M) as its in-phase part
+against abs(DQ) in the same way, so that neither a timing error nor a subcarrier phase error at
+the start does. The reciprocal is rerun about every 33 clocks, and the error stays zero until a
+division that started after the load has finished (within about 70 clocks of it, while dumps are
+at least 2000 clocks apart). The first error that moves a loop is therefore normalized by the loaded
+amplitude, and the loop starts at its designed gain.
+
+The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
+eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each
+other steps the subcarrier NCO phase by their mean (the mean times 2670177 words, round(2^24 /
+(2 pi)), on the loop's multiplier, added to the NCO two clocks after the schedule's step 12).
+For a start at a phase error d the error is sin(d), so two rounds take d from 1.5 rad to 0.5 rad
+and then to 0.02 rad at high SNR, and the filter starts near zero phase error with only the
+frequency offset left to pull in. Without them a 20 Hz loop that starts about a radian off swings
+the subcarrier word by some 10 Hz and takes several time constants to settle (at 4 bit/s on 2 kHz
+the word was still 0.3 Hz off 100 ms after the start). The spread test keeps noise out: with
+Gaussian errors of 0.18 rad (a segment SNR of 12 dB) a round passes with 0.94, with errors of
+0.32 rad (7 dB) with 0.29, and with errors of 1.25 rad (the segments at 4 bit/s near 7 dB Eb/N0,
+about -17 dB) with about 1e-4, so there the start is that of the plain loop. The DTTL has no preset.
+
+Before, the estimate was filtered up from zero, so the first errors were normalized by the
+amplitude floor and were limited to plus or minus 2 only to keep the integrator in range. At
+4 bit/s on 2 kHz that kicked the subcarrier word by about 20 Hz. That limit is gone, and the error
+now saturates only at its word range, which takes an error of 128 amplitudes and raises evt_sat.
+
+While ``cpll_lock`` is low the loops take no dumps: the error of each update is zero, so the
+integrator holds and the proportional term is zero, and the amplitude estimate is neither updated
+nor kept as loaded. The NCO runs at the nominal word plus the aid plus the integrator. When the
+carrier returns, each loop starts as after EN, from its held integrator.
+
+Loop schedule
+-------------
+
+The loop runs on its shared multiplier in a fixed schedule after each dump, in clocks after the
+dump strobe. Wide sums are split in two halves of 33 bits over two clocks, and every shifted
+product has its round-up bit added in the clock after the shift, so that no clock carries more
+than one wide operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - clock
+     - step
+   * - 1, 2, 3
+     - error times reciprocal, carrier word times aid ratio, dump times reciprocal enter the multiplier
+   * - 5
+     - normalized error (steps 4 and 5: shift, then round and limit)
+   * - 6, 7
+     - aid term, and the gains times the error enter the multiplier
+   * - 8
+     - soft bit out (the AXI4-Stream and serial outputs take it in this clock); the mean error of a
+       preset round times 2670177 enters the multiplier
+   * - 12
+     - phase step of a preset round to the subcarrier NCO, in its phase from clock 14
+   * - 10
+     - proportional term
+   * - 12 to 14
+     - integrator plus the integral term, saturated
+   * - 15 to 18
+     - integrator plus proportional term, rounded to the word, plus nominal word and aid
+   * - 19
+     - new NCO word in use
+
+The lock detector takes its window decision 8 clocks after the dump, the symbol-timing sums
+close at clock 6 and 7, and the Eb/N0 normalizer starts at clock 11 and the EBN0 word follows 3
+clocks after it ends. A symbol starts with the first 1 Msps sample from the clock after the
+symbol NCO wraps, and the demodulator starts and stops one clock after its settings.
+
 Measured
 --------
 
@@ -192,8 +273,18 @@ Measured
        -0.1 to 0.55 dB from the error count
      - tcd_ber_32k
    * - Eb/N0 readout at 12 dB after settling, 256 symbols
-     - 11.96 dB at 32 kbit/s, 11.64 dB at 16 kbit/s
+     - 11.17 dB at 32 kbit/s and 12.02 dB at 16 kbit/s (11.96 and 11.64 dB before the start-up
+       and lock changes). Each reading is one window of 256 symbols, whose standard deviation is
+       0.4 dB. A trace of every window at 32 kbit/s gave the same values before and after the
+       loops were pipelined.
      - tcd_lock_32k, tcd_lock_16k
+   * - symbol-timing test, 100 windows of 16 symbols at 32 kbit/s
+     - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 76 at 6.8 dB
+     - tcd_sym_lock
+   * - carrier drop at 32 kbit/s, 300 symbols without carrier
+     - integrators and subcarrier word held; largest Costas error of the first 8 updates after the
+       return 0.41 rad; bit lock 15 symbols after the return; 200 bits right from the first
+     - tcd_hold
 
 The loss target with the carrier loop closed is measured by the telecommand bench.
 

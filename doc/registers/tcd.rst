@@ -12,7 +12,8 @@ as zero), and words 16 to 31 are reserved. Status words are read live.
 Every configuration word resets to zero, which leaves the demodulator disabled and its outputs
 low. The loop integrators hold frequency words, so a commit of new coefficients while the loops
 run is bumpless. A commit that sets EN from 0 starts both NCOs at phase zero with empty
-integrators, and clears the counters of status words 6, 7 and 11.
+integrators, and clears the counters of status words 6, 7 and 11. The demodulator starts one
+clock after the commit is taken.
 
 Configuration words
 -------------------
@@ -47,7 +48,8 @@ Configuration words
      -
      - 27:24
      - AMP_SHIFT. The Costas and symbol amplitude filters move by 2^-AMP_SHIFT of the difference
-       per update.
+       per update. Each filter is loaded from its first full dump after EN is set or the carrier
+       returns.
    * - 1
      - SC_FREQ_LO
      - 31:0
@@ -129,6 +131,11 @@ Status words
        configuration, because a zero symbol-rate word is out of range.
    * -
      -
+     - 3, 4
+     - SYM_LOCK (the symbol-timing test of the lock detector passes) and SC_PASS (the last lock
+       window passed the subcarrier test with ``cpll_lock`` high).
+   * -
+     -
      - 15:8, 23:16
      - Current run of passing and of failing lock windows.
    * - 33, 34
@@ -189,9 +196,17 @@ the two symbols around it, over the symbol amplitude estimate. The soft bit is t
 over the amplitude estimate, times 8, rounded and limited to plus or minus 31.
 
 A lock window ends every 2^LOCK_WIN symbols. It passes when the sum of abs(I) minus abs(Q) over
-its symbol dumps is at least THR times the sum of abs(I) plus abs(Q). LOCK_CNT passing windows in a
-row while ``cpll_lock`` is high set bit lock and raise evt_lock. LOSS_CNT failing windows in a row,
-or ``cpll_lock`` low, clear bit lock and raise evt_loss.
+its symbol dumps is at least THR times the sum of abs(I) plus abs(Q), ``cpll_lock`` is high, and
+symbol timing is locked: the mean magnitude of the DTTL error on the transitions of the window is
+at most 5/16 symbol while bit lock is low and at most 5/8 while it is high. LOCK_CNT passing
+windows in a row set bit lock and raise evt_lock. LOSS_CNT failing windows in a row, or
+``cpll_lock`` low, clear bit lock and raise evt_loss. The interface specification gives the
+false-lock and miss probabilities of both tests.
+
+While ``cpll_lock`` is low both loops hold their integrators and run their NCOs at the nominal word
+plus the aid plus the integrator. After EN is set and after the carrier returns, each loop loads
+its amplitude estimate from its first full dump and starts updating once the reciprocal of that
+estimate is ready. At high SNR the Costas loop's first errors then step the subcarrier phase directly.
 
 evt_sat is raised when a loop integrator, a proportional term, an NCO word or a dump hits its
 limit. evt_fifo_ovf is raised for each dropped bit.
@@ -202,13 +217,11 @@ numerics section gives the gain formulas and an example. The amplitude estimate 
 about 64 symbols, and the soft bits lose about 0.1 dB of SNR against 0.4 dB at AMP_SHIFT = 3 (at
 32 kbit/s and 7.3 dB). A smaller AMP_SHIFT follows level changes faster at low bit rates.
 
-The lock test looks at the subcarrier phase only, so bit lock can rise while the DTTL is still
-pulling in, and the first bits under ``tc_lock`` then have a raised error rate. At 32 kbit/s with
-a DTTL of 32 Hz, about a quarter of the first 64 bits were wrong in our bench runs, and the error
-rate reached its steady value after about 5 / B_L of the DTTL (156 ms). Software that needs
-steady-state bits from the first bit under ``tc_lock`` acquires with a DTTL of about 1 percent of
-the bit rate, sets LOCK_CNT times 2^LOCK_WIN to at least 2 / B_L of the DTTL in symbols (200
-symbols at 1 percent), and commits the narrow DTTL after bit lock.
+Bit lock waits for the DTTL to pull in, so with a narrow DTTL it rises later than the
+subcarrier test alone would allow (STATE.SC_PASS shows that test). At 32 kbit/s a DTTL of 32 Hz
+pulls in from a timing error of half a symbol in some tens of milliseconds. Software that wants
+bit lock sooner acquires with a DTTL of about 1 percent of the bit rate and commits the narrow
+DTTL after bit lock.
 
 Below 977 bit/s a Costas segment is 1024 samples, a fraction of the symbol, so the detector works
 at a segment SNR well below Eb/N0 (at 4 bit/s about 24 dB below) and loses much of its gain to
