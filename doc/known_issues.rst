@@ -31,10 +31,6 @@ Failing tests
      - Passes in the simulator. In Verilator, with its other start state, the rate readout 100 ms after the relock on the
        carrier is 106.8 Hz/s against the 100 Hz/s limit. The idle telecommand pattern at 1.5 rad leaves a rate ripple, and
        the specification bounds the readouts only for an unmodulated hand-over.
-   * - ``tc_4bps_2k``
-     - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
-       gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
-       the subcarrier word is still 0.19 Hz low 100 ms after enable (limit 0.15 Hz). The later checks pass.
    * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``
      - The transparent turnaround delay at 100 kchip/s reads -4.5 ns, -2.5 ns and -3.2 ns from the nominal at 0, +200 and
        -200 kHz with the specification's settling count (16), and +4.7 ns at -100 kHz. The carrier loop's phase wander (about
