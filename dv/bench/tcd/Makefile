@@ -23,5 +23,5 @@ cases:
 
 jitter-4bps:
 	cd $(ROOT) && TEST_LIST=dv/bench/tcd/jitter4.list TEST_OUT=$(OUT)/jitter4 \
-	  TEST_TIMEOUT=$(FULL_TIMEOUT) ENGINES=vlt dv/tests/run.sh
-	python3 $(ROOT)/dv/bench/tcd/tcd_jitter_loss.py $(OUT)/jitter4/*/vlt.log
+	  TEST_TIMEOUT=$(FULL_TIMEOUT) ENGINES=sim dv/tests/run.sh
+	python3 $(ROOT)/dv/bench/tcd/tcd_jitter_loss.py $(OUT)/jitter4/*/sim.log
