@@ -305,7 +305,8 @@ module tb_tcd;
   end
 
   // Find where a received run starts in the sent bits and count errors after it. The demodulator
-  // may deliver the inverse of the data, so both polarities are tried on the first 24 bits.
+  // may deliver the inverse of the data, so both polarities are tried on the first 64 bits (or
+  // all of them, if fewer are checked).
   task automatic check_bits(input string what, ref bit got[$], input int skip, input int need,
                             output int bit_errors);
     int best_offset;
@@ -324,7 +325,7 @@ module tb_tcd;
         for (int off = 0; off + need <= sent_bits.size() + 8 && !found; off++) begin
           for (int inv = 0; inv < 2 && !found; inv++) begin
             mismatch = 0;
-            for (int k = 0; k < 64; k++) begin
+            for (int k = 0; k < ((need < 64) ? need : 64); k++) begin
               if (off + k >= sent_bits.size()) mismatch++;
               else if ((got[skip+k] ^ inv[0]) != sent_bits[off+k]) mismatch++;
             end

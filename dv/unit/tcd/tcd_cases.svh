@@ -677,7 +677,9 @@ endtask
 task automatic case_lock_4();
   int waited;
   int errs;
+  int bits = 64;
   longint took;
+  void'($value$plusargs("bits=%d", bits));
   sig_sc_hz = 2000.0;
   sig_bit_rate = 4.0;
   sig_on = 1;
@@ -691,10 +693,10 @@ task automatic case_lock_4();
     return;
   end
   $display("%s: bit lock after %0d symbols", test_name, took / 16_000_000);
-  while (stream_bits.size() < 66 && tick < watchdog - 64'd20_000_000) @(posedge clk);
-  check_bits("stream", stream_bits, 0, 64, errs);
+  while (stream_bits.size() < bits + 2 && tick < watchdog - 64'd20_000_000) @(posedge clk);
+  check_bits("stream", stream_bits, 0, bits, errs);
   if (errs != 0) fail($sformatf("%0d stream bit errors", errs));
-  check_bits("serial", serial_bits, 0, 64, errs);
+  check_bits("serial", serial_bits, 0, bits, errs);
   if (errs != 0) fail($sformatf("%0d serial bit errors", errs));
   if (n_loss != 0) fail("bit lock lost");
 endtask
