@@ -5,9 +5,10 @@
 // amplitude is loaded from the first full dump after an enable or a carrier drop, and the error stays
 // zero until the reciprocal of that load is ready, so the first updates run at the designed gain.
 // Then PRESETS rounds of eight errors step the NCO phase by their mean (PRESET_GAIN words per unit
-// error) instead of driving the loop, each only if the eight agree within 0.75, so noise does not. While loop_hold is high the error is zero, so the integrator holds. The integrator and the
+// error) instead of driving the loop, each only if the eight agree within 0.75, so noise does not.
+// While loop_hold is high the error is zero, so the integrator holds. The integrator and the
 // proportional term are frequency words with 24 fraction bits, so coefficient commits are bumpless.
-// All products (error, aid, the scaled soft value and both gains) share one multiplier on
+// All products (error, aid, the scaled soft value, both gains and a preset) share one multiplier on
 // consecutive clocks after the dump.
 module rbx_tcd_loop #(
     parameter integer PRESETS = 0,
@@ -411,7 +412,7 @@ module rbx_tcd_loop #(
     end
   end
 
-  // bounds of the error and the soft value, checked on the quotient before the round-up bit
+  // bounds of the error and the soft value
   localparam integer SW = RBX_TCD_SOFT_W;
   localparam [SW-1:0] SOFT_MAX = RBX_TCD_SOFT_MAX[SW-1:0];
   localparam signed [EW-1:0] ERR_MAX = {1'b0, {(EW - 1) {1'b1}}};
@@ -429,7 +430,8 @@ module rbx_tcd_loop #(
     end
   end
 
-  // the rounded value and its bounds: above the top, or below minus the top
+  // The rounded value and its bounds, taken from the quotient and the round-up bit: above the top,
+  // or below minus the top.
   wire signed [TW-1:0] loop_rounded = loop_quo_q + {{(TW - 1) {1'b0}}, loop_up_q};
   wire loop_above = (loop_quo_q > loop_top) | ((loop_quo_q == loop_top) & loop_up_q);
   wire loop_below = (loop_quo_q < -loop_top - 1) | ((loop_quo_q == -loop_top - 1) & ~loop_up_q);
