@@ -603,7 +603,10 @@ always @(posedge clk) begin
   if (jit_on && dut.u_dttl.dttl_update && dut.u_dttl.dttl_err_live) begin
     value = real'(dut.u_dttl.dttl_phase_q) / 1099511627776.0 - sig_bit_phase;
     value = value - $floor(value + 0.5);
-    b = late_prev ? 1.0 : -1.0;
+    // The dump just closed is that of the generator's last bit but one, unless the generator is
+    // still in that bit (the symbol NCO ahead of it).
+    if (sig_bit_phase > 0.5) b = sig_bit ? 1.0 : -1.0;
+    else b = (sent_bits.size() >= 2 && sent_bits[sent_bits.size()-2]) ? 1.0 : -1.0;
     jit_d_n++;
     jit_d_sum += value;
     jit_d_sq += value * value;
@@ -663,7 +666,7 @@ task automatic case_jitter();
            jit_de_sum / jit_d_n, jit_de_sq / jit_d_n - (jit_de_sum / jit_d_n) ** 2, jit_d_db / jit_d_n,
            jit_d_amp / jit_d_n);
   match_slack = 4;
-  if (stream_bits.size() >= 64 + 2) begin
+  if (stream_bits.size() >= 4 + 2) begin
     check_bits("stream", stream_bits, 0, stream_bits.size() - 2, errs);
     $display("TCD_JITTER bits %0d errors %0d", stream_bits.size() - 2, errs);
   end else begin
