@@ -665,7 +665,8 @@ task automatic case_jitter();
            gain_of(cfg_next[32*RBX_TCD_W_DTTL_K2+:32], 0.25), dm, $sqrt(jit_d_sq / jit_d_n - dm * dm),
            jit_de_sum / jit_d_n, jit_de_sq / jit_d_n - (jit_de_sum / jit_d_n) ** 2, jit_d_db / jit_d_n,
            jit_d_amp / jit_d_n);
-  match_slack = 4;
+  // bits are placed with a slack of 4 over a 64-bit window, and exactly on a shorter one
+  match_slack = (stream_bits.size() >= 64 + 2) ? 4 : 0;
   if (stream_bits.size() >= 4 + 2) begin
     check_bits("stream", stream_bits, 0, stream_bits.size() - 2, errs);
     $display("TCD_JITTER bits %0d errors %0d", stream_bits.size() - 2, errs);
