@@ -21,7 +21,9 @@ full:
 cases:
 	cd $(ROOT)/dv/model && python3 tcd_bench_cases.py --write $(ROOT)/dv/tests/cases/tcd_bench_cases.svh
 
+# The figures are read even when a run fails its bit check, and the target fails then too.
 jitter-4bps:
 	cd $(ROOT) && TEST_LIST=dv/bench/tcd/jitter4.list TEST_OUT=$(OUT)/jitter4 \
-	  TEST_TIMEOUT=$(FULL_TIMEOUT) ENGINES=sim dv/tests/run.sh
-	python3 $(ROOT)/dv/bench/tcd/tcd_jitter_loss.py $(OUT)/jitter4/*/sim.log
+	  TEST_TIMEOUT=$(FULL_TIMEOUT) ENGINES=sim dv/tests/run.sh; status=$$?; \
+	python3 $(ROOT)/dv/bench/tcd/tcd_jitter_loss.py $(OUT)/jitter4/*/sim.log || status=1; \
+	exit $$status
