@@ -27,10 +27,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tc_4bps_2k``
-     - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
-       gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
-       the subcarrier word is still 0.19 Hz low 100 ms after enable (limit 0.15 Hz). The later checks pass.
    * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``
      - The transparent turnaround delay at 100 kchip/s reads -4.5 ns, -2.5 ns and -3.2 ns from the nominal at 0, +200 and
        -200 kHz with the specification's settling count (16), and +4.7 ns at -100 kHz. The carrier loop's phase wander (about
@@ -153,10 +149,15 @@ Weaknesses
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
        and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
    * - rbx_tcd
-     - About 44,500 cells. Bit lock does not check symbol timing, so while the DTTL pulls in, some of the first bits under
-       ``tc_lock`` are wrong (4 of the first 64 at the recommended AMP_SHIFT of 6). The symbol NCO is not carrier-aided, so
-       the DTTL pulls in the bit-rate Doppler itself. The Costas integrator runs while the carrier is unlocked. The Eb/N0
-       estimate reads 1.4 dB high at 0 dB, as the specification states.
+     - About 44,500 cells before the loop filters were pipelined, which added about 900 registers. The symbol NCO is not
+       carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
+       wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
+       few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
+       bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
+       estimate reads 1.4 dB high at 0 dB, as the specification states. In a synthesis of the unit alone the paths
+       that still fail before repair are single wide operations that the synthesis builds small: the partial products of
+       the loop multipliers (rbx_mul), the halves of the loop sums, the Eb/N0 sum of squares (60 bits) and the NCO word
+       sums.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by

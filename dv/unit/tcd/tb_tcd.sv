@@ -156,6 +156,7 @@ module tb_tcd;
   endtask
 
   bit ack_at_start;
+  int starts_passed;
 
   task automatic commit(input integer limit, output integer waited);
     begin
@@ -163,7 +164,9 @@ module tb_tcd;
       cfg_pending <= 1'b1;
       @(posedge clk);
       waited = 0;
+      starts_passed = 0;
       while (!cfg_ack && waited < limit) begin
+        if (dut.tcd_sym_start) starts_passed++;
         @(posedge clk);
         waited++;
       end
@@ -302,7 +305,8 @@ module tb_tcd;
   end
 
   // Find where a received run starts in the sent bits and count errors after it. The demodulator
-  // may deliver the inverse of the data, so both polarities are tried on the first 24 bits.
+  // may deliver the inverse of the data, so both polarities are tried on the first 64 bits (or
+  // all of them, if fewer are checked).
   task automatic check_bits(input string what, ref bit got[$], input int skip, input int need,
                             output int bit_errors);
     int best_offset;
@@ -321,7 +325,7 @@ module tb_tcd;
         for (int off = 0; off + need <= sent_bits.size() + 8 && !found; off++) begin
           for (int inv = 0; inv < 2 && !found; inv++) begin
             mismatch = 0;
-            for (int k = 0; k < 64; k++) begin
+            for (int k = 0; k < ((need < 64) ? need : 64); k++) begin
               if (off + k >= sent_bits.size()) mismatch++;
               else if ((got[skip+k] ^ inv[0]) != sent_bits[off+k]) mismatch++;
             end
