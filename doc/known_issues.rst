@@ -58,7 +58,9 @@ Targets
      - Met at 32 kbit/s (``make bench-tcd`` and ``tcd_bench_ber``). Not measured at 4 bit/s, because a 95% bound at 1e-3
        needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
-       a minute.
+       a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
+       and 64 kHz, gives a loss of 0.20 and 0.22 dB (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
+       (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at the eight combinations in ``make test`` (the other twelve run with
        ``make -C dv/bench/rdll full``). Across one sample of arrival phase the delay moves by 1.59 ns, which is 80% of the

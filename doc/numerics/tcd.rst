@@ -278,6 +278,10 @@ Measured
        0.4 dB. A trace of every window at 32 kbit/s gave the same values before and after the
        loops were pipelined.
      - tcd_lock_32k, tcd_lock_16k
+   * - jitter at 4 bit/s and 7 dB, recommended loops, 6 s of signal, linearized (an estimate)
+     - Costas 0.153 rad on 2 kHz and 0.178 rad on 64 kHz, DTTL 0.011 and 0.008 symbol; Eb/N0 loss
+       at a BER of 1e-3 of 0.20 and 0.22 dB
+     - make bench-tcd-4bps
    * - symbol-timing test, 100 windows of 16 symbols at 32 kbit/s
      - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 76 at 6.8 dB
      - tcd_sym_lock
@@ -286,7 +290,8 @@ Measured
        return 0.41 rad; bit lock 15 symbols after the return; 200 bits right from the first
      - tcd_hold
 
-The loss target with the carrier loop closed is measured by the telecommand bench.
+The loss target with the carrier loop closed is measured by the telecommand bench, and estimated
+there at 4 bit/s from the loop jitter.
 
 CIC response
 ------------

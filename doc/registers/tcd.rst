@@ -228,4 +228,6 @@ at a segment SNR well below Eb/N0 (at 4 bit/s about 24 dB below) and loses much 
 decision errors of sign(I). There the carrier aid must carry the Doppler, and the Costas bandwidth
 must be narrow: below about 0.02 Hz at 4 bit/s for a phase jitter within the 0.5 dB budget. Such a
 loop pulls in over tens of seconds, so software should acquire with a wider setting (for example
-1 Hz) and commit the narrow one after bit lock. The loss at 4 bit/s has not been measured.
+1 Hz) and commit the narrow one after bit lock. The loss at 4 bit/s has not been measured
+directly; at 7 dB with the recommended loops the numerics section estimates it at 0.20 dB on 2 kHz
+and 0.22 dB on 64 kHz from the measured loop jitter.
