@@ -34,23 +34,6 @@ Failing tests
        15 ns only, and a longer record is needed to tell a bias from wander. The first two passed before the tests were moved
        from a settling count of 4, which the specification does not cover, to 16. ``transp_delay_m100k_100k`` runs outside
        CI (``dv/tests/meas_transp_full.list``).
-   * - ``review_xnco_sweep``, ``review_xnco_held``
-     - A coherent or M/N commit that the turnaround NCO takes 1 to 18 clocks before an apply leaves that apply without q and
-       r, so EXACT rises and the downlink takes the new slope one apply (64 clocks) later. With the carrier loop disabled,
-       so that no new word comes, EXACT never rises after the commit.
-   * - ``review_false_lock_once``
-     - With the false-lock step off, the false-lock event is raised at every decision (11 events in 10 decisions) rather
-       than once per detection.
-   * - ``review_sat_preset``
-     - The first update after a preset saturates the phase error (PHASE_ERR at 2^23, with the amplitude floor off) without
-       raising the saturation event, in six of six attempts.
-   * - ``tc_carrier_outage``
-     - While carrier lock is low the Costas and DTTL integrators run on noise: the subcarrier word moved by 599 Hz and the
-       symbol word by 343 bit/s. Nothing entered the outputs without lock, and the bits after relock were right.
-   * - ``tc_lock_bits_32k_s7``
-     - Bit lock rose 96 symbols after enable, before the DTTL had settled, and the 42nd bit under ``tc_lock`` was wrong.
-       The other seven seeds at 32 kbit/s and the eight at 1 kbit/s pass, helped by the start-up kick of the empty
-       amplitude filters, which pulls the DTTL in within about 64 symbols.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -68,7 +51,9 @@ Targets
      - Met at 32 kbit/s (``make bench-tcd`` and ``tcd_bench_ber``). Not measured at 4 bit/s, because a 95% bound at 1e-3
        needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
-       a minute.
+       a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
+       and 64 kHz, gives a loss of 0.20 and 0.22 dB (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
+       (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at the eight combinations in ``make test`` (the other twelve run with
        ``make -C dv/bench/rdll full``). Across one sample of arrival phase the delay moves by 1.59 ns, which is 80% of the
