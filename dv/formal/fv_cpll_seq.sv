@@ -18,6 +18,7 @@ module fv_cpll_seq (
     input logic        lock_hit,
     input logic        loss_hit,
     input logic        fl_detect,
+    input logic        fl_decided,
     input logic        fl_step_enable,
     input logic [39:0] fl_step_word
 );
@@ -86,6 +87,7 @@ module fv_cpll_seq (
       .lock_hit      (lock_hit),
       .loss_hit      (loss_hit),
       .fl_detect     (fl_detect),
+      .fl_decided    (fl_decided),
       .fl_step_enable(fl_step_enable),
       .fl_step_word  (fl_step_word),
       .state         (state),

@@ -17,6 +17,7 @@ module fv_xnco (
   logic [ 39:0] cpll_freq_next;
   logic         cpll_freq_new;
   logic         cpll_apply;
+  logic         apply_hold;
   logic         cfg_ack;
   logic [127:0] stat_data;
   logic [ 39:0] xnco_phase;
@@ -34,6 +35,7 @@ module fv_xnco (
       .rst_n         (rst_n),
       .nco_req       (nco_req),
       .nco_req_word  (nco_req_word),
+      .apply_hold    (apply_hold),
       .cpll_phase    (cpll_phase),
       .cpll_freq     (cpll_freq),
       .cpll_freq_next(cpll_freq_next),
@@ -53,6 +55,7 @@ module fv_xnco (
       .cpll_freq_next(cpll_freq_next),
       .cpll_freq_new (cpll_freq_new),
       .cpll_apply    (cpll_apply),
+      .apply_hold    (apply_hold),
       .xnco_phase    (xnco_phase),
       .xnco_rem      (xnco_rem),
       .xnco_m        (xnco_m),
@@ -100,10 +103,11 @@ module fv_xnco (
 
   always @(*) begin
     if (rst_n && !first) begin
-      // uplink NCO
-      assert (!nco_outstanding || nco_count <= 7'd48);
+      // uplink NCO, the apply 48 clocks after the issue or held up to 80
+      assert (!nco_outstanding || nco_count <= 7'd80);
       assert (nco_new == (nco_outstanding && nco_count == 7'd0));
-      assert (cpll_apply == (nco_outstanding && nco_count == 7'd48));
+      assert (!cpll_apply || (nco_outstanding && nco_count >= 7'd48));
+      assert (!(nco_outstanding && nco_count == 7'd80) || cpll_apply);
       assert (req_pending == (nco_outstanding && nco_count >= 7'd1));
       assert (req_word == cpll_freq_next || cpll_freq_new);
       assert (up_word == cpll_freq);
@@ -113,6 +117,7 @@ module fv_xnco (
       assert (u_props.start_m == u_xnco.u_ratio.model_m_q);
       assert (u_props.start_n == u_xnco.u_ratio.model_n_q);
       assert (!u_xnco.u_ratio.model_ready_q || u_xnco.u_ratio.model_r_q < u_xnco.u_ratio.model_n_q);
+      assert (!(u_xnco.u_ratio.model_run_q && u_xnco.u_ratio.model_ready_q));
       assert (!model_busy || u_props.start_word == (req_pending ? req_word : up_word));
       assert (!(coherent && model_busy) ||
               (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
@@ -121,6 +126,10 @@ module fv_xnco (
       assert (down_frac < xnco_n);
       assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
                               up_word == u_props.hand_word));
+      assert (!xnco_exact || coherent);
+      assert (!(xnco_exact && u_xnco.u_ratio.model_run_q && !req_pending));
+      assert (!(xnco_exact && u_xnco.u_ratio.model_ready_q && !req_pending) ||
+              (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
     end
   end
 `endif

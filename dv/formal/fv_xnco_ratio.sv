@@ -4,7 +4,7 @@
 // rises with a free q and a free r below N. The unit's promise N*q + r = M*F modulo 2^40 is an
 // assumption of the algebra proof (fv_xnco_algebra).
 // Ready falls in the clock after a start, as in the unit. The latency is free, so it covers the
-// unit's 19 clocks and any other. The multiplier and divider have proofs of their own.
+// unit's 24 clocks and any other. The multiplier and divider have proofs of their own.
 module rbx_xnco_ratio (
     input  wire        clk,
     input  wire        rst_n,

@@ -26,6 +26,7 @@ module tb_cpll_seq_props;
   logic lock_hit = 1'b0;
   logic loss_hit = 1'b0;
   logic fl_detect = 1'b0;
+  logic fl_decided = 1'b0;
   logic fl_step_enable = 1'b0;
   logic [39:0] fl_step_word = '0;
 
@@ -50,6 +51,7 @@ module tb_cpll_seq_props;
       .lock_hit      (lock_hit),
       .loss_hit      (loss_hit),
       .fl_detect     (fl_detect),
+      .fl_decided    (fl_decided),
       .fl_step_enable(fl_step_enable),
       .fl_step_word  (fl_step_word)
   );
@@ -119,6 +121,7 @@ module tb_cpll_seq_props;
           (state != RBX_CPLL_ST_PULL_IN || pull_boundary || boundary);
       loss_hit = ($urandom_range(0, 1999) == 0);
       fl_detect = ($urandom_range(0, 2999) == 0);
+      fl_decided = fl_detect || ($urandom_range(0, 999) == 0);
       fl_step_enable = ($urandom_range(0, 1) == 0);
       fl_step_word = {$urandom, 8'($urandom)};
     end
