@@ -1,4 +1,4 @@
-// Proof harness of rbx_divu at the ratio unit's 4 bits a clock, with an 11-bit numerator and a 4-bit divisor
+// Proof harness of rbx_divu at the ratio unit's 3 bits a clock, with an 11-bit numerator and a 4-bit divisor
 module fv_divu (
     input logic        clk,
     input logic        rst_n,
@@ -19,7 +19,7 @@ module fv_divu (
   rbx_divu #(
       .NUM_W       (11),
       .DEN_W       (4),
-      .BITS_PER_CLK(4)
+      .BITS_PER_CLK(3)
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),
@@ -63,6 +63,8 @@ module fv_divu (
     if (rst_n && !first) begin
       assert (started_ok);
       assert (result_ok);
+      // step count in range, a strengthening invariant for the induction
+      assert (!u_div.div_busy_q || (u_div.div_count_q != 3'd0 && u_div.div_count_q <= 3'd4));
     end
   end
 `else
