@@ -132,6 +132,63 @@ module fv_xnco (
               (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
     end
   end
+
+`ifdef XNCO_RETURN
+  // Return of the exact flag. Two commits that rerun the divider are assumed at least 25 clocks
+  // apart. Under that, every apply in coherent mode finds q and r ready, and xnco_exact holds from
+  // the first apply after a commit up to the next commit.
+  wire       rerun = u_xnco.xnco_enter_coherent;
+  wire       changed = u_xnco.xnco_enter_coherent | u_xnco.xnco_leave_coherent;
+  wire       ratio_run = u_xnco.u_ratio.model_run_q;
+  wire       ratio_ready = u_xnco.u_ratio.model_ready_q;
+  wire [4:0] ratio_age = u_xnco.u_ratio.model_age_q;
+  logic [5:0] rerun_age;
+  logic       applied;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerun_age <= 6'd63;
+      applied   <= 1'b0;
+    end else begin
+      if (rerun) rerun_age <= 6'd0;
+      else if (rerun_age != 6'd63) rerun_age <= rerun_age + 6'd1;
+      applied <= (applied || (cpll_apply && coherent)) && !changed;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && !first && rerun) assume (rerun_age >= 6'd24);
+  end
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      assert (!(cpll_apply && coherent) || ratio_ready);
+      assert (!applied || xnco_exact);
+
+      assert (!ratio_run || ratio_age <= 5'd22);
+      assert (!(nco_outstanding && nco_count >= 7'd1) || ratio_run || ratio_ready);
+      assert (!(nco_outstanding && nco_count >= 7'd1 && ratio_run) ||
+              nco_count == {2'b00, ratio_age} + 7'd1 ||
+              {1'b0, ratio_age} == rerun_age);
+      assert (!(nco_outstanding && ratio_run && !cpll_apply) ||
+              nco_count <= {2'b00, ratio_age} + 7'd56);
+      assert (!(nco_outstanding && !cpll_apply && nco_count >= 7'd48) || rerun_age <= 6'd23);
+    end
+  end
+`endif
+`else
+  // The return proof takes the ratio unit ready at most 24 clocks after its latest start.
+  logic [5:0] ratio_clocks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ratio_clocks <= 6'd0;
+    else if (u_xnco.u_ratio.start) ratio_clocks <= 6'd1;
+    else if (ratio_clocks != 6'd0 && ratio_clocks != 6'd63) ratio_clocks <= ratio_clocks + 6'd1;
+  end
+
+  a_ratio_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ratio_clocks < 6'd24 || u_xnco.u_ratio.start || u_xnco.u_ratio.ready);
 `endif
 
 endmodule

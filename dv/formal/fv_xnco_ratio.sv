@@ -4,7 +4,8 @@
 // rises with a free q and a free r below N. The unit's promise N*q + r = M*F modulo 2^40 is an
 // assumption of the algebra proof (fv_xnco_algebra).
 // Ready falls in the clock after a start, as in the unit. The latency is free, so it covers the
-// unit's 24 clocks and any other. The multiplier and divider have proofs of their own.
+// unit's 24 clocks and any other, except in the return proof (XNCO_RETURN), which takes ready at most
+// 24 clocks after the start. The multiplier and divider have proofs of their own.
 module rbx_xnco_ratio (
     input  wire        clk,
     input  wire        rst_n,
@@ -57,6 +58,21 @@ module rbx_xnco_ratio (
   always @(*) begin
     if (model_run_q && model_done) assume (model_r < model_n_q);
   end
+
+`ifdef XNCO_RETURN
+  // Ready at most 24 clocks after the start, as the unit's is.
+  reg [4:0] model_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) model_age_q <= 5'd0;
+    else if (start) model_age_q <= 5'd0;
+    else if (model_run_q) model_age_q <= model_age_q + 5'd1;
+  end
+
+  always @(*) begin
+    if (model_run_q && model_age_q >= 5'd22) assume (model_done);
+  end
+`endif
 
   assign busy  = start | model_run_q;
   assign ready = model_ready_q;
