@@ -166,10 +166,13 @@ Weaknesses
        4-entry queue.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
-       (11 by 4 and 8 by 5 bits), which keep their structure (4 quotient bits a clock with one pad bit, the operand split
-       in halves) but not the full-width carries and the 13-step count. The one's-complement sign step is checked in
-       simulation only, because a full-width proof of it did not finish within two minutes. The proof shows that the
-       relation holds whenever ``xnco_exact`` is set, not that it is set again after a commit.
+       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock with a pad bit, the operand split
+       in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
+       simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
+       from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
+       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
+       a result, after which, by our reading of the RTL, ``xnco_exact`` returns 25 clocks after the last commit. That
+       case is neither proved nor checked in simulation.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of

@@ -194,18 +194,23 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        its own strobe, pending rises only on a commit request, and an idle unit takes a pending commit in the next clock.
      - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
    * - ``xnco``
-     - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration. In every clock where
-       ``xnco_exact`` was set before and after, the downlink phase moved by q plus the remainder carry, the remainder by r
+     - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration, and the apply hold connected
+       as in ``rbx_cpll``. In every clock where ``xnco_exact`` was set before and after, the downlink phase moved by q plus the remainder carry, the remainder by r
        less N on a carry and the uplink phase by F, where q and r are the ratio unit's result for the applied word F and
        the M and N in use. The remainder and r stay below N. In every clock, exact or not, the phase and the remainder
        move by the increment and remainder step of the status words, so no commit or apply makes the phase jump.
      - complete proof by induction over one clock. ``xnco_props`` runs the same checker with the real ratio unit.
+   * - ``xnco_return``
+     - The ``xnco`` harness with the ratio unit ready at most 24 clocks after its start. Every apply in coherent mode
+       finds q and r ready, and ``xnco_exact`` is set from the first apply after a commit until the next commit of M,
+       N or the mode, so the relation of ``xnco`` holds over that whole stretch.
+     - complete proof by induction over one clock. ``xnco_props`` checks the 24-clock latency of the real ratio unit.
    * - ``xnco_algebra``
      - One such clock keeps N dP_dn + dR = M dP_up modulo 2^40 when N q + r = M F modulo 2^40, for every 40-bit q and F
        and 12-bit M and N.
      - complete, combinational. ``xnco_props`` checks the relation itself every clock.
    * - ``divu``, ``mul``
-     - ``rbx_divu`` at 11 by 4 bits and 4 bits a clock: quo den + rem = num and rem < den for the latest start, an
+     - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock: quo den + rem = num and rem < den for the latest start, an
        all-ones quotient for a zero divisor. ``rbx_mul`` at 8 by 5 bits in its three-stage split form: the product of the
        operands three clocks back, and ``out_valid`` follows ``in_valid``.
      - complete proofs by induction over 6 and 5 clocks. ``ratio_parts_props`` runs the same checkers, and
@@ -218,9 +223,9 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        holds zero.
      - complete proof by k-induction over 8 clocks. ``rgen_props`` runs the same checker.
    * - ``cpll_seq``
-     - ``rbx_cpll_seq`` with free events and boundaries. The set in use (wide set, or level k with its dump length)
-       changes only in the clock after a dump boundary or while disabled, and each change in lock moves K1 of the set in
-       use by at most a factor of four up or down.
+     - ``rbx_cpll_seq`` with free events, false-lock decisions and boundaries. The set in use (wide set, or level k
+       with its dump length) changes only in the clock after a dump boundary or while disabled, and each change in lock
+       moves K1 of the set in use by at most a factor of four up or down.
      - complete proof by induction over two clocks. ``cpll_seq_props`` runs the same checker.
 
 The proofs treat the asynchronous resets as synchronous, so a reset that lands between clock edges is covered by the
@@ -237,18 +242,27 @@ registers, and are proved along with the properties. They are not run in simulat
 *Turnaround.* The specification asks for N times the downlink phase to equal M times the uplink phase modulo the word.
 Summed over any run of exact clocks, the step relation of the ``xnco`` proof and the identity of ``xnco_algebra`` give
 N dP_dn + dR = M dP_up modulo 2^40 over the whole run, through every apply. A commit of M, N or the mode clears
-``xnco_exact`` on its own edge, so the relation restarts at the next apply with a new reference. We split the proof
-because the direct form, with the products in the checker, did not finish in ten minutes: the solver has to match
+``xnco_exact`` on its own edge, so the relation restarts with a new reference when q and r are loaded again, on the
+next apply or, with no word waiting, as soon as they are ready. We split the proof because the direct form, with the products in the checker, did not finish in ten minutes: the solver has to match
 products of different registers across the clock. The harness (``fv_xnco.sv``) puts the real ``rbx_cpll_nco`` and
 ``rbx_xnco`` together with free requests, configuration words, ``cfg_reload`` and ``cfg_pending``, which covers every
 order of commits and applies that the register file can make. The ratio unit is replaced by its contract
 (``fv_xnco_ratio.sv``): a start latches the word, M and N, and after any number of clocks without a new start, ready
-rises with a free q and a free r below N. This covers the unit's 19 clocks and any other latency. Its promise
+rises with a free q and a free r below N. This covers the unit's 24 clocks and any other latency. Its promise
 N q + r = M F modulo 2^40 is the assumption of ``xnco_algebra``. The unit's divider and multiplier are proved only at
 reduced widths (``divu``, ``mul``), and its one's-complement sign step only in simulation (``xnco_exact`` against floor
 division, ``xnco_props`` on every exact clock). A full-width proof of the sign step did not finish within two minutes,
 and the divider and multiplier were not tried at full width.
-The proof says nothing about when ``xnco_exact`` is set again after a commit.
+
+The ``xnco_return`` proof adds when ``xnco_exact`` comes back. A commit that enters coherent mode or changes M or N
+reruns the divider, and ``rbx_xnco`` holds the carrier NCO's due apply until the result is ready. The proof shows that
+every apply in coherent mode then loads q and r, so ``xnco_exact`` is set from the first apply after the commit on. It
+bounds the ratio unit's latency at 24 clocks, which ``xnco_props`` checks for the real unit on every start, and it
+assumes two such commits (the reload after a reset included) at least 25 clocks apart. The assumption matters, because
+the carrier NCO gives up the hold 32 clocks after the apply is due. By our reading of the RTL, commits at 40, 50 and 60
+clocks after a word is issued leave its apply at 80 clocks without a result, and ``xnco_exact`` comes back only when the
+last rerun is ready, 25 clocks after the last commit. Commits that close together are not proved, and the return is not
+checked in simulation, where ``xnco_props`` commits at random clocks.
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
 phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the
@@ -258,8 +272,9 @@ assumption is that code lock is set only while the code NCO runs, as the DLL's t
 out the value at a chip change (the edge interpolation, which ``rgen`` checks) and the transparent build.
 
 *Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
-acquisition results and enable. It assumes one configuration for the whole run, because a commit of new coefficients is a
-step that software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
+acquisition results and enable. The false-lock decision is free too, with no tie to the detection, so it covers every
+order of the two. It assumes one configuration for the whole run, because a commit of new coefficients is a step that
+software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
 a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
 2^14 samples is longer than the longest dump of 2^13. The checker takes K1 of the set in use as the sequencer's outputs
 define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The shift clamp to 0 and 63 and the
@@ -268,7 +283,7 @@ step of about 2^27 for a wide set far above 4^8 times the tracking set, because 
 step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
-average of 35 to 50 from other jobs:
+average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
 .. list-table::
    :header-rows: 1
@@ -276,13 +291,13 @@ average of 35 to 50 from other jobs:
 
    * - Proof
      - Wall time
-   * - ``xnco``, ``xnco_algebra``
-     - 4 s, 1 s
+   * - ``xnco``, ``xnco_return``, ``xnco_algebra``
+     - 3 s, 4 s, 1 s
    * - ``divu``, ``mul``
-     - 3 s, 2 s
+     - 7 s, 3 s
    * - ``rgen``
      - 9 s
    * - ``cpll_seq``
-     - 12 s
-   * - all nine proofs
-     - 2 min 48 s (2 min 18 s of CPU), of which ``fifo`` took 100 s
+     - 32 s (7 s of CPU)
+   * - all ten proofs
+     - 3 min 30 s (2 min 7 s of CPU), of which ``fifo`` took 120 s
