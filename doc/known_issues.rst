@@ -171,8 +171,8 @@ Weaknesses
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
        from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
        the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
-       a result, after which, by our reading of the RTL, ``xnco_exact`` returns 25 clocks after the last commit. That
-       case is neither proved nor checked in simulation.
+       a result, after which ``xnco_exact`` returns 25 clocks after the last commit, as one directed simulation showed.
+       That case is neither proved nor covered by a kept test.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of

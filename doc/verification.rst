@@ -259,9 +259,10 @@ reruns the divider, and ``rbx_xnco`` holds the carrier NCO's due apply until the
 every apply in coherent mode then loads q and r, so ``xnco_exact`` is set from the first apply after the commit on. It
 bounds the ratio unit's latency at 24 clocks, which ``xnco_props`` checks for the real unit on every start, and it
 assumes two such commits (the reload after a reset included) at least 25 clocks apart. The assumption matters, because
-the carrier NCO gives up the hold 32 clocks after the apply is due. By our reading of the RTL, commits at 40, 50 and 60
-clocks after a word is issued leave its apply at 80 clocks without a result, and ``xnco_exact`` comes back only when the
-last rerun is ready, 25 clocks after the last commit. Commits that close together are not proved, and the return is not
+the carrier NCO gives up the hold 32 clocks after the apply is due. In a directed simulation of the harness with the
+real ratio unit (run once, not kept as a test), new M values committed 39, 48 and 57 clocks after a word was issued left
+its apply at 80 clocks without a result, and ``xnco_exact`` came back only when the last rerun was ready, 25 clocks
+after the last commit. Commits that close together are not proved, and the return is not
 checked in simulation, where ``xnco_props`` commits at random clocks.
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
