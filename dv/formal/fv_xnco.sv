@@ -17,6 +17,7 @@ module fv_xnco (
   logic [ 39:0] cpll_freq_next;
   logic         cpll_freq_new;
   logic         cpll_apply;
+  logic         apply_hold;
   logic         cfg_ack;
   logic [127:0] stat_data;
   logic [ 39:0] xnco_phase;
@@ -34,6 +35,7 @@ module fv_xnco (
       .rst_n         (rst_n),
       .nco_req       (nco_req),
       .nco_req_word  (nco_req_word),
+      .apply_hold    (apply_hold),
       .cpll_phase    (cpll_phase),
       .cpll_freq     (cpll_freq),
       .cpll_freq_next(cpll_freq_next),
@@ -53,6 +55,7 @@ module fv_xnco (
       .cpll_freq_next(cpll_freq_next),
       .cpll_freq_new (cpll_freq_new),
       .cpll_apply    (cpll_apply),
+      .apply_hold    (apply_hold),
       .xnco_phase    (xnco_phase),
       .xnco_rem      (xnco_rem),
       .xnco_m        (xnco_m),
@@ -100,10 +103,11 @@ module fv_xnco (
 
   always @(*) begin
     if (rst_n && !first) begin
-      // uplink NCO
-      assert (!nco_outstanding || nco_count <= 7'd48);
+      // uplink NCO, the apply 48 clocks after the issue or held up to 80
+      assert (!nco_outstanding || nco_count <= 7'd80);
       assert (nco_new == (nco_outstanding && nco_count == 7'd0));
-      assert (cpll_apply == (nco_outstanding && nco_count == 7'd48));
+      assert (!cpll_apply || (nco_outstanding && nco_count >= 7'd48));
+      assert (!(nco_outstanding && nco_count == 7'd80) || cpll_apply);
       assert (req_pending == (nco_outstanding && nco_count >= 7'd1));
       assert (req_word == cpll_freq_next || cpll_freq_new);
       assert (up_word == cpll_freq);
@@ -113,6 +117,7 @@ module fv_xnco (
       assert (u_props.start_m == u_xnco.u_ratio.model_m_q);
       assert (u_props.start_n == u_xnco.u_ratio.model_n_q);
       assert (!u_xnco.u_ratio.model_ready_q || u_xnco.u_ratio.model_r_q < u_xnco.u_ratio.model_n_q);
+      assert (!(u_xnco.u_ratio.model_run_q && u_xnco.u_ratio.model_ready_q));
       assert (!model_busy || u_props.start_word == (req_pending ? req_word : up_word));
       assert (!(coherent && model_busy) ||
               (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
@@ -121,8 +126,69 @@ module fv_xnco (
       assert (down_frac < xnco_n);
       assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
                               up_word == u_props.hand_word));
+      assert (!xnco_exact || coherent);
+      assert (!(xnco_exact && u_xnco.u_ratio.model_run_q && !req_pending));
+      assert (!(xnco_exact && u_xnco.u_ratio.model_ready_q && !req_pending) ||
+              (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
     end
   end
+
+`ifdef XNCO_RETURN
+  // Return of the exact flag. Two commits that rerun the divider are assumed at least 25 clocks
+  // apart. Under that, every apply in coherent mode finds q and r ready, and xnco_exact holds from
+  // the first apply after a commit up to the next commit.
+  wire       rerun = u_xnco.xnco_enter_coherent;
+  wire       changed = u_xnco.xnco_enter_coherent | u_xnco.xnco_leave_coherent;
+  wire       ratio_run = u_xnco.u_ratio.model_run_q;
+  wire       ratio_ready = u_xnco.u_ratio.model_ready_q;
+  wire [4:0] ratio_age = u_xnco.u_ratio.model_age_q;
+  logic [5:0] rerun_age;
+  logic       applied;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerun_age <= 6'd63;
+      applied   <= 1'b0;
+    end else begin
+      if (rerun) rerun_age <= 6'd0;
+      else if (rerun_age != 6'd63) rerun_age <= rerun_age + 6'd1;
+      applied <= (applied || (cpll_apply && coherent)) && !changed;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && !first && rerun) assume (rerun_age >= 6'd24);
+  end
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      assert (!(cpll_apply && coherent) || ratio_ready);
+      assert (!applied || xnco_exact);
+
+      assert (!ratio_run || ratio_age <= 5'd22);
+      assert (!(nco_outstanding && nco_count >= 7'd1) || ratio_run || ratio_ready);
+      assert (!(nco_outstanding && nco_count >= 7'd1 && ratio_run) ||
+              nco_count == {2'b00, ratio_age} + 7'd1 ||
+              {1'b0, ratio_age} == rerun_age);
+      assert (!(nco_outstanding && ratio_run && !cpll_apply) ||
+              nco_count <= {2'b00, ratio_age} + 7'd56);
+      assert (!(nco_outstanding && !cpll_apply && nco_count >= 7'd48) || rerun_age <= 6'd23);
+    end
+  end
+`endif
+`else
+  // The return proof takes the ratio unit ready at most 24 clocks after its latest start.
+  logic [5:0] ratio_clocks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ratio_clocks <= 6'd0;
+    else if (u_xnco.u_ratio.start) ratio_clocks <= 6'd1;
+    else if (ratio_clocks != 6'd0 && ratio_clocks != 6'd63) ratio_clocks <= ratio_clocks + 6'd1;
+  end
+
+  a_ratio_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ratio_clocks < 6'd24 || u_xnco.u_ratio.start || u_xnco.u_ratio.ready);
 `endif
 
 endmodule
