@@ -17,7 +17,7 @@ include tools/flow.mk
 
 export JOBS TEST_TIMEOUT
 
-.PHONY: help ci check-tools lint elab test test-long coverage mutants formal mutants-draw mutants-equiv bench-cpll bench-tcd model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants formal mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -33,6 +33,7 @@ help:
 	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
+	@echo "make transp-delay-full  transparent delay at every Doppler and chip rate, 1 s records at 100 kchip/s (outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
 	@echo "make tool-versions versions of the tools"
@@ -115,6 +116,12 @@ bench-cpll:
 
 bench-tcd:
 	$(MAKE) -C dv/bench/tcd full OUT=$(abspath $(BUILD_DIR))/bench-tcd
+
+# The 100 kchip/s points run about 66 M clocks each, so they run in the simulator only.
+transp-delay-full:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/transp-delay-full.txt
+	@TEST_LIST=dv/tests/meas_transp_full.list TEST_OUT=$(BUILD_DIR)/transp-delay-full \
+	  RESULTS=$(RESULTS)/transp-delay-full.txt ENGINES=sim TEST_TIMEOUT=14400 dv/tests/run.sh $(TESTS)
 
 # Synthesis keeps these units apart so that their area is reported alone.
 SYNTH_SDC := syn/rbx_synth.sdc

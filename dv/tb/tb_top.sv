@@ -728,7 +728,14 @@ module tb_top;
   `include "transp_filter.svh"
   `include "transp_sfdr.svh"
   `include "transp_coh_switch.svh"
+  `include "transp_probe.svh"
   `RBX_TEST_IF(transp_delay_point(test_name), test_transp_delay(transp_point_doppler_hz, transp_point_rate, transp_point_code))
+  `RBX_TEST("transp_probe_m200k", test_transp_probe(-200.0e3, 2.0e6))
+  `RBX_TEST("transp_probe_0", test_transp_probe(0.0, 2.0e6))
+  `RBX_TEST("transp_probe_p200k", test_transp_probe(200.0e3, 2.0e6))
+  `RBX_TEST("transp_arrival_sweep", test_transp_arrival_sweep())
+  `RBX_TEST_IF(transp_long_point(test_name), test_transp_delay_long(transp_point_doppler_hz, transp_point_rate, TRANSP_LONG_CLOCKS, RNG_DELAY_TOL_NS))
+  `RBX_TEST_IF(transp_short_point(test_name), test_transp_delay_long(transp_point_doppler_hz, transp_point_rate, TRANSP_SHORT_CLOCKS, TRANSP_SHORT_BOUND_NS))
   `RBX_TEST("transp_filter", test_transp_filter())
   `RBX_TEST("transp_sfdr", test_transp_sfdr())
   `RBX_TEST("transp_coh_switch", test_coh_switch_ranging())

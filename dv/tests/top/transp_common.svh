@@ -20,6 +20,23 @@ localparam longint TRANSP_SETTLE_CLOCKS = 4096;
 localparam int TRANSP_HANDOVER_SETTLE = 16;
 localparam longint TRANSP_HANDOVER_CLOCKS = 1_200_000;
 longint transp_track_settle = 320_000;
+real transp_track_bl_hz = 300.0;
+longint transp_handover_clocks = TRANSP_HANDOVER_CLOCKS;
+
+// The carrier loop follows the low-frequency part of the ranging modulation and turns it around
+// with the code, which advances the delay in proportion to its bandwidth over the chip rate
+// squared. Below 300 kchip/s the tracking set is 100 Hz, reached through a 400 Hz step.
+task automatic transp_loop_settings(input real chip_rate);
+  if (chip_rate < 300.0e3) begin
+    transp_track_bl_hz = 100.0;
+    transp_handover_clocks = 3_600_000;
+    transp_track_settle = 960_000;
+  end else begin
+    transp_track_bl_hz = 300.0;
+    transp_handover_clocks = TRANSP_HANDOVER_CLOCKS;
+    transp_track_settle = 320_000;
+  end
+endtask
 localparam int TRANSP_RECORD_CHIPS = 256;
 localparam int TRANSP_RECORD_MIN = 131072;
 localparam int TRANSP_SEGMENTS = 8;
@@ -48,7 +65,8 @@ task automatic transp_start(input real doppler_hz, input bit ranging_on, input r
   if (ranging_on) rng_uplink_code(rng_chip_rate);
   ddc_enable();
   setup = cpll_default(doppler_hz + 100.0);
-  setup.track_bl_hz = 300.0;
+  setup.track_bl_hz = transp_track_bl_hz;
+  void'($value$plusargs("TRANSP_TRACK_BL=%f", setup.track_bl_hz));
   setup.track_d = 6;
   cpll_write(setup);
   cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_HANDOVER, 32'(TRANSP_HANDOVER_SETTLE) << RBX_CPLL_SETTLE_LSB);
@@ -61,7 +79,7 @@ task automatic transp_start(input real doppler_hz, input bit ranging_on, input r
       4000);
   wait_lock(1_200_000, lock_clocks);
   $display("carrier lock after %0d clocks", lock_clocks);
-  transp_wait_track_set(TRANSP_HANDOVER_CLOCKS);
+  transp_wait_track_set(transp_handover_clocks);
   void'($value$plusargs("TRANSP_TRACK_SETTLE=%d", transp_track_settle));
   wait_clocks(transp_track_settle);
 endtask

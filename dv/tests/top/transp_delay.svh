@@ -13,8 +13,9 @@ task automatic test_transp_delay(input real doppler_hz, input real chip_rate, in
   if (code == 0) rng_set_code(5, 7, 11, 15, 19, 23, 0, 1);
   else rng_set_code(1, 2, 0, 0, 0, 0, 0, 1);
   rng_rate_settings(chip_rate);
+  transp_loop_settings(chip_rate);
   set_watchdog(
-      1_400_000 + TRANSP_HANDOVER_CLOCKS + TRANSP_SETTLE_CLOCKS + longint'(transp_record_clocks()) + 100_000);
+      1_400_000 + transp_handover_clocks + transp_track_settle + TRANSP_SETTLE_CLOCKS + longint'(transp_record_clocks()) + 100_000);
   transp_start(doppler_hz, 1'b1, RNG_DOWN_INDEX);
   transp_check_running("before the measurement");
   period_clocks = (code == 0) ? 0.0 : 2.0 * FS_HZ / (chip_rate * (1.0 + doppler_hz / RNG_RF_HZ));
