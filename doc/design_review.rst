@@ -181,3 +181,22 @@ were designed and verified, and were reviewed the same way.
      - medium
      - No design change. The specification recommends acquiring wide and committing a narrow set after lock.
      - not measured, listed in the known issues
+   * - 26
+     - Transparent build at 2 Mchip/s: the delay was 0.125 clock (1.96 ns) short of the nominal at zero Doppler and moved
+       by about 0.15 clock to plus or minus 200 kHz. Probes at each step and a model place it ahead of the CORDIC. The
+       angle of 8 Msps samples of the band-limited signal draws each chip edge toward the nearest sample, and at zero
+       Doppler every edge keeps one arrival phase. It swings from -1.98 to +2.00 ns over one sample, and Doppler averages
+       it out.
+     - medium
+     - No design change. A longer HB2 does not reduce it (31 to 95 taps gave the same swing in the model), and the linear Q
+       would distort a ranging tone. The nominal is now derived from the stated group delays in the specification, and
+       equals the mean over one sample of arrival phase within 0.01 ns.
+     - ``transp_arrival_sweep`` and ``transp_probe_*`` in ``make transp-delay-full``, ``transp_delay_*_2m``
+   * - 27
+     - Transparent build at 100 kchip/s with a 300 Hz carrier tracking set: the loop follows the low-frequency part of the
+       ranging modulation, which reaches the downlink with the code and advanced the delay by 3.8 ns at +200 kHz and
+       5.4 ns at zero Doppler (8 M clock records). A 256-chip record could not show it.
+     - medium
+     - The specification limits the tracking set to 100 Hz below 300 kchip/s (1.2 ns at +200 kHz, 2.95 ns at zero
+       Doppler, still a miss there), and a long-record measurement resolves the mean to about 0.5 ns.
+     - ``transp_short_0_100k`` (2 M clocks, 6 ns bound), ``transp_long_*_100k`` in ``make transp-delay-full``

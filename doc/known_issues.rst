@@ -35,13 +35,19 @@ Failing tests
      - The Costas loop kicks by about 20 Hz when it is enabled, because its amplitude estimate starts empty and the detector
        gain starts far above one. On a 2 kHz subcarrier a 1 ms segment holds only two cycles, so the loop settles slowly, and
        the subcarrier word is still 0.19 Hz low 100 ms after enable (limit 0.15 Hz). The later checks pass.
-   * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``
-     - The transparent turnaround delay at 100 kchip/s reads -4.5 ns, -2.5 ns and -3.2 ns from the nominal at 0, +200 and
-       -200 kHz with the specification's settling count (16), and +4.7 ns at -100 kHz. The carrier loop's phase wander (about
-       0.01 cycle rms) reaches the downlink with the ranging signal, so a 256-chip record resolves the mean delay to about
-       15 ns only, and a longer record is needed to tell a bias from wander. The first two passed before the tests were moved
-       from a settling count of 4, which the specification does not cover, to 16. ``transp_delay_m100k_100k`` runs outside
-       CI (``dv/tests/meas_transp_full.list``).
+   * - ``transp_long_0_100k``
+     - At 100 kchip/s and zero Doppler the transparent delay over an 8 M clock record (12,500 chips) is 2.95 ns short of
+       the nominal, with a standard error of 0.68 ns (at +200 kHz 1.16 ns short, standard error 0.39 ns). The carrier
+       loop follows the low-frequency part of the ranging modulation and turns it around with the code, which advances
+       the delay in proportion to the loop bandwidth. With the 300 Hz tracking set it was 5.4 ns short (3.8 ns at
+       +200 kHz), and the tests now use 100 Hz below 300 kchip/s. At zero Doppler the arrival-phase swing of up to
+       2 ns (see Targets) adds to it. The 0.5 s points of ``make transp-delay-full`` were not run to the end.
+   * - ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``, ``transp_delay_0_100k``, ``transp_delay_p100k_100k``,
+       ``transp_delay_p200k_100k``
+     - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only, because the loop's
+       phase wander (about 0.01 cycle rms) reaches the downlink with the code. These run outside CI in
+       ``make transp-delay-full``, beside the long-record points ``transp_long_*_100k``, and ``transp_short_0_100k`` in
+       ``make test`` holds a 2 M clock record to 6 ns.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -66,9 +72,14 @@ Targets
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at the eight combinations in ``make test`` (the other twelve run with
        ``make -C dv/bench/rdll full``). Across one sample of arrival phase the delay moves by 1.59 ns, which is 80% of the
-       budget. In the transparent build it is not resolved at 100 kchip/s (above), and at zero Doppler and 2 Mchip/s it is
-       1.96 ns short of the nominal, within 0.04 ns of the limit. The transparent delay also moves by 0.15 clock (2.3 ns) between
-       zero and plus or minus 200 kHz, a shift already present at the CORDIC input, whose cause is not found.
+       budget. In the transparent build it is met at 2 Mchip/s and on the tone at -200, 0 and +200 kHz (``make test``),
+       but only just at zero Doppler. There the delay depends on the arrival phase of the chip edges against the 8 Msps
+       samples, from 1.98 ns short of the nominal to 2.00 ns over it across one sample (``transp_arrival_sweep``), because
+       the angle of the band-limited samples draws each edge toward the nearest sample. With Doppler the swing averages
+       out, which is the 0.15 clock shift seen between zero and plus or minus 200 kHz. No halfband HB2 removes it (a
+       model of 31 to 95 taps gave the same swing). At 100 kchip/s it is missed by 0.95 ns at zero Doppler (above). The
+       points at plus or minus 100 kHz and at 1 Mchip/s and 500 kchip/s run in ``make transp-delay-full``, which was not
+       run in full.
    * - Carrier phase error within 10% of theory
      - The full-length bench (``make bench-cpll``) was last run before the lock floor and the stepped hand-over were added.
        The short runs in ``make test`` give the same figures as before.
@@ -113,6 +124,8 @@ Weaknesses
    * - rbx_ddc
      - Alias rejection of the main chain is 67.5 dB, limited by the 31-tap HB2 that one multiplier per channel allows. The
        acquisition branch rejects 50 dB near plus or minus 800 kHz and leaves its 2.3 dB droop at 200 kHz uncorrected.
+       A longer HB2 on more multipliers was not built, because in a model it left the transparent delay's arrival-phase
+       swing unchanged.
    * - rbx_agc
      - A commit while running pauses the loop for 16 clocks, and a change of the dB-per-step word while running makes the
        output gain jump. DELAY below 3 clocks cannot be met. A correct DELAY still leaves a dip of up to 0.12 dB between
@@ -139,7 +152,11 @@ Weaknesses
        25,000 cells, most of them the 64 parallel accumulators.
    * - rbx_rgen (transparent), rbx_cordic
      - The carrier loop's phase error and wander reach the transparent downlink with the ranging signal, and a large GAIN
-       clips on that static phase. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
+       clips on that static phase. The loop's response to the modulation advances the delay at low chip rates (3.8 ns at
+       100 kchip/s and +200 kHz with a 300 Hz tracking set, 1.2 ns with 100 Hz), so the tracking set must be narrow there. The
+       delay swings by up to plus or minus 2.0 ns with the arrival phase at zero Doppler (2 Mchip/s, 0.7 rad). Turning
+       the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
+       harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
        unrolled, about 1,300 flops, where a time-shared one would be far smaller.
    * - rbx_xnco
      - A coherent or M/N commit less than 19 clocks before an apply makes the exact relation start one apply later. If the

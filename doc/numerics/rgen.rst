@@ -155,3 +155,61 @@ response to eight tones against the generator's model. In the passband (62.5 kHz
 gains agree with the model within 0.03% and the measured delay is 252.000 clocks at every tone,
 and the tones at 3 and 3.5 MHz are below the output LSB. ``tb_cordic_random`` checks 41000
 random and corner vectors, whose worst angle error was 1 LSB.
+
+Delay at the top level
+----------------------
+
+The unit's delay is fixed, but the delay of the code through the whole transparent path can
+still move with the arrival phase of the chip edges. The wipe-off samples come from a signal that
+the down-converter has band-limited to the 8 Msps Nyquist band, and the angle of a band-limited
+phase-modulated signal is a nonlinear function of it. Near a chip edge the vector cuts across the
+circle instead of following it, so the sampled angle draws the edge slightly toward the nearest
+sample. When every edge keeps one phase against the samples, as at zero Doppler with a chip rate
+that divides 8 MHz, the delay depends on that phase. With Doppler the phase slides and the effect
+averages out. We found this by recording the code at each step of the path (``transp_probe_*``,
+in ``make transp-delay-full``) at 2 Mchip/s, with these delays from the ADC in clocks. The 8 Msps
+probes are held between samples, which adds 3.5 clocks and lets the hold's images into the
+correlation, so only the interpolator and DAC columns compare directly with the nominal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - probe
+     - -200 kHz
+     - 0 Hz, arrival +0 to +6 clocks
+     - +200 kHz
+   * - wipe-off angle (held)
+     - 136.001
+     - 135.899 to 136.102
+     - 136.016
+   * - CORDIC output (held)
+     - 154.001
+     - 153.898 to 154.102
+     - 154.017
+   * - FIR output (held)
+     - 349.999
+     - 349.985 to 350.031
+     - 349.999
+   * - interpolator output
+     - 384.495
+     - 384.374 to 384.628
+     - 384.480
+   * - DAC
+     - 396.495
+     - 396.374 to 396.628
+     - 396.481
+
+At every step the delay at plus or minus 200 kHz is the zero-Doppler delay averaged over the
+arrival phase (for example 384.50 clocks over eight phases at the interpolator), and the swing with
+arrival phase is already there at the wipe-off output. So the shift is how the 8 Msps samples of
+the band-limited signal place a chip edge, ahead of the CORDIC. The held probes swing in a
+different pattern from the DAC because of the hold. The regenerative build, whose DLL correlates the same wipe-off samples
+against a band-limited replica, holds its delay within 2 ns at the same Doppler (``rng_delay_*_2m``)
+and moves by 1.59 ns over one sample of arrival phase (``rng_phase_sweep``). A floating-point model
+of the down-converter, the angle and the turnaround filter gives the same 0.28 clock swing over one
+sample. It gives the same swing for every halfband HB2 from 31 to 95 taps with its passband edge
+anywhere from 2.0 to 3.7 MHz, because a halfband always cuts at the Nyquist frequency. It vanishes
+without the band limit, or when the linear Q of the wipe-off output is turned around instead of
+the angle. We keep the angle, which turns a ranging tone around without harmonics, and the
+down-converter as it is. The swing stays within the 2 ns target, and its mean over one sample
+(``transp_arrival_sweep``) is the nominal within 0.01 ns.

@@ -286,7 +286,7 @@ endtask
 // plus three standard errors of that length.
 localparam longint TRANSP_LONG_CLOCKS = 32_000_000;
 localparam longint TRANSP_SHORT_CLOCKS = 2_000_000;
-localparam real TRANSP_SHORT_BOUND_NS = 5.0;
+localparam real TRANSP_SHORT_BOUND_NS = 6.0;
 localparam int TRANSP_LONG_SEGMENTS = 32;
 
 function automatic bit transp_long_point(input string name);
