@@ -199,4 +199,4 @@ were designed and verified, and were reviewed the same way.
      - medium
      - The specification limits the tracking set to 100 Hz below 300 kchip/s (1.2 ns at +200 kHz, 2.95 ns at zero
        Doppler, still a miss there), and a long-record measurement resolves the mean to about 0.5 ns.
-     - ``transp_short_0_100k`` (2 M clocks, 6 ns bound), ``transp_long_*_100k`` in ``make transp-delay-full``
+     - ``transp_short_0_100k`` (2 M clocks, 9 ns bound), ``transp_long_*_100k`` in ``make transp-delay-full``

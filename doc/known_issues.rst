@@ -47,7 +47,7 @@ Failing tests
      - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only, because the loop's
        phase wander (about 0.01 cycle rms) reaches the downlink with the code. These run outside CI in
        ``make transp-delay-full``, beside the long-record points ``transp_long_*_100k``, and ``transp_short_0_100k`` in
-       ``make test`` holds a 2 M clock record to 6 ns.
+       ``make test`` holds a 2 M clock record to 9 ns (the target plus three standard errors of 2.4 ns, seen -3.0 ns).
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.

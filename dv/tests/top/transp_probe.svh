@@ -283,10 +283,10 @@ endtask
 // transp_long_<doppler>_<rate>: the delay over a record of 0.5 s (32 M clocks, 50000 chips at
 // 100 kchip/s), +TRANSP_LONG_CLOCKS=<clocks> to change it. transp_short_<doppler>_<rate>: the same
 // over 2 M clocks (3125 chips at 100 kchip/s), held to TRANSP_SHORT_BOUND_NS, which is the target
-// plus three standard errors of that length.
+// plus three standard errors of that length (2.4 ns from its segments).
 localparam longint TRANSP_LONG_CLOCKS = 32_000_000;
 localparam longint TRANSP_SHORT_CLOCKS = 2_000_000;
-localparam real TRANSP_SHORT_BOUND_NS = 6.0;
+localparam real TRANSP_SHORT_BOUND_NS = 9.0;
 localparam int TRANSP_LONG_SEGMENTS = 32;
 
 function automatic bit transp_long_point(input string name);
