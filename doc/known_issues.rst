@@ -156,8 +156,7 @@ Weaknesses
        100 kchip/s and +200 kHz with a 300 Hz tracking set, 1.2 ns with 100 Hz), so the tracking set must be narrow there. The
        delay swings by up to plus or minus 2.0 ns with the arrival phase at zero Doppler (2 Mchip/s, 0.7 rad). Turning
        the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
-       harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase. The CORDIC is fully
-       unrolled, about 1,300 flops, where a time-shared one would be far smaller.
+       harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - A coherent or M/N commit less than 19 clocks before an apply makes the exact relation start one apply later. If the
        carrier loop makes no new word after a commit, the relation never restarts.

@@ -129,10 +129,13 @@ Test plan
        build
      - ``meas``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
        ``meas_sw_transp``, ``meas_pps_cmdrx``, ``meas_sw_cmdrx``
-   * - transparent turnaround: CORDIC, filter against its model, delay across Doppler and chip rate, filter response and
-       SFDR at the top level, coherent switch while ranging in both transponder builds
-     - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_filter``, ``transp_sfdr``,
-       ``transp_coh_switch``, ``regen_coh_switch``
+   * - transparent turnaround: CORDIC and its input spacing (``rbx_cordic_chk``), filter against its model, delay across
+       Doppler and chip rate, over long records at 100 kchip/s and across one sample of arrival phase, the delay at each
+       step of the path, filter response and SFDR at the top level, coherent switch while ranging in both transponder
+       builds
+     - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_short_0_100k``, ``transp_filter``,
+       ``transp_sfdr``, ``transp_coh_switch``, ``regen_coh_switch``, and in ``make transp-delay-full``
+       ``transp_long_*_100k``, ``transp_arrival_sweep`` and ``transp_probe_*``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, and the output-stage checker bound in every telecommand test
 

@@ -12,6 +12,7 @@ dv/tb/rbx_ref_model.sv
 dv/chk/rbx_turnaround_chk.sv
 dv/chk/rbx_sat_chk.sv
 dv/chk/rbx_rgen_chk.sv
+dv/chk/rbx_cordic_chk.sv
 dv/chk/rbx_tcd_chk.sv
 dv/chk/rbx_meas_chk.sv
 dv/chk/rbx_top_bind.sv

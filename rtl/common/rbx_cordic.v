@@ -1,8 +1,10 @@
-// Pipelined vectoring CORDIC: the angle of (x, y)
+// Time-shared vectoring CORDIC: the angle of (x, y)
 //
-// A vector in the left half-plane is first turned by half a cycle, then each of ITER stages turns
-// it toward the positive x axis by arctan(2^-i) and sums the angles. The angle leaves in 2^-PHASE_W
-// cycle, rounded half to even, ITER + 2 clocks after the input. The arctangents come from a
+// A vector in the left half-plane is first turned by half a cycle. One shared stage then runs two
+// micro-rotations a clock, turning the vector toward the positive x axis by arctan(2^-i) and
+// summing the angles, so the ITER rotations take ITER/2 clocks. The last pair is rounded in the
+// same clock, and the angle leaves in 2^-PHASE_W cycle, rounded half to even, ITER/2 + 1 clocks
+// after the input. Inputs must be at least ITER/2 clocks apart. The arctangents come from a
 // generated table.
 module rbx_cordic #(
     parameter integer IN_W    = 16,
@@ -30,9 +32,13 @@ module rbx_cordic #(
   localparam integer ZG_W = 6;
   localparam integer Z_W = PHASE_W + ZG_W;
   localparam integer TABLE_DROP = RBX_CORDIC_ATAN_W - Z_W;
+  localparam integer PAIRS = ITER / 2;
+  localparam integer PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
+  localparam [PAIR_W-1:0] PAIR_LAST = PAIRS[PAIR_W-1:0] - 1'b1;
+  localparam integer SHIFT_W = $clog2(ITER);
   localparam [Z_W-1:0] HALF_TURN = {1'b1, {(Z_W - 1) {1'b0}}};
 
-  // arctangent of stage i in 2^-Z_W cycle, rounded from the table
+  // arctangent of rotation i in 2^-Z_W cycle, rounded from the table
   function [Z_W-1:0] atan_step;
     input integer i;
     reg [RBX_CORDIC_ATAN_W:0] entry;
@@ -44,84 +50,98 @@ module rbx_cordic #(
     end
   endfunction
 
-  // stage 0: into the right half-plane
-  wire signed [XY_W-1:0] cordic_x_in = {{3{x[IN_W-1]}}, x, {GUARD_W{1'b0}}};
-  wire signed [XY_W-1:0] cordic_y_in = {{3{y[IN_W-1]}}, y, {GUARD_W{1'b0}}};
+  // state
+  reg signed [XY_W-1:0] cordic_x_q;
+  reg signed [XY_W-1:0] cordic_y_q;
+  reg [Z_W-1:0] cordic_z_q;
+  reg [PAIR_W-1:0] cordic_pair_q;
+  reg cordic_busy_q;
 
-  reg signed [XY_W-1:0] cordic_x_q[0:ITER];
-  reg signed [XY_W-1:0] cordic_y_q[0:ITER];
-  reg [Z_W-1:0] cordic_z_q[0:ITER];
-  reg [ITER+1:0] cordic_valid_q;
+  // arctangents of the current pair
+  reg [Z_W-1:0] cordic_angle_even;
+  reg [Z_W-1:0] cordic_angle_odd;
+  integer k;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cordic_x_q[0] <= {XY_W{1'b0}};
-      cordic_y_q[0] <= {XY_W{1'b0}};
-      cordic_z_q[0] <= {Z_W{1'b0}};
-    end else if (x[IN_W-1]) begin
-      cordic_x_q[0] <= -cordic_x_in;
-      cordic_y_q[0] <= -cordic_y_in;
-      cordic_z_q[0] <= HALF_TURN;
-    end else begin
-      cordic_x_q[0] <= cordic_x_in;
-      cordic_y_q[0] <= cordic_y_in;
-      cordic_z_q[0] <= {Z_W{1'b0}};
+  always @(*) begin
+    cordic_angle_even = {Z_W{1'b0}};
+    cordic_angle_odd  = {Z_W{1'b0}};
+    for (k = 0; k < PAIRS; k = k + 1) begin
+      if (cordic_pair_q == k[PAIR_W-1:0]) begin
+        cordic_angle_even = atan_step(2 * k);
+        cordic_angle_odd  = atan_step(2 * k + 1);
+      end
     end
   end
 
-  // micro-rotations
-  genvar s;
-  generate
-    for (s = 0; s < ITER; s = s + 1) begin : g_stage
-      localparam [Z_W-1:0] ANGLE = atan_step(s);
-      wire signed [XY_W-1:0] cordic_x_shift = cordic_x_q[s] >>> s;
-      wire signed [XY_W-1:0] cordic_y_shift = cordic_y_q[s] >>> s;
+  // first rotation of the pair, by 2^-2p
+  wire [SHIFT_W-1:0] cordic_shift_even = {cordic_pair_q, 1'b0};
+  wire [SHIFT_W-1:0] cordic_shift_odd = {cordic_pair_q, 1'b1};
+  wire signed [XY_W-1:0] cordic_x_shift0 = cordic_x_q >>> cordic_shift_even;
+  wire signed [XY_W-1:0] cordic_y_shift0 = cordic_y_q >>> cordic_shift_even;
+  wire cordic_down0 = !cordic_y_q[XY_W-1];
+  wire signed [XY_W-1:0] cordic_x_mid = cordic_down0 ? cordic_x_q + cordic_y_shift0 :
+      cordic_x_q - cordic_y_shift0;
+  wire signed [XY_W-1:0] cordic_y_mid = cordic_down0 ? cordic_y_q - cordic_x_shift0 :
+      cordic_y_q + cordic_x_shift0;
+  wire [Z_W-1:0] cordic_z_mid = cordic_down0 ? cordic_z_q + cordic_angle_even :
+      cordic_z_q - cordic_angle_even;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cordic_x_q[s+1] <= {XY_W{1'b0}};
-          cordic_y_q[s+1] <= {XY_W{1'b0}};
-          cordic_z_q[s+1] <= {Z_W{1'b0}};
-        end else if (cordic_y_q[s][XY_W-1]) begin
-          cordic_x_q[s+1] <= cordic_x_q[s] - cordic_y_shift;
-          cordic_y_q[s+1] <= cordic_y_q[s] + cordic_x_shift;
-          cordic_z_q[s+1] <= cordic_z_q[s] - ANGLE;
-        end else begin
-          cordic_x_q[s+1] <= cordic_x_q[s] + cordic_y_shift;
-          cordic_y_q[s+1] <= cordic_y_q[s] - cordic_x_shift;
-          cordic_z_q[s+1] <= cordic_z_q[s] + ANGLE;
-        end
-      end
+  // second rotation, by 2^-(2p+1)
+  wire signed [XY_W-1:0] cordic_x_shift1 = cordic_x_mid >>> cordic_shift_odd;
+  wire signed [XY_W-1:0] cordic_y_shift1 = cordic_y_mid >>> cordic_shift_odd;
+  wire cordic_down1 = !cordic_y_mid[XY_W-1];
+  wire signed [XY_W-1:0] cordic_x_next = cordic_down1 ? cordic_x_mid + cordic_y_shift1 :
+      cordic_x_mid - cordic_y_shift1;
+  wire signed [XY_W-1:0] cordic_y_next = cordic_down1 ? cordic_y_mid - cordic_x_shift1 :
+      cordic_y_mid + cordic_x_shift1;
+  wire [Z_W-1:0] cordic_z_next = cordic_down1 ? cordic_z_mid + cordic_angle_odd :
+      cordic_z_mid - cordic_angle_odd;
+
+  // load, turning into the right half-plane, then one pair a clock
+  wire signed [XY_W-1:0] cordic_x_in = {{3{x[IN_W-1]}}, x, {GUARD_W{1'b0}}};
+  wire signed [XY_W-1:0] cordic_y_in = {{3{y[IN_W-1]}}, y, {GUARD_W{1'b0}}};
+  wire cordic_last = cordic_busy_q && (cordic_pair_q == PAIR_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_x_q <= {XY_W{1'b0}};
+      cordic_y_q <= {XY_W{1'b0}};
+      cordic_z_q <= {Z_W{1'b0}};
+      cordic_pair_q <= {PAIR_W{1'b0}};
+      cordic_busy_q <= 1'b0;
+    end else if (in_valid) begin
+      cordic_x_q <= x[IN_W-1] ? -cordic_x_in : cordic_x_in;
+      cordic_y_q <= x[IN_W-1] ? -cordic_y_in : cordic_y_in;
+      cordic_z_q <= x[IN_W-1] ? HALF_TURN : {Z_W{1'b0}};
+      cordic_pair_q <= {PAIR_W{1'b0}};
+      cordic_busy_q <= 1'b1;
+    end else if (cordic_busy_q) begin
+      cordic_x_q <= cordic_x_next;
+      cordic_y_q <= cordic_y_next;
+      cordic_z_q <= cordic_z_next;
+      cordic_pair_q <= cordic_pair_q + 1'b1;
+      if (cordic_last) cordic_busy_q <= 1'b0;
     end
-  endgenerate
+  end
 
-  // output rounding, half to even
-  wire [Z_W-1:0] cordic_z_last = cordic_z_q[ITER];
-  wire cordic_round_up = cordic_z_last[ZG_W-1] & ((|cordic_z_last[ZG_W-2:0]) | cordic_z_last[ZG_W]);
+  // output rounding of the last pair, half to even
+  wire cordic_round_up = cordic_z_next[ZG_W-1] & ((|cordic_z_next[ZG_W-2:0]) | cordic_z_next[ZG_W]);
   reg [PHASE_W-1:0] cordic_phase_q;
+  reg cordic_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_phase_q <= {PHASE_W{1'b0}};
+      cordic_valid_q <= 1'b0;
     end else begin
-      cordic_phase_q <= cordic_z_last[Z_W-1:ZG_W] + {{(PHASE_W - 1) {1'b0}}, cordic_round_up};
+      cordic_valid_q <= cordic_last;
+      if (cordic_last) begin
+        cordic_phase_q <= cordic_z_next[Z_W-1:ZG_W] + {{(PHASE_W - 1) {1'b0}}, cordic_round_up};
+      end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cordic_valid_q <= {(ITER + 2) {1'b0}};
-    end else begin
-      cordic_valid_q <= {cordic_valid_q[ITER:0], in_valid};
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the last stage leaves only its angle, its x and y are not needed
-  wire cordic_unused = &{1'b0, cordic_x_q[ITER], cordic_y_q[ITER]};
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign out_valid = cordic_valid_q[ITER+1];
+  assign out_valid = cordic_valid_q;
   assign phase = cordic_phase_q;
 
 endmodule

@@ -7,4 +7,5 @@ rtl/common/rbx_cordic.v
 rtl/units/rbx_rgen_fir_rom.v
 rtl/units/rbx_rgen_transp.v
 rtl/units/rbx_rgen.v
+dv/chk/rbx_cordic_chk.sv
 dv/unit/rgen/tb_rgen_transp.sv

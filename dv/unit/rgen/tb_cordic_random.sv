@@ -1,8 +1,10 @@
-// rbx_cordic against atan2: random and corner vectors, latency and the rounded angle (60 k clocks)
+// rbx_cordic against atan2: random and corner vectors, latency and the rounded angle (0.5 M clocks)
 module tb_cordic_random;
 
   localparam int TRIALS = 60000;
-  localparam int LAT = 18;
+  localparam int LAT = 9;
+  // the shared stage takes a vector at most every SPACING clocks
+  localparam int SPACING = 8;
   localparam real LSB_PER_RAD = 65536.0 / 6.283185307179586;
 
   reg clk = 1'b0;
@@ -79,7 +81,9 @@ module tb_cordic_random;
     rst_n <= 1'b1;
     for (int n = 0; n < TRIALS; n++) begin
       @(posedge clk);
-      in_valid <= ($urandom_range(3, 0) != 0);
+      in_valid <= 1'b0;
+      repeat (SPACING - 1 + (($urandom_range(3, 0) == 0) ? $urandom_range(9, 1) : 0)) @(posedge clk);
+      in_valid <= 1'b1;
       r = $urandom_range(9, 0);
       if (r == 0) begin
         // corners and axes at full scale

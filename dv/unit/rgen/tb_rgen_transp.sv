@@ -11,7 +11,7 @@ module tb_rgen_transp;
   localparam int NSTAT = RBX_RGEN_NSTAT;
   localparam int LAT = RBX_RGEN_T_LAT;
   localparam int DELAY = RBX_RGEN_T_DELAY;
-  localparam int CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER + 2;
+  localparam int CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER / 2 + 1;
   localparam real TWO_PI = 6.283185307179586;
   localparam real LSB_PER_RAD = 65536.0 / TWO_PI;
   localparam int AMPLITUDE = 20000;
@@ -253,9 +253,9 @@ module tb_rgen_transp;
         void'(scaled_gate.pop_front());
       end
 
-      // the gain meets the FIR result 30 clocks after the sample
+      // the gain meets the FIR result 12 clocks after the angle
       for (int n = 0; n < fir_value.size(); n++) begin
-        if (scaled_clock[n] - LAT + 30 == tick) begin
+        if (scaled_clock[n] - LAT + CORDIC_LAT + 12 == tick) begin
           value = round_even(fir_value[n] * longint'(m_gain), RBX_RGEN_T_GAIN_SHIFT);
           if (value > 32752 || value < -32752) sat_count++;
           if (value > 32752) value = 32752;
