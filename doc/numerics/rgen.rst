@@ -91,10 +91,13 @@ Transparent build
 In the transparent build the angle of each 8 Msps wipe-off sample is filtered and scaled instead.
 rbx_cordic takes the angle in 16 vectoring micro-rotations on 29-bit x and y (ten guard bits below
 the input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle for
-every vector of magnitude 256 or more. One shared stage runs two rotations a clock, so a sample
-takes 8 clocks, exactly the spacing of the 8 Msps strobe, and the last pair is rounded in the same
-clock as it is rotated. Its arithmetic is the same as that of a fully unrolled CORDIC, only the
-latency differs. The FIR coefficients are 18-bit words with 17 fraction bits,
+every vector of magnitude 256 or more. The CORDIC is time-shared: two registers pass each vector
+back and forth through one micro-rotation each way, one rotation a clock, so a vector spends 16
+clocks in the ring and two vectors 8 clocks apart share it. A vector takes the register that the
+other one is not about to enter. Its arithmetic and its latency are those of a fully unrolled
+CORDIC, and a vector in every 8 clocks is all the 8 Msps strobe needs (``rbx_cordic_chk`` asserts
+it). Each clock holds one variable shift and one add, where two rotations a clock would have put
+two of each in series. The FIR coefficients are 18-bit words with 17 fraction bits,
 generated and checked by ``dv/model/gen_rgen_transp.py``, which also writes the expected tone
 response of the unit test. Their absolute sum is 3.18, so the FIR output stays below 2^16.7
 phase LSB and no FIR word can overflow. The CIC works modulo 2^31 throughout, which is exact
@@ -135,27 +138,27 @@ to the turnaround and cannot move its delay.
      - step
    * - t
      - wo_valid, wo_i and wo_q
-   * - t + 1 to t + 9
-     - angle (turn into the right half-plane, 8 clocks of two rotations, rounding)
-   * - t + 10 to t + 17
+   * - t + 1 to t + 18
+     - angle (turn into the right half-plane, 16 rotations in the ring, rounding)
+   * - t + 19 to t + 26
      - FIR, three products a clock on the pre-added taps
-   * - t + 13 to t + 21
+   * - t + 22 to t + 30
      - products summed, FIR output rounded
-   * - t + 22 to t + 25
+   * - t + 31 to t + 34
      - gain product, rounding and saturation
-   * - t + 26 to t + 31
+   * - t + 35 to t + 40
      - six combs at the sample rate
-   * - t + 32 to t + 38
+   * - t + 41 to t + 47
      - six integrators at 64 MHz, rounding and the gate, rng_data
 
-The first output that a sample reaches is in clock t + 38 (RBX_RGEN_T_LAT). The FIR centre is 23
+The first output that a sample reaches is in clock t + 47 (RBX_RGEN_T_LAT). The FIR centre is 23
 samples (184 clocks) back and the CIC centre 21 clocks on, so the response to the sample in clock t
-is centred on clock t + 243 (RBX_RGEN_T_DELAY).
+is centred on clock t + 252 (RBX_RGEN_T_DELAY).
 
 tb_rgen_transp checks the angle of every sample against atan2 within 1 LSB, every rng_data value
 against an integer model of the FIR, gain, saturation and CIC driven by the unit's angles, and the
 response to eight tones against the generator's model. In the passband (62.5 kHz to 2 MHz) the
-gains agree with the model within 0.03% and the measured delay is 243.000 clocks at every tone,
+gains agree with the model within 0.03% and the measured delay is 252.000 clocks at every tone,
 and the tones at 3 and 3.5 MHz are below the output LSB. ``tb_cordic_random`` checks 55000
 random and corner vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
 
@@ -173,8 +176,7 @@ averages out. We found this by recording the code at each step of the path (``tr
 in ``make transp-delay-full``) at 2 Mchip/s, with these delays from the ADC in clocks. The 8 Msps
 probes are held between samples, which adds 3.5 clocks and lets the hold's images into the
 correlation, so only the interpolator and DAC columns compare directly with the nominal. The
-figures were taken with the fully unrolled CORDIC, whose 9 more clocks of latency are in every
-column from the CORDIC on.
+figures were taken with the fully unrolled CORDIC, whose latency the time-shared one keeps.
 
 .. list-table::
    :header-rows: 1

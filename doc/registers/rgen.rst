@@ -72,11 +72,11 @@ The passband covers the main lobe of a 2 Mchip/s code. Images of an 8 Msps sampl
 8 MHz multiples, and a tone at 1 MHz or below has its first image at least 100 dB down.
 
 The delay from the wipe-off sample (the clock in which wo_valid is high) to the centre of its
-response on rng_data is 243 clocks (RBX_RGEN_T_DELAY): 184 clocks of FIR group delay, 21 of
-CIC group delay and 38 of pipeline. It does not depend on Doppler, on GAIN or on the signal.
+response on rng_data is 252 clocks (RBX_RGEN_T_DELAY): 184 clocks of FIR group delay, 21 of
+CIC group delay and 47 of pipeline. It does not depend on Doppler, on GAIN or on the signal.
 
 The output is gated by EN and by the carrier lock. While the gate is low the filter input is zero
 and rng_data is zero, and rng_enable is low. The gate follows the same pipeline as the data, so
-rng_enable and the muting change 38 clocks after the wipe-off sample in which the lock changed.
+rng_enable and the muting change 47 clocks after the wipe-off sample in which the lock changed.
 When the gate opens the output ramps in over the filter span of about 410 clocks, because the
 filter starts from zeros.

@@ -1,11 +1,11 @@
 // Time-shared vectoring CORDIC: the angle of (x, y)
 //
-// A vector in the left half-plane is first turned by half a cycle. One shared stage then runs two
-// micro-rotations a clock, turning the vector toward the positive x axis by arctan(2^-i) and
-// summing the angles, so the ITER rotations take ITER/2 clocks. The last pair is rounded in the
-// same clock, and the angle leaves in 2^-PHASE_W cycle, rounded half to even, ITER/2 + 1 clocks
-// after the input. Inputs must be at least ITER/2 clocks apart. The arctangents come from a
-// generated table.
+// A vector in the left half-plane is first turned by half a cycle. Two registers then pass each
+// vector back and forth through one micro-rotation each way, turning it toward the positive x
+// axis by arctan(2^-i) and summing the angles, one rotation a clock. Two vectors can be in the
+// ring at once, so a new vector every ITER/2 clocks is taken, and the angle leaves in
+// 2^-PHASE_W cycle, rounded half to even, ITER + 2 clocks after the input, as from a fully
+// unrolled CORDIC. The arctangents come from a generated table.
 module rbx_cordic #(
     parameter integer IN_W    = 16,
     parameter integer PHASE_W = 16,
@@ -32,10 +32,8 @@ module rbx_cordic #(
   localparam integer ZG_W = 6;
   localparam integer Z_W = PHASE_W + ZG_W;
   localparam integer TABLE_DROP = RBX_CORDIC_ATAN_W - Z_W;
-  localparam integer PAIRS = ITER / 2;
-  localparam integer PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
-  localparam [PAIR_W-1:0] PAIR_LAST = PAIRS[PAIR_W-1:0] - 1'b1;
-  localparam integer SHIFT_W = $clog2(ITER);
+  localparam integer STEP_W = $clog2(ITER);
+  localparam [STEP_W-1:0] STEP_LAST = ITER[STEP_W-1:0] - 1'b1;
   localparam [Z_W-1:0] HALF_TURN = {1'b1, {(Z_W - 1) {1'b0}}};
 
   // arctangent of rotation i in 2^-Z_W cycle, rounded from the table
@@ -50,82 +48,99 @@ module rbx_cordic #(
     end
   endfunction
 
-  // state
-  reg signed [XY_W-1:0] cordic_x_q;
-  reg signed [XY_W-1:0] cordic_y_q;
-  reg [Z_W-1:0] cordic_z_q;
-  reg [PAIR_W-1:0] cordic_pair_q;
-  reg cordic_busy_q;
+  // ring registers, each with the number of the rotation its vector takes next
+  reg signed [XY_W-1:0] cordic_x_q[0:1];
+  reg signed [XY_W-1:0] cordic_y_q[0:1];
+  reg [Z_W-1:0] cordic_z_q[0:1];
+  reg [STEP_W-1:0] cordic_step_q[0:1];
+  reg [1:0] cordic_live_q;
 
-  // arctangents of the current pair
-  reg [Z_W-1:0] cordic_angle_even;
-  reg [Z_W-1:0] cordic_angle_odd;
-  integer k;
+  // one micro-rotation on the way out of each register
+  wire signed [XY_W-1:0] cordic_x_rot[0:1];
+  wire signed [XY_W-1:0] cordic_y_rot[0:1];
+  wire [Z_W-1:0] cordic_z_rot[0:1];
+  wire [1:0] cordic_last;
 
-  always @(*) begin
-    cordic_angle_even = {Z_W{1'b0}};
-    cordic_angle_odd  = {Z_W{1'b0}};
-    for (k = 0; k < PAIRS; k = k + 1) begin
-      if (cordic_pair_q == k[PAIR_W-1:0]) begin
-        cordic_angle_even = atan_step(2 * k);
-        cordic_angle_odd  = atan_step(2 * k + 1);
+  genvar r;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_rot
+      reg [Z_W-1:0] cordic_angle;
+      integer k;
+
+      always @(*) begin
+        cordic_angle = {Z_W{1'b0}};
+        for (k = 0; k < ITER; k = k + 1) begin
+          if (cordic_step_q[r] == k[STEP_W-1:0]) cordic_angle = atan_step(k);
+        end
       end
+
+      wire signed [XY_W-1:0] cordic_x_shift = cordic_x_q[r] >>> cordic_step_q[r];
+      wire signed [XY_W-1:0] cordic_y_shift = cordic_y_q[r] >>> cordic_step_q[r];
+      wire cordic_down = !cordic_y_q[r][XY_W-1];
+
+      assign cordic_x_rot[r] = cordic_down ? cordic_x_q[r] + cordic_y_shift :
+          cordic_x_q[r] - cordic_y_shift;
+      assign cordic_y_rot[r] = cordic_down ? cordic_y_q[r] - cordic_x_shift :
+          cordic_y_q[r] + cordic_x_shift;
+      assign cordic_z_rot[r] = cordic_down ? cordic_z_q[r] + cordic_angle :
+          cordic_z_q[r] - cordic_angle;
+      assign cordic_last[r] = cordic_live_q[r] && (cordic_step_q[r] == STEP_LAST);
     end
-  end
+  endgenerate
 
-  // first rotation of the pair, by 2^-2p
-  wire [SHIFT_W-1:0] cordic_shift_even = {cordic_pair_q, 1'b0};
-  wire [SHIFT_W-1:0] cordic_shift_odd = {cordic_pair_q, 1'b1};
-  wire signed [XY_W-1:0] cordic_x_shift0 = cordic_x_q >>> cordic_shift_even;
-  wire signed [XY_W-1:0] cordic_y_shift0 = cordic_y_q >>> cordic_shift_even;
-  wire cordic_down0 = !cordic_y_q[XY_W-1];
-  wire signed [XY_W-1:0] cordic_x_mid = cordic_down0 ? cordic_x_q + cordic_y_shift0 :
-      cordic_x_q - cordic_y_shift0;
-  wire signed [XY_W-1:0] cordic_y_mid = cordic_down0 ? cordic_y_q - cordic_x_shift0 :
-      cordic_y_q + cordic_x_shift0;
-  wire [Z_W-1:0] cordic_z_mid = cordic_down0 ? cordic_z_q + cordic_angle_even :
-      cordic_z_q - cordic_angle_even;
-
-  // second rotation, by 2^-(2p+1)
-  wire signed [XY_W-1:0] cordic_x_shift1 = cordic_x_mid >>> cordic_shift_odd;
-  wire signed [XY_W-1:0] cordic_y_shift1 = cordic_y_mid >>> cordic_shift_odd;
-  wire cordic_down1 = !cordic_y_mid[XY_W-1];
-  wire signed [XY_W-1:0] cordic_x_next = cordic_down1 ? cordic_x_mid + cordic_y_shift1 :
-      cordic_x_mid - cordic_y_shift1;
-  wire signed [XY_W-1:0] cordic_y_next = cordic_down1 ? cordic_y_mid - cordic_x_shift1 :
-      cordic_y_mid + cordic_x_shift1;
-  wire [Z_W-1:0] cordic_z_next = cordic_down1 ? cordic_z_mid + cordic_angle_odd :
-      cordic_z_mid - cordic_angle_odd;
-
-  // load, turning into the right half-plane, then one pair a clock
+  // A new vector goes into the register whose feed from the other one is empty or finishing, so
+  // it never meets the vector already in the ring. A vector that finds no room is dropped.
   wire signed [XY_W-1:0] cordic_x_in = {{3{x[IN_W-1]}}, x, {GUARD_W{1'b0}}};
   wire signed [XY_W-1:0] cordic_y_in = {{3{y[IN_W-1]}}, y, {GUARD_W{1'b0}}};
-  wire cordic_last = cordic_busy_q && (cordic_pair_q == PAIR_LAST);
+  wire [1:0] cordic_feed_free = ~cordic_live_q | cordic_last;
+  wire cordic_load_0 = in_valid && cordic_feed_free[1];
+  wire cordic_load_1 = in_valid && !cordic_feed_free[1] && cordic_feed_free[0];
+
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_ring
+      wire cordic_load = (r == 0) ? cordic_load_0 : cordic_load_1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cordic_x_q[r] <= {XY_W{1'b0}};
+          cordic_y_q[r] <= {XY_W{1'b0}};
+          cordic_z_q[r] <= {Z_W{1'b0}};
+          cordic_step_q[r] <= {STEP_W{1'b0}};
+          cordic_live_q[r] <= 1'b0;
+        end else if (cordic_load) begin
+          cordic_x_q[r] <= x[IN_W-1] ? -cordic_x_in : cordic_x_in;
+          cordic_y_q[r] <= x[IN_W-1] ? -cordic_y_in : cordic_y_in;
+          cordic_z_q[r] <= x[IN_W-1] ? HALF_TURN : {Z_W{1'b0}};
+          cordic_step_q[r] <= {STEP_W{1'b0}};
+          cordic_live_q[r] <= 1'b1;
+        end else begin
+          cordic_x_q[r] <= cordic_x_rot[1-r];
+          cordic_y_q[r] <= cordic_y_rot[1-r];
+          cordic_z_q[r] <= cordic_z_rot[1-r];
+          cordic_step_q[r] <= cordic_step_q[1-r] + 1'b1;
+          cordic_live_q[r] <= cordic_live_q[1-r] && !cordic_last[1-r];
+        end
+      end
+    end
+  endgenerate
+
+  // finished angle, then rounding half to even
+  reg [Z_W-1:0] cordic_z_done_q;
+  reg cordic_done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cordic_x_q <= {XY_W{1'b0}};
-      cordic_y_q <= {XY_W{1'b0}};
-      cordic_z_q <= {Z_W{1'b0}};
-      cordic_pair_q <= {PAIR_W{1'b0}};
-      cordic_busy_q <= 1'b0;
-    end else if (in_valid) begin
-      cordic_x_q <= x[IN_W-1] ? -cordic_x_in : cordic_x_in;
-      cordic_y_q <= x[IN_W-1] ? -cordic_y_in : cordic_y_in;
-      cordic_z_q <= x[IN_W-1] ? HALF_TURN : {Z_W{1'b0}};
-      cordic_pair_q <= {PAIR_W{1'b0}};
-      cordic_busy_q <= 1'b1;
-    end else if (cordic_busy_q) begin
-      cordic_x_q <= cordic_x_next;
-      cordic_y_q <= cordic_y_next;
-      cordic_z_q <= cordic_z_next;
-      cordic_pair_q <= cordic_pair_q + 1'b1;
-      if (cordic_last) cordic_busy_q <= 1'b0;
+      cordic_z_done_q <= {Z_W{1'b0}};
+      cordic_done_q   <= 1'b0;
+    end else begin
+      cordic_done_q <= |cordic_last;
+      if (cordic_last[0]) cordic_z_done_q <= cordic_z_rot[0];
+      else if (cordic_last[1]) cordic_z_done_q <= cordic_z_rot[1];
     end
   end
 
-  // output rounding of the last pair, half to even
-  wire cordic_round_up = cordic_z_next[ZG_W-1] & ((|cordic_z_next[ZG_W-2:0]) | cordic_z_next[ZG_W]);
+  wire cordic_round_up = cordic_z_done_q[ZG_W-1] &
+      ((|cordic_z_done_q[ZG_W-2:0]) | cordic_z_done_q[ZG_W]);
   reg [PHASE_W-1:0] cordic_phase_q;
   reg cordic_valid_q;
 
@@ -134,9 +149,9 @@ module rbx_cordic #(
       cordic_phase_q <= {PHASE_W{1'b0}};
       cordic_valid_q <= 1'b0;
     end else begin
-      cordic_valid_q <= cordic_last;
-      if (cordic_last) begin
-        cordic_phase_q <= cordic_z_next[Z_W-1:ZG_W] + {{(PHASE_W - 1) {1'b0}}, cordic_round_up};
+      cordic_valid_q <= cordic_done_q;
+      if (cordic_done_q) begin
+        cordic_phase_q <= cordic_z_done_q[Z_W-1:ZG_W] + {{(PHASE_W - 1) {1'b0}}, cordic_round_up};
       end
     end
   end

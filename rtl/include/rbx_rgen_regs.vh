@@ -47,5 +47,5 @@ localparam integer RBX_RGEN_T_CIC_GUARD = 4;
 localparam integer RBX_RGEN_T_CIC_ORDER = 6;
 localparam integer RBX_RGEN_T_CIC_RATE_LOG2 = 3;
 // wipe-off sample to rng_data: pipeline, and pipeline plus both group delays
-localparam integer RBX_RGEN_T_LAT = 38;
-localparam integer RBX_RGEN_T_DELAY = 243;
+localparam integer RBX_RGEN_T_LAT = 47;
+localparam integer RBX_RGEN_T_DELAY = 252;

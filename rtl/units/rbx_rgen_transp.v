@@ -41,7 +41,7 @@ module rbx_rgen_transp (
   localparam integer CIC_GROWTH = RBX_RGEN_T_CIC_RATE_LOG2 * (ORDER - 1);
   localparam integer CIC_W = CIC_IN_W + CIC_GROWTH;
   localparam integer OUT_DROP = CIC_GROWTH + RBX_RGEN_T_CIC_GUARD;
-  localparam integer CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER / 2 + 1;
+  localparam integer CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER + 2;
   localparam integer GATE_N = RBX_RGEN_T_LAT - 2;
   localparam integer SCALED_W = GAIN_PROD_W - RBX_RGEN_T_GAIN_SHIFT;
   localparam [31:0] CIC_LIMIT_VALUE = RBX_RGEN_FULL * (1 << RBX_RGEN_T_CIC_GUARD);

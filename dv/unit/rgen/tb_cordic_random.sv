@@ -2,8 +2,8 @@
 module tb_cordic_random;
 
   localparam int TRIALS = 60000;
-  localparam int LAT = 9;
-  // the shared stage takes a vector at most every SPACING clocks
+  localparam int LAT = 18;
+  // the shared ring takes a vector at most every SPACING clocks
   localparam int SPACING = 8;
   localparam real LSB_PER_RAD = 65536.0 / 6.283185307179586;
 

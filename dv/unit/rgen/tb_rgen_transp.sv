@@ -11,7 +11,7 @@ module tb_rgen_transp;
   localparam int NSTAT = RBX_RGEN_NSTAT;
   localparam int LAT = RBX_RGEN_T_LAT;
   localparam int DELAY = RBX_RGEN_T_DELAY;
-  localparam int CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER / 2 + 1;
+  localparam int CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER + 2;
   localparam real TWO_PI = 6.283185307179586;
   localparam real LSB_PER_RAD = 65536.0 / TWO_PI;
   localparam int AMPLITUDE = 20000;
