@@ -151,7 +151,7 @@ endtask
 // Long delay measurement without a stored recording. The early-minus-late correlation is summed
 // on the fly at two lags that bracket a coarse delay, per segment, so a record of many millions of
 // clocks needs no memory. The uplink code phase is kept for the last TRANSP_LONG_HIST clocks.
-localparam int TRANSP_LONG_HIST = 4096;
+localparam longint TRANSP_LONG_HIST = 4096;
 localparam int TRANSP_LONG_SEGMENTS_MAX = 64;
 
 bit transp_long_on = 1'b0;
