@@ -200,3 +200,12 @@ were designed and verified, and were reviewed the same way.
      - The specification limits the tracking set to 100 Hz below 300 kchip/s (1.2 ns at +200 kHz, 2.95 ns at zero
        Doppler, still a miss there), and a long-record measurement resolves the mean to about 0.5 ns.
      - ``transp_short_0_100k`` (2 M clocks, 9 ns bound), ``transp_long_*_100k`` in ``make transp-delay-full``
+   * - 28
+     - The transparent path's CORDIC was fully unrolled, 16 stages of x, y and angle registers for one vector every 8
+       clocks. rbx_rgen took 20,627 cells (3,111 flops) in the transparent build.
+     - low
+     - A time-shared CORDIC: a ring of two registers with one rotation a clock holds two vectors 8 clocks apart, with the
+       same arithmetic and latency. rbx_rgen is now 16,526 cells (2,179 flops) by ``make synth-transp``, with no failing
+       path in the unit. Two rotations a clock on one register were tried first and failed 64 MHz by 2.6 ns.
+     - ``cordic_random`` (inputs 8 clocks apart, ``rbx_cordic_chk`` bound), ``rgen_transp``, ``transp_delay_*``,
+       ``transp_filter``, ``transp_sfdr``
