@@ -197,8 +197,8 @@ were designed and verified, and were reviewed the same way.
        ranging modulation, which reaches the downlink with the code and advanced the delay by 3.8 ns at +200 kHz and
        5.4 ns at zero Doppler (8 M clock records). A 256-chip record could not show it.
      - medium
-     - The specification limits the tracking set to 100 Hz below 300 kchip/s (1.2 ns at +200 kHz, 2.95 ns at zero
-       Doppler, still a miss there), and a long-record measurement resolves the mean to about 0.5 ns.
+     - The specification limits the tracking set to 100 Hz below 300 kchip/s (1.2 ns at plus or minus 200 kHz, 2.96 ns at
+       zero Doppler, still a miss there), and a 0.5 s record resolves the mean to 0.07 to 0.15 ns.
      - ``transp_short_0_100k`` (2 M clocks, 9 ns bound), ``transp_long_*_100k`` in ``make transp-delay-full``
    * - 28
      - The transparent path's CORDIC was fully unrolled, 16 stages of x, y and angle registers for one vector every 8
