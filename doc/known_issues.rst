@@ -113,6 +113,8 @@ Their Verilator runs are listed in ``dv/tests/long.list`` and run with ``make te
      - 4 to 25 minutes at about 20,000 clocks a second
    * - ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_ber_32k``, ``tcd_bench_ber``, ``tcd_bench_ebn0``
      - over ten minutes; the bench's Verilator build alone takes about 15 CPU minutes
+   * - ``transp_short_0_100k``
+     - 8.3 M clocks, about seven minutes at 20,000 clocks a second (not run in Verilator yet)
 
 Weaknesses
 ----------
