@@ -213,8 +213,8 @@ the band-limited signal place a chip edge, ahead of the CORDIC. The held probes 
 different pattern from the DAC because of the hold. The regenerative build, whose DLL correlates the same wipe-off samples
 against a band-limited replica, holds its delay within 2 ns at the same Doppler (``rng_delay_*_2m``)
 and moves by 1.59 ns over one sample of arrival phase (``rng_phase_sweep``). A floating-point model
-of the down-converter, the angle and the turnaround filter gives the same 0.28 clock swing over one
-sample. It gives the same swing for every halfband HB2 from 31 to 95 taps with its passband edge
+of the down-converter, the angle and the turnaround filter (``dv/model/transp_arrival.py``) gives
+the same 0.28 clock swing over one sample. It gives the same swing for every halfband HB2 from 31 to 95 taps with its passband edge
 anywhere from 2.0 to 3.7 MHz, because a halfband always cuts at the Nyquist frequency. It vanishes
 without the band limit, or when the linear Q of the wipe-off output is turned around instead of
 the angle. We keep the angle, which turns a ranging tone around without harmonics, and the
