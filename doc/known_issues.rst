@@ -37,13 +37,12 @@ Failing tests
        the subcarrier word is still 0.19 Hz low 100 ms after enable (limit 0.15 Hz). The later checks pass.
    * - ``transp_long_0_100k``
      - At 100 kchip/s and zero Doppler the transparent delay over a 0.5 s record (32 M clocks, 50,000 chips) is 2.96 ns
-       short of the nominal, with a standard error of 0.07 ns (at -200 kHz 1.17 ns short, standard error 0.15 ns, and
-       over 8 M clocks at +200 kHz 1.16 ns short, standard error 0.39 ns). The carrier
+       short of the nominal, with a standard error of 0.07 ns. At -200, -100, +100 and +200 kHz it is 1.15 to 1.21 ns
+       short (standard errors 0.13 to 0.16 ns), within the target. The carrier
        loop follows the low-frequency part of the ranging modulation and turns it around with the code, which advances
        the delay in proportion to the loop bandwidth. With the 300 Hz tracking set it was 5.4 ns short (3.8 ns at
        +200 kHz), and the tests now use 100 Hz below 300 kchip/s. At zero Doppler the arrival-phase swing of up to
-       2 ns (see Targets) adds to it. Of the 0.5 s points of ``make transp-delay-full`` only zero Doppler and -200 kHz
-       were run, and the points at plus or minus 100 kHz and +200 kHz were not.
+       2 ns (see Targets) adds to it.
    * - ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``, ``transp_delay_0_100k``, ``transp_delay_p100k_100k``,
        ``transp_delay_p200k_100k``
      - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only, because the loop's
@@ -79,9 +78,10 @@ Targets
        samples, from 1.98 ns short of the nominal to 2.00 ns over it across one sample (``transp_arrival_sweep``), because
        the angle of the band-limited samples draws each edge toward the nearest sample. With Doppler the swing averages
        out, which is the 0.15 clock shift seen between zero and plus or minus 200 kHz. No halfband HB2 removes it (a
-       model of 31 to 95 taps gave the same swing). At 100 kchip/s it is missed by 0.96 ns at zero Doppler (above). The
-       points at plus or minus 100 kHz and at 1 Mchip/s and 500 kchip/s run in ``make transp-delay-full``, which was not
-       run in full.
+       model of 31 to 95 taps gave the same swing). The other sixteen points at 500 kchip/s to 2 Mchip/s and on the tone
+       (``make transp-delay-full``) lie from 1.92 ns short to 0.56 ns over. At 100 kchip/s it is missed by 0.96 ns at
+       zero Doppler (above) and met at the four other Doppler points. The 256-chip points of that target were not run
+       again.
    * - Carrier phase error within 10% of theory
      - The full-length bench (``make bench-cpll``) was last run before the lock floor and the stepped hand-over were added.
        The short runs in ``make test`` give the same figures as before.

@@ -59,7 +59,7 @@ receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and 
 | downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 98.3 to 99.9 dBc with transparent ranging | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `regen_coh_switch`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 2 Mchip/s and 0.1 to 2 Mchip/s at zero Doppler | within 2 ns of the nominal 150 clocks | 149.988 to 150.056 clocks (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample | `make test` (`rng_delay_*`, `rng_phase_sweep`) |
-| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 396.5 clocks | -1.96 to +0.34 ns at 2 Mchip/s and on the tone; -1.98 to +2.00 ns over one sample of arrival phase at zero Doppler; at 100 kchip/s -2.96 ns (0 Hz) and -1.17 ns (-200 kHz) over 0.5 s records, standard error 0.07 and 0.15 ns (see the known issues) | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` |
+| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 396.5 clocks | -1.96 to +0.34 ns at 2 Mchip/s and on the tone; -1.98 to +2.00 ns over one sample of arrival phase at zero Doppler; -1.92 to +0.56 ns at the other sixteen points from 500 kchip/s to 2 Mchip/s; at 100 kchip/s over 0.5 s records -2.96 ns at 0 Hz (standard error 0.07 ns) and -1.15 to -1.21 ns at plus or minus 100 and 200 kHz (see the known issues) | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%) | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%) | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
 | the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 and 1.044 in the simulator and Verilator (6.4 M clocks, interval 4.1% and 4.3%) | `make test` (`rng_jitter_top`) |
