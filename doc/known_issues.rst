@@ -43,12 +43,13 @@ Failing tests
        the delay in proportion to the loop bandwidth. With the 300 Hz tracking set it was 5.4 ns short (3.8 ns at
        +200 kHz), and the tests now use 100 Hz below 300 kchip/s. At zero Doppler the arrival-phase swing of up to
        2 ns (see Targets) adds to it.
-   * - ``transp_delay_m200k_100k``, ``transp_delay_m100k_100k``, ``transp_delay_0_100k``, ``transp_delay_p100k_100k``,
-       ``transp_delay_p200k_100k``
-     - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only, because the loop's
-       phase wander (about 0.01 cycle rms) reaches the downlink with the code. These run outside CI in
-       ``make transp-delay-full``, beside the long-record points ``transp_long_*_100k``, and ``transp_short_0_100k`` in
-       ``make test`` holds a 2 M clock record to 9 ns (the target plus three standard errors of 2.4 ns, seen -3.0 ns).
+   * - ``transp_delay_p100k_100k``
+     - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only (its segments spread
+       over 33 ns), because the loop's phase wander reaches the downlink with the code. It read +3.0 ns, where the 0.5 s
+       record ``transp_long_p100k_100k`` gives -1.15 ns. The other four 256-chip points now pass with the 100 Hz tracking
+       set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
+       ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
+       target plus three standard errors of 2.4 ns, seen -3.0 ns).
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -80,8 +81,7 @@ Targets
        out, which is the 0.15 clock shift seen between zero and plus or minus 200 kHz. No halfband HB2 removes it (a
        model of 31 to 95 taps gave the same swing). The other sixteen points at 500 kchip/s to 2 Mchip/s and on the tone
        (``make transp-delay-full``) lie from 1.92 ns short to 0.56 ns over. At 100 kchip/s it is missed by 0.96 ns at
-       zero Doppler (above) and met at the four other Doppler points. The 256-chip points of that target were not run
-       again.
+       zero Doppler (above) and met at the four other Doppler points.
    * - Carrier phase error within 10% of theory
      - The full-length bench (``make bench-cpll``) was last run before the lock floor and the stepped hand-over were added.
        The short runs in ``make test`` give the same figures as before.
