@@ -253,9 +253,9 @@ module tb_rgen_transp;
         void'(scaled_gate.pop_front());
       end
 
-      // the gain meets the FIR result 30 clocks after the sample
+      // the gain meets the FIR result 12 clocks after the angle
       for (int n = 0; n < fir_value.size(); n++) begin
-        if (scaled_clock[n] - LAT + 30 == tick) begin
+        if (scaled_clock[n] - LAT + CORDIC_LAT + 12 == tick) begin
           value = round_even(fir_value[n] * longint'(m_gain), RBX_RGEN_T_GAIN_SHIFT);
           if (value > 32752 || value < -32752) sat_count++;
           if (value > 32752) value = 32752;
