@@ -290,7 +290,10 @@ module rbx_rdll_corr (
     end
   endfunction
 
-  // accumulators and dump, scaled a clock after the last product
+  // Accumulators and dump, scaled a clock after the last product. The three taps come on different
+  // clocks, so they share one adder, a carry select on the upper half.
+  localparam integer LO_W = ACC_W / 2;
+  localparam integer HI_W = ACC_W - LO_W;
   reg signed [ACC_W-1:0] corr_acc_early;
   reg signed [ACC_W-1:0] corr_acc_prompt;
   reg signed [ACC_W-1:0] corr_acc_late;
@@ -302,8 +305,16 @@ module rbx_rdll_corr (
   reg [DW-1:0] corr_dump_prompt;
   reg [DW-1:0] corr_dump_late;
   reg corr_dump_valid;
-  wire signed [ACC_W-1:0] corr_prod_ext = {{(ACC_W - PROD_W) {corr_prod[PROD_W-1]}}, corr_prod};
-  wire signed [ACC_W-1:0] corr_late_sum = corr_acc_late + corr_prod_ext;
+  wire [ACC_W-1:0] corr_prod_ext = {{(ACC_W - PROD_W) {corr_prod[PROD_W-1]}}, corr_prod};
+  wire [ACC_W-1:0] corr_acc_tap = (corr_tag == TAP_EARLY) ? corr_acc_early :
+      (corr_tag == TAP_PROMPT) ? corr_acc_prompt : corr_acc_late;
+  wire [LO_W:0] corr_sum_low = {1'b0, corr_acc_tap[LO_W-1:0]} + {1'b0, corr_prod_ext[LO_W-1:0]};
+  wire [HI_W-1:0] corr_sum_high = corr_acc_tap[ACC_W-1:LO_W] + corr_prod_ext[ACC_W-1:LO_W];
+  wire [HI_W-1:0] corr_sum_high_up = corr_acc_tap[ACC_W-1:LO_W] + corr_prod_ext[ACC_W-1:LO_W] +
+      {{(HI_W - 1) {1'b0}}, 1'b1};
+  wire signed [ACC_W-1:0] corr_sum = {
+    corr_sum_low[LO_W] ? corr_sum_high_up : corr_sum_high, corr_sum_low[LO_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,19 +333,19 @@ module rbx_rdll_corr (
         corr_acc_late   <= {ACC_W{1'b0}};
       end else begin
         case (corr_tag)
-          TAP_EARLY: corr_acc_early <= corr_acc_early + corr_prod_ext;
-          TAP_PROMPT: corr_acc_prompt <= corr_acc_prompt + corr_prod_ext;
+          TAP_EARLY: corr_acc_early <= corr_sum;
+          TAP_PROMPT: corr_acc_prompt <= corr_sum;
           TAP_LATE: begin
             if (corr_tag_last) begin
               corr_raw_early  <= corr_acc_early;
               corr_raw_prompt <= corr_acc_prompt;
-              corr_raw_late   <= corr_late_sum;
+              corr_raw_late   <= corr_sum;
               corr_raw_valid  <= 1'b1;
               corr_acc_early  <= {ACC_W{1'b0}};
               corr_acc_prompt <= {ACC_W{1'b0}};
               corr_acc_late   <= {ACC_W{1'b0}};
             end else begin
-              corr_acc_late <= corr_late_sum;
+              corr_acc_late <= corr_sum;
             end
           end
           default: ;
