@@ -7,7 +7,7 @@ component generators step their phases at each chip end, and the replica chip is
 clock alone or the sign of the weighted sum of the components. Early, prompt and late correlators
 sum Q times the replica over a dump of 2^d samples. After each dump the early-minus-late difference
 is normalized by the prompt amplitude and drives a second-order loop, which writes the next code
-frequency word. The loop shares one pipelined 40 x 24 multiplier for all of its products.
+frequency word. The loop shares one pipelined 24 x 21 multiplier for all of its products.
 
 Units
 -----
@@ -88,6 +88,65 @@ previous A, and F is written 13 clocks after the dump, well before the next one 
 d = 3). The integrator holds a frequency, so a coefficient commit changes nothing
 until the next error arrives. Code lock and the strong-prompt test compare abs(A) >> 8 with
 LOCK_THR.
+
+The table gives the clock after the dump at which each step is taken. A product is read three
+clocks after its operands go in. Sums wider than about 34 bits do not fit one clock, so they are
+split into halves. The integrator and control sums use a carry select within their clock, and the
+aid, FREQ + aid and F take two clocks with the carry held between them. The rounding increment of
+K1 e and K2 e goes in as the carry of the sum that takes the term, so every result is the same as
+with one wide sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - clock
+     - multiplier operands
+     - result
+   * - 1
+     - E - L and R sign(A)
+     -
+   * - 2
+     - AID and cpll_freq bits 19 to 0
+     -
+   * - 3
+     - AID and cpll_freq bits 39 to 20
+     -
+   * - 4
+     -
+     - e
+   * - 5
+     - e and the K1 mantissa
+     - low aid product L kept
+   * - 6
+     - e and the K2 mantissa
+     - low half of H + (L >> 20)
+   * - 7
+     -
+     - high half of H + (L >> 20)
+   * - 8
+     -
+     - K1 e, low half of FREQ + aid
+   * - 9
+     -
+     - p, K2 e, high half of FREQ + aid
+   * - 10
+     -
+     - I
+   * - 11
+     -
+     - I + p
+   * - 12
+     -
+     - low half of F
+   * - 13
+     -
+     - F, written with the update strobe
+
+The aid needs a 40 x 24 product, which is taken as two products of the 20-bit halves of
+cpll_freq, L from the low half and H from the high half. The aid word is (H + (L >> 20)) 2^-12,
+and the low 20 bits of L only count in its rounding. The high half of cpll_freq is held from the
+clock of the low product, so both halves come from one cpll_freq word.
 
 For a loop of natural frequency w_n and damping z, with the dump period T = 2^d x 125 ns and a
 discriminator slope K_d (normalized E - L per chip of delay),

@@ -43,64 +43,11 @@ module rbx_rdll_loop (
   localparam integer RW = RBX_RDLL_RECIP_W;
   localparam integer IW = RBX_RDLL_INT_W;
   localparam integer IF = RBX_RDLL_INT_FRAC;
-  localparam integer MUL_A = 40;
-  localparam integer MUL_B = 24;
+  localparam integer MUL_A = 24;
+  localparam integer MUL_B = DW + 1;
   localparam integer MUL_P = MUL_A + MUL_B;
   localparam [IW-1:0] INT_MAX = {1'b0, {(IW - 1) {1'b1}}};
   localparam [IW-1:0] INT_MIN = {1'b1, {(IW - 1) {1'b0}}};
-
-  // convergent arithmetic right shift
-  function automatic signed [MUL_P+IF:0] shift_round(input signed [MUL_P+IF:0] value,
-                                                     input integer shift);
-    reg signed [MUL_P+IF:0] quo;
-    reg [MUL_P+IF:0] rem;
-    reg [MUL_P+IF:0] half;
-    begin
-      if (shift <= 0) begin
-        shift_round = value;
-      end else begin
-        quo  = value >>> shift;
-        rem  = value & ((({{(MUL_P + IF) {1'b0}}, 1'b1}) << shift) - 1'b1);
-        half = {{(MUL_P + IF) {1'b0}}, 1'b1} << (shift - 1);
-        if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-        shift_round = quo;
-      end
-    end
-  endfunction
-
-  // loop term from a mantissa product: value * 2^(IF - shift). The product is below 2^39 in
-  // magnitude, so TW bits hold every left shift and the rounding runs on TW bits only.
-  localparam integer TW = IW + 2;
-
-  function automatic signed [TW-1:0] term_round(input signed [TW-1:0] value, input integer shift);
-    reg signed [TW-1:0] quo;
-    reg [TW-1:0] rem;
-    reg [TW-1:0] half;
-    begin
-      quo  = value >>> shift;
-      rem  = value & ((({{(TW - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
-      half = {{(TW - 1) {1'b0}}, 1'b1} << (shift - 1);
-      if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-      term_round = quo;
-    end
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // a mantissa times the error is below 2^39, so the bits above 40 only repeat the sign
-  function automatic signed [MUL_P+IF:0] loop_term(input signed [MUL_P-1:0] product,
-                                                   input [5:0] shift_code);
-    reg signed [TW-1:0] wide;
-    reg signed [TW-1:0] term;
-    integer shift;
-    begin
-      shift = {26'd0, shift_code};
-      wide  = {{(TW - 41) {product[40]}}, product[40:0]};
-      if (shift <= IF) term = wide <<< (IF - shift);
-      else term = term_round(wide, shift - IF);
-      loop_term = {{(MUL_P + IF + 1 - TW) {term[TW-1]}}, term};
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // amplitude filter step: convergent shift by 0 to 15
   function automatic signed [A_W:0] amp_round(input signed [A_W:0] value, input [3:0] shift_code);
@@ -216,7 +163,10 @@ module rbx_rdll_loop (
     end
   end
 
-  // product schedule after each dump
+  // Product schedule after each dump. An operand pair taken at step n gives its product at step
+  // n + 3. The aid takes two products, one for each 20-bit half of cpll_freq. The sums that are too
+  // wide for one clock are split into halves, either on two steps with the carry held between them
+  // or on one step with a carry select.
   reg [3:0] loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -236,6 +186,7 @@ module rbx_rdll_loop (
   reg signed [MUL_B-1:0] loop_mul_b;
   wire signed [MUL_P-1:0] loop_mul_p;
   reg signed [EW-1:0] loop_err_q;
+  reg [19:0] loop_cpll_hi_q;
   // verilator lint_off UNUSEDSIGNAL
   // the reciprocal is below 2^23, so its negation fits the 24-bit operand
   wire signed [RW:0] loop_recip_signed = loop_amp_q[A_W-1] ? -$signed(
@@ -243,28 +194,40 @@ module rbx_rdll_loop (
   ) : $signed(
       {1'b0, loop_recip_q}
   );
-
   // verilator lint_on UNUSEDSIGNAL
+
+  // The high half of cpll_freq is held from step 2, so that both halves come from one word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_cpll_hi_q <= 20'd0;
+    end else if (loop_step_q == 4'd2) begin
+      loop_cpll_hi_q <= cpll_freq[39:20];
+    end
+  end
 
   always @(*) begin
     loop_mul_a = {MUL_A{1'b0}};
     loop_mul_b = {MUL_B{1'b0}};
     case (loop_step_q)
       4'd1: begin
-        loop_mul_a = {{(MUL_A - DW - 1) {loop_el_q[DW]}}, loop_el_q};
-        loop_mul_b = loop_recip_signed[MUL_B-1:0];
+        loop_mul_a = loop_recip_signed[MUL_A-1:0];
+        loop_mul_b = loop_el_q;
       end
       4'd2: begin
-        loop_mul_a = cpll_freq;
-        loop_mul_b = loop_aid_ratio;
+        loop_mul_a = loop_aid_ratio;
+        loop_mul_b = {1'b0, cpll_freq[19:0]};
+      end
+      4'd3: begin
+        loop_mul_a = loop_aid_ratio;
+        loop_mul_b = {loop_cpll_hi_q[19], loop_cpll_hi_q};
       end
       4'd5: begin
-        loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k1[15:0]};
-        loop_mul_b = loop_err_q;
+        loop_mul_a = loop_err_q;
+        loop_mul_b = {{(MUL_B - 16) {1'b0}}, loop_k1[15:0]};
       end
       4'd6: begin
-        loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k2[15:0]};
-        loop_mul_b = loop_err_q;
+        loop_mul_a = loop_err_q;
+        loop_mul_b = {{(MUL_B - 16) {1'b0}}, loop_k2[15:0]};
       end
       default: ;
     endcase
@@ -286,94 +249,136 @@ module rbx_rdll_loop (
       .p(loop_mul_p)
   );
 
+  // verilator lint_off UNUSEDSIGNAL
+  // every product fits 44 bits
+  wire [MUL_P-1:0] loop_mul_bits = loop_mul_p;
+  // verilator lint_on UNUSEDSIGNAL
+
   // normalized error: (E - L) / |A| with 16 fraction bits
-  wire signed [MUL_P+IF:0] loop_err_wide = shift_round(
-      {{(IF + 1) {loop_mul_p[MUL_P-1]}}, loop_mul_p}, 13
-  );
-  wire loop_err_hi = (loop_err_wide > $signed({{(MUL_P + IF - EW + 2) {1'b0}}, {(EW - 1) {1'b1}}}));
-  wire loop_err_lo = (loop_err_wide < -$signed(
-      {{(MUL_P + IF - EW + 2) {1'b0}}, {(EW - 1) {1'b1}}}
-  ));
+  localparam integer ERR_Q_W = MUL_P - 13;
+  wire signed [ERR_Q_W-1:0] loop_err_quo = loop_mul_p[MUL_P-1:13];
+  wire loop_err_up = loop_mul_p[12] & ((|loop_mul_p[11:0]) | loop_mul_p[13]);
+  wire signed [ERR_Q_W:0] loop_err_wide = {loop_err_quo[ERR_Q_W-1], loop_err_quo} +
+      {{ERR_Q_W{1'b0}}, loop_err_up};
+  wire signed [ERR_Q_W:0] loop_err_max = {{(ERR_Q_W - EW + 2) {1'b0}}, {(EW - 1) {1'b1}}};
+  wire loop_err_hi = (loop_err_wide > loop_err_max);
+  wire loop_err_lo = (loop_err_wide < -loop_err_max);
 
-  // loop terms
-  // verilator lint_off UNUSEDSIGNAL
-  // the terms fit 65 bits, see loop_term_q
-  wire signed [MUL_P+IF:0] loop_k1_term = loop_term(loop_mul_p, loop_k1[21:16]);
-  wire signed [MUL_P+IF:0] loop_k2_term = loop_term(loop_mul_p, loop_k2[21:16]);
-  // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL
-  // |cpll_freq * ratio| < 2^62, so the aid is below 2^30 words
-  wire signed [MUL_P+IF:0] loop_aid_term = shift_round(
-      {{(IF + 1) {loop_mul_p[MUL_P-1]}}, loop_mul_p}, RBX_RDLL_AID_FRAC
-  );
+  // Aid sum S = H + (L >> 20) from the products L and H of the low and high halves. The aid word is
+  // S 2^-12, and the low 20 bits of L only count in its rounding.
+  reg signed [23:0] loop_aid_part_q;
+  reg loop_aid_sticky_q;
+  reg [43:0] loop_aid_sum_q;
+  reg loop_aid_carry_q;
+  wire [22:0] loop_aid_sum_lo = {1'b0, loop_mul_bits[21:0]} + {1'b0, loop_aid_part_q[21:0]};
+  wire [21:0] loop_aid_sum_hi = loop_aid_sum_q[43:22] +
+      {{20{loop_aid_part_q[23]}}, loop_aid_part_q[23:22]} + {21'd0, loop_aid_carry_q};
+  wire [31:0] loop_aid_quo = loop_aid_en ? loop_aid_sum_q[43:12] : 32'd0;
+  wire loop_aid_up = loop_aid_en & loop_aid_sum_q[11] &
+      ((|loop_aid_sum_q[10:0]) | loop_aid_sticky_q | loop_aid_sum_q[12]);
 
-  // verilator lint_on UNUSEDSIGNAL
+  // nominal word plus aid
+  reg [41:0] loop_base_q;
+  reg loop_base_carry_q;
+  wire [22:0] loop_base_lo = {1'b0, loop_nominal[21:0]} + {1'b0, loop_aid_quo[21:0]} +
+      {22'd0, loop_aid_up};
+  wire [19:0] loop_base_hi = {2'b00, loop_nominal[39:22]} +
+      {{10{loop_aid_quo[31]}}, loop_aid_quo[31:22]} + {19'd0, loop_base_carry_q};
 
+  // Loop term K e = mantissa e 2^(24 - shift). The product is below 2^39 in magnitude, so it is
+  // placed 24 bits up and shifted right by the shift code, rounding half to even. The rounding
+  // increment is kept aside as the carry into the sum that takes the term.
+  reg [5:0] loop_shift_q;
+  wire signed [IW:0] loop_term_wide = {loop_mul_bits[40:0], {IF{1'b0}}};
+  wire signed [IW:0] loop_term_quo = loop_term_wide >>> loop_shift_q;
+  wire [IW:0] loop_term_cut = ~({(IW + 1) {1'b1}} << loop_shift_q);
+  wire loop_term_guard = |(loop_term_wide & loop_term_cut & ~(loop_term_cut >> 1));
+  wire loop_term_sticky = |(loop_term_wide & (loop_term_cut >> 1));
+  wire loop_term_up = loop_term_guard & (loop_term_sticky | loop_term_quo[0]);
+
+  reg signed [IW:0] loop_term_q;
+  reg loop_term_up_q;
   reg signed [IW-1:0] loop_prop_q;
+  reg loop_prop_up_q;
   reg signed [IW-1:0] loop_int_q;
-  reg signed [41:0] loop_aid_q;
+  wire loop_term_over = (loop_term_q[IW] != loop_term_q[IW-1]);
+
+  // I + K2 e at step 10 and I + p at step 11 on one adder, a carry select over three 22-bit blocks
+  localparam integer TW = IW + 2;
+  reg loop_add_prop_q;
+  wire [TW-1:0] loop_add_a = {{2{loop_int_q[IW-1]}}, loop_int_q};
+  wire [TW-1:0] loop_add_b = loop_add_prop_q ? {{2{loop_prop_q[IW-1]}}, loop_prop_q} :
+      {loop_term_q[IW], loop_term_q};
+  wire loop_add_cin = loop_add_prop_q ? loop_prop_up_q : loop_term_up_q;
+  wire [22:0] loop_add_low = {1'b0, loop_add_a[21:0]} + {1'b0, loop_add_b[21:0]} +
+      {22'd0, loop_add_cin};
+  wire [22:0] loop_add_mid = {1'b0, loop_add_a[43:22]} + {1'b0, loop_add_b[43:22]};
+  wire [22:0] loop_add_mid_up = {1'b0, loop_add_a[43:22]} + {1'b0, loop_add_b[43:22]} + 23'd1;
+  wire [21:0] loop_add_high = loop_add_a[65:44] + loop_add_b[65:44];
+  wire [21:0] loop_add_high_up = loop_add_a[65:44] + loop_add_b[65:44] + 22'd1;
+  wire [22:0] loop_add_mid_sel = loop_add_low[22] ? loop_add_mid_up : loop_add_mid;
+  wire [TW-1:0] loop_add_sum = {
+    loop_add_mid_sel[22] ? loop_add_high_up : loop_add_high,
+    loop_add_mid_sel[21:0],
+    loop_add_low[21:0]
+  };
+  wire loop_add_over = (loop_add_sum[TW-1:IW-1] != 3'b000) && (loop_add_sum[TW-1:IW-1] != 3'b111);
+
+  // F = nominal + aid + (I + p) 2^-24, rounded half to even and clamped to 0 and 2^40 - 1. The sum
+  // I + p is below 2^64 in magnitude.
+  reg [IW:0] loop_ctrl_sum_q;
+  wire loop_ctrl_up = loop_ctrl_sum_q[IF-1] & ((|loop_ctrl_sum_q[IF-2:0]) | loop_ctrl_sum_q[IF]);
+  reg [21:0] loop_freq_lo_q;
+  reg loop_freq_carry_q;
+  wire [22:0] loop_freq_lo = {1'b0, loop_base_q[21:0]} + {1'b0, loop_ctrl_sum_q[IF+21:IF]} +
+      {22'd0, loop_ctrl_up};
+  wire [20:0] loop_freq_hi = {loop_base_q[41], loop_base_q[41:22]} +
+      {{2{loop_ctrl_sum_q[IW]}}, loop_ctrl_sum_q[IW:IF+22]} + {20'd0, loop_freq_carry_q};
+
   reg [39:0] loop_freq_q;
   reg loop_update_q;
   reg loop_sat_q;
 
-  function automatic over_int(input signed [TW-1:0] value);
-    begin
-      over_int = (value > $signed({{(TW - IW) {1'b0}}, INT_MAX})) ||
-          (value < $signed({{(TW - IW) {1'b1}}, INT_MIN}));
-    end
-  endfunction
-
-  function automatic signed [IW-1:0] sat_int(input signed [TW-1:0] value);
-    begin
-      if (value > $signed({{(TW - IW) {1'b0}}, INT_MAX})) sat_int = INT_MAX;
-      else if (value < $signed({{(TW - IW) {1'b1}}, INT_MIN})) sat_int = INT_MIN;
-      else sat_int = value[IW-1:0];
-    end
-  endfunction
-
-  // Shifted terms, the integrator sum, the control sum, its rounding and the output word each get a
-  // clock of their own, because the variable shifts and the wide sums do not fit one clock together.
-  // The terms are below 2^63 (a 16-bit mantissa times an error below 2^23, times at most 2^24), and the
-  // output word is below 2^41.
-  reg signed [IW:0] loop_term_q;
-  reg signed [MUL_P+IF:0] loop_ctrl_sum_q;
-  reg signed [41:0] loop_ctrl_q;
-  wire signed [TW-1:0] loop_term_ext = {loop_term_q[IW], loop_term_q};
-  wire signed [TW-1:0] loop_int_sum = {{2{loop_int_q[IW-1]}}, loop_int_q} + loop_term_ext;
-  wire signed [MUL_P+IF:0] loop_ctrl_sum = {{(MUL_P + IF + 1 - IW) {loop_int_q[IW-1]}}, loop_int_q} +
-      {{(MUL_P + IF + 1 - IW) {loop_prop_q[IW-1]}}, loop_prop_q};
-  // verilator lint_off UNUSEDSIGNAL
-  // (I + p) 2^-24 fits 41 bits
-  wire signed [MUL_P+IF:0] loop_ctrl_word = shift_round(loop_ctrl_sum_q, IF);
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [MUL_P+IF:0] loop_freq_sum = {{(MUL_P + IF - 41) {loop_ctrl_q[41]}}, loop_ctrl_q} + {{(MUL_P + IF - 41) {loop_aid_q[41]}}, loop_aid_q} +
-      {{(MUL_P + IF - 40) {1'b0}}, loop_nominal};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_err_q    <= {EW{1'b0}};
-      loop_term_q   <= {(IW + 1) {1'b0}};
-      loop_ctrl_sum_q <= {(MUL_P + IF + 1) {1'b0}};
-      loop_ctrl_q   <= 42'd0;
-      loop_prop_q   <= {IW{1'b0}};
-      loop_int_q    <= {IW{1'b0}};
-      loop_aid_q    <= 42'd0;
-      loop_freq_q   <= 40'd0;
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
+      loop_err_q        <= {EW{1'b0}};
+      loop_aid_part_q   <= 24'd0;
+      loop_aid_sticky_q <= 1'b0;
+      loop_aid_sum_q    <= 44'd0;
+      loop_aid_carry_q  <= 1'b0;
+      loop_base_q       <= 42'd0;
+      loop_base_carry_q <= 1'b0;
+      loop_shift_q      <= 6'd0;
+      loop_term_q       <= {(IW + 1) {1'b0}};
+      loop_term_up_q    <= 1'b0;
+      loop_prop_q       <= {IW{1'b0}};
+      loop_prop_up_q    <= 1'b0;
+      loop_int_q        <= {IW{1'b0}};
+      loop_add_prop_q   <= 1'b0;
+      loop_ctrl_sum_q   <= {(IW + 1) {1'b0}};
+      loop_freq_lo_q    <= 22'd0;
+      loop_freq_carry_q <= 1'b0;
+      loop_freq_q       <= 40'd0;
+      loop_update_q     <= 1'b0;
+      loop_sat_q        <= 1'b0;
     end else if (!loop_en) begin
-      loop_err_q    <= {EW{1'b0}};
-      loop_term_q   <= {(IW + 1) {1'b0}};
-      loop_ctrl_q   <= 42'd0;
-      loop_prop_q   <= {IW{1'b0}};
-      loop_int_q    <= {IW{1'b0}};
-      loop_aid_q    <= 42'd0;
-      loop_freq_q   <= loop_nominal;
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
+      loop_err_q      <= {EW{1'b0}};
+      loop_aid_sum_q  <= 44'd0;
+      loop_base_q     <= 42'd0;
+      loop_term_q     <= {(IW + 1) {1'b0}};
+      loop_term_up_q  <= 1'b0;
+      loop_prop_q     <= {IW{1'b0}};
+      loop_prop_up_q  <= 1'b0;
+      loop_int_q      <= {IW{1'b0}};
+      loop_add_prop_q <= 1'b0;
+      loop_freq_q     <= loop_nominal;
+      loop_update_q   <= 1'b0;
+      loop_sat_q      <= 1'b0;
     end else begin
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
+      loop_update_q   <= 1'b0;
+      loop_sat_q      <= 1'b0;
+      loop_shift_q    <= (loop_step_q == 4'd7) ? loop_k1[21:16] : loop_k2[21:16];
+      loop_add_prop_q <= (loop_step_q == 4'd10);
       case (loop_step_q)
         4'd4: begin
           if (loop_err_hi) loop_err_q <= {1'b0, {(EW - 1) {1'b1}}};
@@ -381,36 +386,51 @@ module rbx_rdll_loop (
           else loop_err_q <= loop_err_wide[EW-1:0];
         end
         4'd5: begin
-          loop_aid_q <= loop_aid_en ? loop_aid_term[41:0] : 42'd0;
+          loop_aid_part_q   <= loop_mul_bits[43:20];
+          loop_aid_sticky_q <= |loop_mul_bits[19:0];
+        end
+        4'd6: begin
+          loop_aid_sum_q   <= {loop_mul_bits[43:22], loop_aid_sum_lo[21:0]};
+          loop_aid_carry_q <= loop_aid_sum_lo[22];
+        end
+        4'd7: begin
+          loop_aid_sum_q[43:22] <= loop_aid_sum_hi;
         end
         4'd8: begin
-          loop_term_q <= loop_k1_term[IW:0];
+          loop_base_q[21:0] <= loop_base_lo[21:0];
+          loop_base_carry_q <= loop_base_lo[22];
+          loop_term_q       <= loop_term_quo;
+          loop_term_up_q    <= loop_term_up;
         end
         4'd9: begin
-          loop_prop_q <= sat_int(loop_term_ext);
-          loop_sat_q  <= over_int(loop_term_ext);
-          loop_term_q <= loop_k2_term[IW:0];
+          loop_base_q[41:22] <= loop_base_hi;
+          loop_prop_q <= loop_term_over ? (loop_term_q[IW] ? INT_MIN : INT_MAX) : loop_term_q[IW-1:0];
+          loop_prop_up_q <= loop_term_up_q;
+          loop_sat_q <= loop_term_over;
+          loop_term_q <= loop_term_quo;
+          loop_term_up_q <= loop_term_up;
         end
         4'd10: begin
-          loop_int_q <= sat_int(loop_int_sum);
-          loop_sat_q <= over_int(loop_int_sum);
+          loop_int_q <= loop_add_over ? (loop_add_sum[TW-1] ? INT_MIN : INT_MAX) : loop_add_sum[IW-1:0];
+          loop_sat_q <= loop_add_over;
         end
         4'd11: begin
-          loop_ctrl_sum_q <= loop_ctrl_sum;
+          loop_ctrl_sum_q <= loop_add_sum[IW:0];
         end
         4'd12: begin
-          loop_ctrl_q <= loop_ctrl_word[41:0];
+          loop_freq_lo_q    <= loop_freq_lo[21:0];
+          loop_freq_carry_q <= loop_freq_lo[22];
         end
         4'd13: begin
           loop_update_q <= 1'b1;
-          if (loop_freq_sum < 0) begin
+          if (loop_freq_hi[20]) begin
             loop_freq_q <= 40'd0;
             loop_sat_q  <= 1'b1;
-          end else if (loop_freq_sum > $signed({{(MUL_P + IF - 39) {1'b0}}, {40{1'b1}}})) begin
+          end else if (|loop_freq_hi[19:18]) begin
             loop_freq_q <= {40{1'b1}};
             loop_sat_q  <= 1'b1;
           end else begin
-            loop_freq_q <= loop_freq_sum[39:0];
+            loop_freq_q <= {loop_freq_hi[17:0], loop_freq_lo_q};
           end
         end
         default: ;
