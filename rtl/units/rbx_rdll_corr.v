@@ -290,69 +290,93 @@ module rbx_rdll_corr (
     end
   endfunction
 
-  // Accumulators and dump, scaled a clock after the last product. The three taps come on different
-  // clocks, so they share one adder, a carry select on the upper half.
+  // Accumulators in two halves. The carry out of the low half is held and added into the high half
+  // with the tap's next product, so no clock carries a full-width sum. In the clock after a dump's
+  // last product the held carry is folded in and the sum moves to the raw register, and the dump is
+  // scaled a clock later.
   localparam integer LO_W = ACC_W / 2;
   localparam integer HI_W = ACC_W - LO_W;
-  reg signed [ACC_W-1:0] corr_acc_early;
-  reg signed [ACC_W-1:0] corr_acc_prompt;
-  reg signed [ACC_W-1:0] corr_acc_late;
-  reg signed [ACC_W-1:0] corr_raw_early;
-  reg signed [ACC_W-1:0] corr_raw_prompt;
-  reg signed [ACC_W-1:0] corr_raw_late;
+
+  wire signed [ACC_W-1:0] corr_prod_ext = {{(ACC_W - PROD_W) {corr_prod[PROD_W-1]}}, corr_prod};
+  reg [1:0] corr_flush_q;
   reg corr_raw_valid;
+  wire [3*ACC_W-1:0] corr_raw_all;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_flush_q   <= 2'd0;
+      corr_raw_valid <= 1'b0;
+    end else begin
+      corr_flush_q   <= (corr_en && corr_tag_last) ? corr_tag : 2'd0;
+      corr_raw_valid <= corr_en && (corr_flush_q == TAP_LATE);
+    end
+  end
+
+  genvar tap;
+  generate
+    for (tap = 1; tap <= 3; tap = tap + 1) begin : g_acc
+      localparam [1:0] TAP = tap;
+      reg [LO_W-1:0] corr_acc_lo;
+      reg [HI_W-1:0] corr_acc_hi;
+      reg corr_acc_carry;
+      reg [ACC_W-1:0] corr_raw;
+      wire [LO_W:0] corr_lo_sum = {1'b0, corr_acc_lo} + {1'b0, corr_prod_ext[LO_W-1:0]};
+      wire [HI_W-1:0] corr_hi_sum = corr_acc_hi + corr_prod_ext[ACC_W-1:LO_W] +
+          {{(HI_W - 1) {1'b0}}, corr_acc_carry};
+      wire [HI_W-1:0] corr_hi_final = corr_acc_hi + {{(HI_W - 1) {1'b0}}, corr_acc_carry};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          corr_acc_lo    <= {LO_W{1'b0}};
+          corr_acc_hi    <= {HI_W{1'b0}};
+          corr_acc_carry <= 1'b0;
+          corr_raw       <= {ACC_W{1'b0}};
+        end else if (!corr_en) begin
+          corr_acc_lo    <= {LO_W{1'b0}};
+          corr_acc_hi    <= {HI_W{1'b0}};
+          corr_acc_carry <= 1'b0;
+        end else if (corr_flush_q == TAP) begin
+          corr_raw       <= {corr_hi_final, corr_acc_lo};
+          corr_acc_lo    <= {LO_W{1'b0}};
+          corr_acc_hi    <= {HI_W{1'b0}};
+          corr_acc_carry <= 1'b0;
+        end else if (corr_tag == TAP) begin
+          corr_acc_lo    <= corr_lo_sum[LO_W-1:0];
+          corr_acc_hi    <= corr_hi_sum;
+          corr_acc_carry <= corr_lo_sum[LO_W];
+        end
+      end
+
+      assign corr_raw_all[(tap-1)*ACC_W+:ACC_W] = corr_raw;
+    end
+  endgenerate
+
+  wire signed [ACC_W-1:0] corr_raw_early = corr_raw_all[0+:ACC_W];
+  wire signed [ACC_W-1:0] corr_raw_prompt = corr_raw_all[ACC_W+:ACC_W];
+  wire signed [ACC_W-1:0] corr_raw_late = corr_raw_all[2*ACC_W+:ACC_W];
+  // The scale takes d from a register, one copy for each tap to keep the fan-out of the shift low.
+  // The active d changes at a dump boundary, after reset or while the DLL is off, so a copy one
+  // clock old is still the d of the dump in flight.
+  reg [3:0] corr_d_early_q;
+  reg [3:0] corr_d_prompt_q;
+  reg [3:0] corr_d_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_d_early_q  <= 4'd0;
+      corr_d_prompt_q <= 4'd0;
+      corr_d_late_q   <= 4'd0;
+    end else begin
+      corr_d_early_q  <= corr_d;
+      corr_d_prompt_q <= corr_d;
+      corr_d_late_q   <= corr_d;
+    end
+  end
+
   reg [DW-1:0] corr_dump_early;
   reg [DW-1:0] corr_dump_prompt;
   reg [DW-1:0] corr_dump_late;
   reg corr_dump_valid;
-  wire [ACC_W-1:0] corr_prod_ext = {{(ACC_W - PROD_W) {corr_prod[PROD_W-1]}}, corr_prod};
-  wire [ACC_W-1:0] corr_acc_tap = (corr_tag == TAP_EARLY) ? corr_acc_early :
-      (corr_tag == TAP_PROMPT) ? corr_acc_prompt : corr_acc_late;
-  wire [LO_W:0] corr_sum_low = {1'b0, corr_acc_tap[LO_W-1:0]} + {1'b0, corr_prod_ext[LO_W-1:0]};
-  wire [HI_W-1:0] corr_sum_high = corr_acc_tap[ACC_W-1:LO_W] + corr_prod_ext[ACC_W-1:LO_W];
-  wire [HI_W-1:0] corr_sum_high_up = corr_acc_tap[ACC_W-1:LO_W] + corr_prod_ext[ACC_W-1:LO_W] +
-      {{(HI_W - 1) {1'b0}}, 1'b1};
-  wire signed [ACC_W-1:0] corr_sum = {
-    corr_sum_low[LO_W] ? corr_sum_high_up : corr_sum_high, corr_sum_low[LO_W-1:0]
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_acc_early  <= {ACC_W{1'b0}};
-      corr_acc_prompt <= {ACC_W{1'b0}};
-      corr_acc_late   <= {ACC_W{1'b0}};
-      corr_raw_early  <= {ACC_W{1'b0}};
-      corr_raw_prompt <= {ACC_W{1'b0}};
-      corr_raw_late   <= {ACC_W{1'b0}};
-      corr_raw_valid  <= 1'b0;
-    end else begin
-      corr_raw_valid <= 1'b0;
-      if (!corr_en) begin
-        corr_acc_early  <= {ACC_W{1'b0}};
-        corr_acc_prompt <= {ACC_W{1'b0}};
-        corr_acc_late   <= {ACC_W{1'b0}};
-      end else begin
-        case (corr_tag)
-          TAP_EARLY: corr_acc_early <= corr_sum;
-          TAP_PROMPT: corr_acc_prompt <= corr_sum;
-          TAP_LATE: begin
-            if (corr_tag_last) begin
-              corr_raw_early  <= corr_acc_early;
-              corr_raw_prompt <= corr_acc_prompt;
-              corr_raw_late   <= corr_sum;
-              corr_raw_valid  <= 1'b1;
-              corr_acc_early  <= {ACC_W{1'b0}};
-              corr_acc_prompt <= {ACC_W{1'b0}};
-              corr_acc_late   <= {ACC_W{1'b0}};
-            end else begin
-              corr_acc_late <= corr_sum;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,9 +387,9 @@ module rbx_rdll_corr (
     end else begin
       corr_dump_valid <= corr_raw_valid & corr_en;
       if (corr_raw_valid) begin
-        corr_dump_early  <= dump_scale(corr_raw_early, corr_d);
-        corr_dump_prompt <= dump_scale(corr_raw_prompt, corr_d);
-        corr_dump_late   <= dump_scale(corr_raw_late, corr_d);
+        corr_dump_early  <= dump_scale(corr_raw_early, corr_d_early_q);
+        corr_dump_prompt <= dump_scale(corr_raw_prompt, corr_d_prompt_q);
+        corr_dump_late   <= dump_scale(corr_raw_late, corr_d_late_q);
       end
     end
   end
