@@ -84,17 +84,17 @@ After each dump the loop computes, in this order,
 with K = mantissa x 2^(24 - shift) in the integrator scale, that is mantissa x 2^-shift frequency
 word LSB per error LSB. The steps are spread over the clocks after the dump so that no clock holds
 more than one wide sum. The new A is ready three clocks after the dump, so e takes the sign of the
-previous A, and F is written 13 clocks after the dump, well before the next one (64 clocks at
+previous A, and F is written 14 clocks after the dump, well before the next one (64 clocks at
 d = 3). The integrator holds a frequency, so a coefficient commit changes nothing
 until the next error arrives. Code lock and the strong-prompt test compare abs(A) >> 8 with
 LOCK_THR.
 
 The table gives the clock after the dump at which each step is taken. A product is read three
 clocks after its operands go in. Sums wider than about 34 bits do not fit one clock, so they are
-split into halves. The integrator and control sums use a carry select within their clock, and the
-aid, FREQ + aid and F take two clocks with the carry held between them. The rounding increment of
-K1 e and K2 e goes in as the carry of the sum that takes the term, so every result is the same as
-with one wide sum.
+split into halves on two clocks with the carry held between them. F adds FREQ + aid and the upper
+parts of I and p as one carry-save sum, after the low 24 bits of I + p have given the carry into
+bit 24 and the rounding. The rounding increment of K1 e and K2 e goes in as the carry of the sum
+that takes the term, so every result is the same as with one wide sum.
 
 .. list-table::
    :header-rows: 1
@@ -132,14 +132,17 @@ with one wide sum.
      - p, K2 e, high half of FREQ + aid
    * - 10
      -
-     - I
+     - low half of I + K2 e
    * - 11
      -
-     - I + p
+     - high half of I + K2 e
    * - 12
      -
-     - low half of F
+     - I, low 24 bits of I + p
    * - 13
+     -
+     - low half of F
+   * - 14
      -
      - F, written with the update strobe
 
@@ -239,6 +242,11 @@ Accumulator widths
    * - chip count
      - 48 bits, wrapping
      - 1.6 years at 2 Mchip/s
+
+The E, P and L sums take each product in two 21-bit halves. The carry out of the low half is held
+and goes into the high half with the tap's next product, and the clock after the last product of a
+dump folds the held carry in. The dump is scaled in the clock after that, so E, P and L are ready
+two clocks after the last product of their dump.
 
 Measured tracking bias
 ----------------------

@@ -165,8 +165,8 @@ module rbx_rdll_loop (
 
   // Product schedule after each dump. An operand pair taken at step n gives its product at step
   // n + 3. The aid takes two products, one for each 20-bit half of cpll_freq. The sums that are too
-  // wide for one clock are split into halves, either on two steps with the carry held between them
-  // or on one step with a carry select.
+  // wide for one clock are split into halves on two steps, with the carry held between them, because
+  // synthesis folds a carry select back into one long carry chain.
   reg [3:0] loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -177,7 +177,7 @@ module rbx_rdll_loop (
     end else if (dump_valid) begin
       loop_step_q <= 4'd1;
     end else if (loop_step_q != 4'd0) begin
-      loop_step_q <= (loop_step_q == 4'd13) ? 4'd0 : loop_step_q + 4'd1;
+      loop_step_q <= (loop_step_q == 4'd14) ? 4'd0 : loop_step_q + 4'd1;
     end
   end
 
@@ -303,37 +303,42 @@ module rbx_rdll_loop (
   reg signed [IW-1:0] loop_int_q;
   wire loop_term_over = (loop_term_q[IW] != loop_term_q[IW-1]);
 
-  // I + K2 e at step 10 and I + p at step 11 on one adder, a carry select over three 22-bit blocks
+  // I + K2 e in two halves at steps 10 and 11, saturated at step 12
   localparam integer TW = IW + 2;
-  reg loop_add_prop_q;
-  wire [TW-1:0] loop_add_a = {{2{loop_int_q[IW-1]}}, loop_int_q};
-  wire [TW-1:0] loop_add_b = loop_add_prop_q ? {{2{loop_prop_q[IW-1]}}, loop_prop_q} :
-      {loop_term_q[IW], loop_term_q};
-  wire loop_add_cin = loop_add_prop_q ? loop_prop_up_q : loop_term_up_q;
-  wire [22:0] loop_add_low = {1'b0, loop_add_a[21:0]} + {1'b0, loop_add_b[21:0]} +
-      {22'd0, loop_add_cin};
-  wire [22:0] loop_add_mid = {1'b0, loop_add_a[43:22]} + {1'b0, loop_add_b[43:22]};
-  wire [22:0] loop_add_mid_up = {1'b0, loop_add_a[43:22]} + {1'b0, loop_add_b[43:22]} + 23'd1;
-  wire [21:0] loop_add_high = loop_add_a[65:44] + loop_add_b[65:44];
-  wire [21:0] loop_add_high_up = loop_add_a[65:44] + loop_add_b[65:44] + 22'd1;
-  wire [22:0] loop_add_mid_sel = loop_add_low[22] ? loop_add_mid_up : loop_add_mid;
-  wire [TW-1:0] loop_add_sum = {
-    loop_add_mid_sel[22] ? loop_add_high_up : loop_add_high,
-    loop_add_mid_sel[21:0],
-    loop_add_low[21:0]
-  };
-  wire loop_add_over = (loop_add_sum[TW-1:IW-1] != 3'b000) && (loop_add_sum[TW-1:IW-1] != 3'b111);
+  reg [TW-1:0] loop_int_sum_q;
+  reg loop_int_carry_q;
+  wire [32:0] loop_int_lo = {1'b0, loop_int_q[31:0]} + {1'b0, loop_term_q[31:0]} +
+      {32'd0, loop_term_up_q};
+  wire [TW-33:0] loop_int_hi = {{2{loop_int_q[IW-1]}}, loop_int_q[IW-1:32]} +
+      {loop_term_q[IW], loop_term_q[IW:32]} + {{(TW - 33) {1'b0}}, loop_int_carry_q};
+  wire loop_int_over = (loop_int_sum_q[TW-1:IW-1] != 3'b000) &&
+      (loop_int_sum_q[TW-1:IW-1] != 3'b111);
+  wire [IW-1:0] loop_int_next = loop_int_over ? (loop_int_sum_q[TW-1] ? INT_MIN : INT_MAX) :
+      loop_int_sum_q[IW-1:0];
 
-  // F = nominal + aid + (I + p) 2^-24, rounded half to even and clamped to 0 and 2^40 - 1. The sum
-  // I + p is below 2^64 in magnitude.
-  reg [IW:0] loop_ctrl_sum_q;
-  wire loop_ctrl_up = loop_ctrl_sum_q[IF-1] & ((|loop_ctrl_sum_q[IF-2:0]) | loop_ctrl_sum_q[IF]);
+  // F = nominal + aid + (I + p) 2^-24, rounded half to even and clamped to 0 and 2^40 - 1. The
+  // bits of I + p below 2^24 are summed at step 12, from the saturated I, and give the carry into
+  // bit 24 and the rounding. Steps 13 and 14 add the three upper parts as one carry-save sum.
+  wire [24:0] loop_ctrl_lo = {1'b0, loop_int_next[23:0]} + {1'b0, loop_prop_q[23:0]} +
+      {24'd0, loop_prop_up_q};
+  wire loop_ctrl_bit24 = loop_int_next[24] ^ loop_prop_q[24] ^ loop_ctrl_lo[24];
+  wire loop_ctrl_up = loop_ctrl_lo[23] & ((|loop_ctrl_lo[22:0]) | loop_ctrl_bit24);
+  reg loop_ctrl_carry_q;
+  reg loop_ctrl_up_q;
+  wire [42:0] loop_csa_a = {loop_base_q[41], loop_base_q};
+  wire [42:0] loop_csa_b = {{3{loop_int_q[IW-1]}}, loop_int_q[IW-1:IF]};
+  wire [42:0] loop_csa_c = {{3{loop_prop_q[IW-1]}}, loop_prop_q[IW-1:IF]};
+  wire [42:0] loop_csa_s = loop_csa_a ^ loop_csa_b ^ loop_csa_c;
+  wire [42:0] loop_csa_k = {
+    (loop_csa_a[41:0] & loop_csa_b[41:0]) | (loop_csa_a[41:0] & loop_csa_c[41:0]) |
+        (loop_csa_b[41:0] & loop_csa_c[41:0]),
+    loop_ctrl_carry_q
+  };
   reg [21:0] loop_freq_lo_q;
   reg loop_freq_carry_q;
-  wire [22:0] loop_freq_lo = {1'b0, loop_base_q[21:0]} + {1'b0, loop_ctrl_sum_q[IF+21:IF]} +
-      {22'd0, loop_ctrl_up};
-  wire [20:0] loop_freq_hi = {loop_base_q[41], loop_base_q[41:22]} +
-      {{2{loop_ctrl_sum_q[IW]}}, loop_ctrl_sum_q[IW:IF+22]} + {20'd0, loop_freq_carry_q};
+  wire [22:0] loop_freq_lo = {1'b0, loop_csa_s[21:0]} + {1'b0, loop_csa_k[21:0]} +
+      {22'd0, loop_ctrl_up_q};
+  wire [20:0] loop_freq_hi = loop_csa_s[42:22] + loop_csa_k[42:22] + {20'd0, loop_freq_carry_q};
 
   reg [39:0] loop_freq_q;
   reg loop_update_q;
@@ -354,31 +359,32 @@ module rbx_rdll_loop (
       loop_prop_q       <= {IW{1'b0}};
       loop_prop_up_q    <= 1'b0;
       loop_int_q        <= {IW{1'b0}};
-      loop_add_prop_q   <= 1'b0;
-      loop_ctrl_sum_q   <= {(IW + 1) {1'b0}};
+      loop_int_sum_q    <= {TW{1'b0}};
+      loop_int_carry_q  <= 1'b0;
+      loop_ctrl_carry_q <= 1'b0;
+      loop_ctrl_up_q    <= 1'b0;
       loop_freq_lo_q    <= 22'd0;
       loop_freq_carry_q <= 1'b0;
       loop_freq_q       <= 40'd0;
       loop_update_q     <= 1'b0;
       loop_sat_q        <= 1'b0;
     end else if (!loop_en) begin
-      loop_err_q      <= {EW{1'b0}};
-      loop_aid_sum_q  <= 44'd0;
-      loop_base_q     <= 42'd0;
-      loop_term_q     <= {(IW + 1) {1'b0}};
-      loop_term_up_q  <= 1'b0;
-      loop_prop_q     <= {IW{1'b0}};
-      loop_prop_up_q  <= 1'b0;
-      loop_int_q      <= {IW{1'b0}};
-      loop_add_prop_q <= 1'b0;
-      loop_freq_q     <= loop_nominal;
-      loop_update_q   <= 1'b0;
-      loop_sat_q      <= 1'b0;
+      loop_err_q     <= {EW{1'b0}};
+      loop_aid_sum_q <= 44'd0;
+      loop_base_q    <= 42'd0;
+      loop_term_q    <= {(IW + 1) {1'b0}};
+      loop_term_up_q <= 1'b0;
+      loop_prop_q    <= {IW{1'b0}};
+      loop_prop_up_q <= 1'b0;
+      loop_int_q     <= {IW{1'b0}};
+      loop_freq_q    <= loop_nominal;
+      loop_update_q  <= 1'b0;
+      loop_sat_q     <= 1'b0;
     end else begin
-      loop_update_q   <= 1'b0;
-      loop_sat_q      <= 1'b0;
-      loop_shift_q    <= (loop_step_q == 4'd7) ? loop_k1[21:16] : loop_k2[21:16];
-      loop_add_prop_q <= (loop_step_q == 4'd10);
+      loop_update_q <= 1'b0;
+      loop_sat_q    <= 1'b0;
+
+      loop_shift_q <= (loop_step_q == 4'd7) ? loop_k1[21:16] : loop_k2[21:16];
       case (loop_step_q)
         4'd4: begin
           if (loop_err_hi) loop_err_q <= {1'b0, {(EW - 1) {1'b1}}};
@@ -411,17 +417,23 @@ module rbx_rdll_loop (
           loop_term_up_q <= loop_term_up;
         end
         4'd10: begin
-          loop_int_q <= loop_add_over ? (loop_add_sum[TW-1] ? INT_MIN : INT_MAX) : loop_add_sum[IW-1:0];
-          loop_sat_q <= loop_add_over;
+          loop_int_sum_q[31:0] <= loop_int_lo[31:0];
+          loop_int_carry_q     <= loop_int_lo[32];
         end
         4'd11: begin
-          loop_ctrl_sum_q <= loop_add_sum[IW:0];
+          loop_int_sum_q[TW-1:32] <= loop_int_hi;
         end
         4'd12: begin
+          loop_int_q        <= loop_int_next;
+          loop_sat_q        <= loop_int_over;
+          loop_ctrl_carry_q <= loop_ctrl_lo[24];
+          loop_ctrl_up_q    <= loop_ctrl_up;
+        end
+        4'd13: begin
           loop_freq_lo_q    <= loop_freq_lo[21:0];
           loop_freq_carry_q <= loop_freq_lo[22];
         end
-        4'd13: begin
+        4'd14: begin
           loop_update_q <= 1'b1;
           if (loop_freq_hi[20]) begin
             loop_freq_q <= 40'd0;
