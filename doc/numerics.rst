@@ -723,7 +723,7 @@ replica to its Q sample are not stated, so the nominal delay in clocks cannot be
      - size
      - source
    * - DLL tracking point
-     - -0.18 to +0.16 ns
+     - -0.18 to +0.14 ns
      - rdll, measured without noise in nine cases (one carrier-aided)
    * - replica phase rounding
      - 2^-16 chip peak, zero mean (bias 2^-41 chip)

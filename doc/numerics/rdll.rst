@@ -254,7 +254,8 @@ Measured tracking bias
 The unit testbench tb_rdll_track feeds a code of three components (lengths 2, 7 and 11, majority
 vote) through a 2 MHz Blackman-windowed sinc filter, noise free, with the acquisition step standing
 in for racq. After the loop settles, the bias is the mean difference between the replica phase and
-the uplink code phase at the sample clocks, over whole code periods. The target is 0.5 ns.
+the uplink code phase at the sample clocks, over whole code periods. The target is 0.5 ns, and the
+figures below come from ``rdll_track`` in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -268,32 +269,32 @@ the uplink code phase at the sample clocks, over whole code periods. The target 
      - 1/4
      - 0.030
      - 6000 rad/s, 3
-     - -0.15
+     - -0.12
    * - 2 Mchip/s
      - 1/4
      - 0.093
      - 6000 rad/s, 3
-     - -0.13
+     - -0.10
    * - 2 Mchip/s
      - 1/4
      - 0.155
      - 6000 rad/s, 3
-     - 0.07
+     - 0.11
    * - 2 Mchip/s
      - 1/4
      - 0.218
      - 6000 rad/s, 3
-     - 0.10
+     - 0.14
    * - 2 Mchip/s
      - 1/2
      - -0.200
      - 6000 rad/s, 3
-     - 0.16
+     - 0.15
    * - 2 Mchip/s
      - 1/2
      - -0.075
      - 6000 rad/s, 3
-     - -0.10
+     - -0.11
    * - 1 Mchip/s
      - 1/4
      - 0.310
