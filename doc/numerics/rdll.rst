@@ -7,7 +7,7 @@ component generators step their phases at each chip end, and the replica chip is
 clock alone or the sign of the weighted sum of the components. Early, prompt and late correlators
 sum Q times the replica over a dump of 2^d samples. After each dump the early-minus-late difference
 is normalized by the prompt amplitude and drives a second-order loop, which writes the next code
-frequency word. The loop shares one pipelined 40 x 24 multiplier for all of its products.
+frequency word. The loop shares one pipelined 24 x 21 multiplier for all of its products.
 
 Units
 -----
@@ -84,10 +84,72 @@ After each dump the loop computes, in this order,
 with K = mantissa x 2^(24 - shift) in the integrator scale, that is mantissa x 2^-shift frequency
 word LSB per error LSB. The steps are spread over the clocks after the dump so that no clock holds
 more than one wide sum. The new A is ready three clocks after the dump, so e takes the sign of the
-previous A, and F is written 13 clocks after the dump, well before the next one (64 clocks at
+previous A, and F is written 14 clocks after the dump, well before the next one (64 clocks at
 d = 3). The integrator holds a frequency, so a coefficient commit changes nothing
 until the next error arrives. Code lock and the strong-prompt test compare abs(A) >> 8 with
 LOCK_THR.
+
+The table gives the clock after the dump at which each step is taken. A product is read three
+clocks after its operands go in. Sums wider than about 34 bits do not fit one clock, so they are
+split into halves on two clocks with the carry held between them. F adds FREQ + aid and the upper
+parts of I and p as one carry-save sum, after the low 24 bits of I + p have given the carry into
+bit 24 and the rounding. The rounding increment of K1 e and K2 e goes in as the carry of the sum
+that takes the term, so every result is the same as with one wide sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - clock
+     - multiplier operands
+     - result
+   * - 1
+     - E - L and R sign(A)
+     -
+   * - 2
+     - AID and cpll_freq bits 19 to 0
+     -
+   * - 3
+     - AID and cpll_freq bits 39 to 20
+     -
+   * - 4
+     -
+     - e
+   * - 5
+     - e and the K1 mantissa
+     - low aid product L kept
+   * - 6
+     - e and the K2 mantissa
+     - low half of H + (L >> 20)
+   * - 7
+     -
+     - high half of H + (L >> 20)
+   * - 8
+     -
+     - K1 e, low half of FREQ + aid
+   * - 9
+     -
+     - p, K2 e, high half of FREQ + aid
+   * - 10
+     -
+     - low half of I + K2 e
+   * - 11
+     -
+     - high half of I + K2 e
+   * - 12
+     -
+     - I, low 24 bits of I + p
+   * - 13
+     -
+     - low half of F
+   * - 14
+     -
+     - F, written with the update strobe
+
+The aid needs a 40 x 24 product, which is taken as two products of the 20-bit halves of
+cpll_freq, L from the low half and H from the high half. The aid word is (H + (L >> 20)) 2^-12,
+and the low 20 bits of L only count in its rounding. The high half of cpll_freq is held from the
+clock of the low product, so both halves come from one cpll_freq word.
 
 For a loop of natural frequency w_n and damping z, with the dump period T = 2^d x 125 ns and a
 discriminator slope K_d (normalized E - L per chip of delay),
@@ -181,13 +243,19 @@ Accumulator widths
      - 48 bits, wrapping
      - 1.6 years at 2 Mchip/s
 
+The E, P and L sums take each product in two 21-bit halves. The carry out of the low half is held
+and goes into the high half with the tap's next product, and the clock after the last product of a
+dump folds the held carry in. The dump is scaled in the clock after that, so E, P and L are ready
+two clocks after the last product of their dump.
+
 Measured tracking bias
 ----------------------
 
 The unit testbench tb_rdll_track feeds a code of three components (lengths 2, 7 and 11, majority
 vote) through a 2 MHz Blackman-windowed sinc filter, noise free, with the acquisition step standing
 in for racq. After the loop settles, the bias is the mean difference between the replica phase and
-the uplink code phase at the sample clocks, over whole code periods. The target is 0.5 ns.
+the uplink code phase at the sample clocks, over whole code periods. The target is 0.5 ns, and the
+figures below come from ``rdll_track`` in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -201,32 +269,32 @@ the uplink code phase at the sample clocks, over whole code periods. The target 
      - 1/4
      - 0.030
      - 6000 rad/s, 3
-     - -0.15
+     - -0.12
    * - 2 Mchip/s
      - 1/4
      - 0.093
      - 6000 rad/s, 3
-     - -0.13
+     - -0.10
    * - 2 Mchip/s
      - 1/4
      - 0.155
      - 6000 rad/s, 3
-     - 0.07
+     - 0.11
    * - 2 Mchip/s
      - 1/4
      - 0.218
      - 6000 rad/s, 3
-     - 0.10
+     - 0.14
    * - 2 Mchip/s
      - 1/2
      - -0.200
      - 6000 rad/s, 3
-     - 0.16
+     - 0.15
    * - 2 Mchip/s
      - 1/2
      - -0.075
      - 6000 rad/s, 3
-     - -0.10
+     - -0.11
    * - 1 Mchip/s
      - 1/4
      - 0.310
