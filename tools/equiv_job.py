@@ -1,0 +1,42 @@
+#!/usr/bin/env python3
+"""Write the eqcheck job for a netlist against its reference."""
+import sys
+
+
+def main():
+    if len(sys.argv) < 4:
+        sys.exit("usage: equiv_job.py WORKDIR TOP [STAGES] LIB...")
+    workdir, top = sys.argv[1], sys.argv[2]
+    rest = sys.argv[3:]
+    stages = None
+    if rest and not rest[0].endswith(".lib"):
+        stages = rest.pop(0)
+    libs = rest
+
+    def quoted(items):
+        return "[" + ", ".join("'%s'" % item for item in items) + "]"
+
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/netlist.v', 'in/ref.v.boxes']",
+        "verilog_design1_top: '%s'" % top,
+        "verilog_design2_top: '%s'" % top,
+        "liberty_files: %s" % quoted(libs),
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        "clock: ['clk']",
+        "report_json: 'report.json'",
+        "log_file: 'eqcheck.log'",
+        "budget_wall_s: 3600",
+        "threads: 2",
+    ]
+    if stages:
+        lines.append("hints: ['%s']" % stages)
+    with open(workdir + "/job.yaml", "w") as job:
+        job.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
