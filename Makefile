@@ -14,9 +14,11 @@ build_code.transp := 1
 build_code.cmdrx := 2
 
 include tools/flow.mk
+include tools/layout.mk
 
 export JOBS TEST_TIMEOUT
 
+.PHONY: pnr equiv gate-sim
 .PHONY: help ci check-tools lint elab test test-long coverage mutants formal mutants-draw mutants-equiv bench-cpll bench-tcd model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
@@ -35,6 +37,9 @@ help:
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
+	@echo "make pnr           place and route of one build, BUILD=$(BUILD) (pnr-regen, pnr-transp, pnr-cmdrx; outside CI)"
+	@echo "make equiv         equivalence of each build's netlist with its RTL (EQUIV_NETLIST=routed for the layout's; outside CI)"
+	@echo "make gate-sim      short top-level test of each build's netlist in the simulator (outside CI)"
 	@echo "make tool-versions versions of the tools"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
@@ -128,6 +133,75 @@ synth-%:
 	@rm -f $(RESULTS)/synth-$*.txt
 	@$(call check,synth-$*,synth $*,$(BUILD_DIR)/synth/$*.log,\
 	  $(call SYNTH_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(BUILD_DIR)/synth/$*,$*))
+
+# Layout. The netlist for the router and the equivalence check is synthesized again with the
+# inner stages kept, from the same constraints and kept units as make synth.
+BUILD ?= regen
+LAYOUT_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh rtl/common/*.v rtl/units/*.v) $(SYNTH_SDC) syn/rbx.sdc
+
+$(BUILD_DIR)/layout/%/synth/$(TOP).v: $(LAYOUT_SOURCES) tools/layout_synth.tcl
+	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@rm -f $(RESULTS)/layout-synth-$*.txt
+	@$(call check,layout-synth-$*,layout netlist $*,$(BUILD_DIR)/layout/$*/synth.log,\
+	  $(call LAYOUT_SYNTH_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(BUILD_DIR)/layout/$*/synth))
+
+layout-synth-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+	@true
+
+pnr: pnr-$(BUILD)
+
+pnr-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+	@rm -f $(RESULTS)/pnr-$*.txt
+	@start=$$(date +%s); \
+	$(call check,pnr-$*,layout $*,$(BUILD_DIR)/layout/$*/flow.log,\
+	  $(call PNR_CMD,$*,$<,$(BUILD_DIR)/layout/$*/flow)); status=$$?; \
+	echo "layout $*: $$(( ($$(date +%s) - start) / 60 )) min wall"; \
+	$(call check,pnr-$*,layout figures $*,$(BUILD_DIR)/layout/$*/summary.log,\
+	  $(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)) || status=1; \
+	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
+
+pnr-summary-%:
+	@$(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt); \
+	status=$$?; cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
+
+# Equivalence of the synthesized netlist (EQUIV_NETLIST=synth, with the synthesis stages as hints)
+# or of the routed one (EQUIV_NETLIST=routed) against the RTL of each build.
+EQUIV_NETLIST ?= synth
+equiv_netlist.synth = $(BUILD_DIR)/layout/$(1)/synth/$(TOP).v
+equiv_netlist.routed = $(BUILD_DIR)/layout/$(1)/flow/results/ihp-sg13g2/rbx_$(1)/base/6_final.v
+equiv_stages.synth = $(BUILD_DIR)/layout/$(1)/synth/stages
+
+equiv: $(addprefix equiv-,$(BUILDS))
+
+equiv-%:
+	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -f $(call equiv_netlist.$(EQUIV_NETLIST),$*) || \
+	  { echo "no $(EQUIV_NETLIST) netlist of $*: run make layout-synth-$* or pnr-$*"; exit 1; }
+	@rm -f $(RESULTS)/equiv-$*-$(EQUIV_NETLIST).txt
+	@start=$$(date +%s); \
+	$(call check,equiv-$*-$(EQUIV_NETLIST),equivalence $(EQUIV_NETLIST) $*,$(BUILD_DIR)/equiv/$*-$(EQUIV_NETLIST).log,\
+	  $(call EQUIV_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(call equiv_netlist.$(EQUIV_NETLIST),$*),\
+	  $(call equiv_stages.$(EQUIV_NETLIST),$*),$(BUILD_DIR)/equiv/$*-$(EQUIV_NETLIST))); status=$$?; \
+	echo "equivalence $(EQUIV_NETLIST) $*: $$(( $$(date +%s) - start )) s wall"; exit $$status
+
+# Gate-level test of each build's synthesized netlist, with the simulation models of the SRAM macros.
+GATE_TEST.regen = gate_lock
+GATE_TEST.transp = gate_lock
+GATE_TEST.cmdrx = gate_tc
+GATE_ARGS ?=
+
+gate-sim: $(addprefix gate-sim-,$(BUILDS))
+
+gate-sim-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+	@rm -f $(RESULTS)/gate-sim-$*.txt
+	@mkdir -p $(BUILD_DIR)/gate/$*
+	@sed -e 's/^module rbx_/module gate_rbx_/' -e 's/^  rbx_\([a-z_]* \)/  gate_rbx_\1/' $< > $(BUILD_DIR)/gate/$*/netlist.v
+	@sed 's/^module $(TOP) /module $(TOP)_rtl /' rtl/$(TOP).v > $(BUILD_DIR)/gate/$*/$(TOP)_rtl.v
+	@start=$$(date +%s); \
+	$(call check,gate-sim-$*,gate-level $* $(GATE_TEST.$*),$(BUILD_DIR)/gate/$*/sim.log,\
+	  $(call GATE_SIM_CMD,dv/gate/top_$*_gate_files.f,tb_top,1,+TEST=$(GATE_TEST.$*) $(GATE_ARGS),\
+	  $(BUILD_DIR)/gate/$*/cache,$(BUILD_DIR)/gate/$*/$(TOP)_rtl.v $(BUILD_DIR)/gate/$*/netlist.v) && grep -q 'TEST PASSED' $(BUILD_DIR)/gate/$*/sim.log); \
+	status=$$?; echo "gate-level $*: $$(( ($$(date +%s) - start) / 60 )) min wall"; exit $$status
 
 model-check:
 	@rm -f $(RESULTS)/model.txt

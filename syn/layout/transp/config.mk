@@ -1,0 +1,11 @@
+# Transparent build (BUILD = 1)
+LAYOUT_BUILD = transp
+export DESIGN_NICKNAME = rbx_transp
+
+# acquisition banks and power (1024 x 32)
+LAYOUT_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
