@@ -1,0 +1,40 @@
+// Control outputs of a netlist must be known once both resets are released
+module rbx_gate_known_chk #(
+    parameter int SETTLE = 8
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       presetn,
+    input logic       pready,
+    input logic       pslverr,
+    input logic       irq,
+    input logic       tc_tvalid,
+    input logic       tc_bit,
+    input logic       tc_clk,
+    input logic       tc_lock,
+    input logic       tm_clk,
+    input logic [7:0] agc_gain
+);
+
+  // The reset synchronizers need a few clocks before the outputs can settle.
+  int unsigned released = 0;
+  int unsigned fail_count = 0;
+  longint unsigned check_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || presetn !== 1'b1) begin
+      released <= 0;
+    end else if (released < SETTLE) begin
+      released <= released + 1;
+    end else begin
+      check_count <= check_count + 1;
+      if ($isunknown({pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain})) begin
+        fail_count <= fail_count + 1;
+        if (fail_count < 4)
+          $error("unknown control output at %t: pready %b pslverr %b irq %b tc_tvalid %b tc_bit %b tc_clk %b tc_lock %b tm_clk %b agc_gain %b",
+               $time, pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain);
+      end
+    end
+  end
+
+endmodule
