@@ -17,6 +17,14 @@ PNR_CMD = rm -rf $(3) && mkdir -p $(3) && \
     DESIGN_CONFIG=$(abspath syn/layout/$(1)/config.mk) LAYOUT_NETLIST=$(abspath $(2)) \
     OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) finish
 
+# The same flow from its last finished stage, after a hook or a report was changed. Without the -o
+# the flow's make would take the netlist step, and so every stage, as out of date.
+PNR_RESUME_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath syn/layout/$(1)/config.mk) LAYOUT_NETLIST=$(abspath $(2)) \
+    OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(3)) \
+    -o $(abspath $(3))/results/ihp-sg13g2/rbx_$(1)/base/1_2_yosys.v \
+    -o $(abspath $(3))/results/ihp-sg13g2/rbx_$(1)/base/1_2_yosys.sdc finish
+
 # figures of a finished layout: $(1) flow work folder, $(2) build name, $(3) summary file
 PNR_SUMMARY_CMD = python3 tools/layout_summary.py $(1) $(2) $(3)
 
