@@ -160,6 +160,13 @@ pnr-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	  $(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)) || status=1; \
 	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
 
+pnr-resume-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+	@$(call check,pnr-$*,layout $* resumed,$(BUILD_DIR)/layout/$*/resume.log,\
+	  $(call PNR_RESUME_CMD,$*,$<,$(BUILD_DIR)/layout/$*/flow)); status=$$?; \
+	$(call check,pnr-$*,layout figures $*,$(BUILD_DIR)/layout/$*/summary.log,\
+	  $(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)) || status=1; \
+	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
+
 pnr-summary-%:
 	@$(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt); \
 	status=$$?; cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status

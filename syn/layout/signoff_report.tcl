@@ -1,40 +1,39 @@
 # Figures of the routed block for the report reader, one section each
+#
+# The flow sources hooks inside a procedure, so the names shared with the procedures below are global.
 
-set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
-set signoff_fh [open $signoff_file w]
-close $signoff_fh
+set ::signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+close [open $::signoff_file w]
 
 proc signoff_section {name} {
-  global signoff_file
-  set fh [open $signoff_file a]
+  set fh [open $::signoff_file a]
   puts $fh "=== $name"
   close $fh
 }
 
 proc signoff_line {text} {
-  global signoff_file
-  set fh [open $signoff_file a]
+  set fh [open $::signoff_file a]
   puts $fh $text
   close $fh
 }
 
 # setup at the slow corner, hold at the fast corner
 signoff_section "setup worst slow"
-report_checks -path_delay max -scenes slow -format end -group_path_count 1 -digits 3 -no_line_splits >> $signoff_file
+report_checks -path_delay max -scenes slow -format end -group_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
 signoff_section "setup failing slow"
 report_checks -path_delay max -scenes slow -format end -slack_max 0 -group_path_count 100000 \
-  -endpoint_path_count 1 -digits 3 -no_line_splits >> $signoff_file
+  -endpoint_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
 signoff_section "hold worst fast"
-report_checks -path_delay min -scenes fast -format end -group_path_count 1 -digits 3 -no_line_splits >> $signoff_file
+report_checks -path_delay min -scenes fast -format end -group_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
 signoff_section "hold failing fast"
 report_checks -path_delay min -scenes fast -format end -slack_max 0 -group_path_count 100000 \
-  -endpoint_path_count 1 -digits 3 -no_line_splits >> $signoff_file
+  -endpoint_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
 
 # asynchronous pins
 signoff_section "recovery removal"
-report_check_types -recovery -removal -format end -digits 3 -no_line_splits >> $signoff_file
+report_check_types -recovery -removal -format end -digits 3 -no_line_splits >> $::signoff_file
 signoff_section "recovery removal failing"
-report_check_types -recovery -removal -violators -format end -digits 3 -no_line_splits >> $signoff_file
+report_check_types -recovery -removal -violators -format end -digits 3 -no_line_splits >> $::signoff_file
 
 # floorplan and cells
 set block [ord::get_db_block]
@@ -46,7 +45,7 @@ signoff_line [format "die %.2f %.2f" \
   [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 signoff_line [format "core %.2f %.2f" \
   [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
-report_design_area >> $signoff_file
+report_design_area >> $::signoff_file
 
 set cells 0
 set macros 0
@@ -71,5 +70,5 @@ signoff_line "violations [check_antennas]"
 
 foreach corner {slow fast} {
   signoff_section "power $corner"
-  report_power -scene $corner >> $signoff_file
+  report_power -scene $corner >> $::signoff_file
 }
