@@ -25,6 +25,11 @@ PNR_RESUME_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(3) -f $(FL
     -o $(abspath $(3))/results/ihp-sg13g2/rbx_$(1)/base/1_2_yosys.v \
     -o $(abspath $(3))/results/ihp-sg13g2/rbx_$(1)/base/1_2_yosys.sdc finish
 
+# the final report step alone, with its hook, on a finished layout
+PNR_REPORT_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath syn/layout/$(1)/config.mk) LAYOUT_NETLIST=$(abspath $(2)) \
+    OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(3)) do-6_report
+
 # figures of a finished layout: $(1) flow work folder, $(2) build name, $(3) summary file
 PNR_SUMMARY_CMD = python3 tools/layout_summary.py $(1) $(2) $(3)
 
