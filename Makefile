@@ -148,6 +148,9 @@ $(BUILD_DIR)/layout/%/synth/$(TOP).v: $(LAYOUT_SOURCES) tools/layout_synth.tcl
 layout-synth-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	@true
 
+# the netlist is a product of its own, never an intermediate file to be removed
+.PRECIOUS: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+
 pnr: pnr-$(BUILD)
 
 pnr-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
@@ -163,6 +166,13 @@ pnr-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 pnr-resume-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	@$(call check,pnr-$*,layout $* resumed,$(BUILD_DIR)/layout/$*/resume.log,\
 	  $(call PNR_RESUME_CMD,$*,$<,$(BUILD_DIR)/layout/$*/flow)); status=$$?; \
+	$(call check,pnr-$*,layout figures $*,$(BUILD_DIR)/layout/$*/summary.log,\
+	  $(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)) || status=1; \
+	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
+
+pnr-report-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
+	@$(call check,pnr-$*,layout report $*,$(BUILD_DIR)/layout/$*/report.log,\
+	  $(call PNR_REPORT_CMD,$*,$<,$(BUILD_DIR)/layout/$*/flow)); status=$$?; \
 	$(call check,pnr-$*,layout figures $*,$(BUILD_DIR)/layout/$*/summary.log,\
 	  $(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)) || status=1; \
 	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
