@@ -143,7 +143,7 @@ def main():
             if match:
                 sizes[match.group(1)] = (float(match.group(2)), float(match.group(3)))
                 continue
-            match = re.match(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", line)
+            match = re.match(r"^cell_area ([\d.]+) utilization ([\d.]+)$", line)
             if match:
                 utilization = (float(match.group(1)), float(match.group(2)))
                 continue
@@ -154,11 +154,11 @@ def main():
 
         counts = {}
         for line in section(found, "instances", path):
-            match = re.match(r"^(cells|macros|physical) (\d+)$", line)
+            match = re.match(r"^(cells|macros|fill) (\d+)$", line)
             if not match:
                 raise ReportError("%s instances: line not understood: %s" % (path, line))
             counts[match.group(1)] = int(match.group(2))
-        if set(counts) != {"cells", "macros", "physical"}:
+        if set(counts) != {"cells", "macros", "fill"}:
             raise ReportError("%s: instance section incomplete" % path)
 
         antenna = None
@@ -198,17 +198,18 @@ def main():
     row("antenna violations", "%d" % antenna, "0", antenna == 0)
     rows.append(("die (um)", "%.1f x %.1f" % sizes["die"], "", ""))
     rows.append(("core (um)", "%.1f x %.1f" % sizes["core"], "", ""))
-    rows.append(("cell area (um2)", "%.0f" % utilization[0], "", ""))
-    rows.append(("utilization (%)", "%.0f" % utilization[1], "", ""))
-    rows.append(("cells, macros, fill and taps", "%d, %d, %d" % (
-        counts["cells"], counts["macros"], counts["physical"]), "", ""))
+    rows.append(("cell and macro area (um2)", "%.0f" % utilization[0], "", ""))
+    rows.append(("utilization of the core (%)", "%.1f" % utilization[1], "", ""))
+    rows.append(("cells (with taps and buffers)", "%d" % counts["cells"], "", ""))
+    rows.append(("macros", "%d" % counts["macros"], "", ""))
+    rows.append(("fill cells", "%d" % counts["fill"], "", ""))
     rows.append(("power, slow corner (mW)", "%.1f" % (power["slow"] * 1e3), "", ""))
     rows.append(("power, fast corner (mW)", "%.1f" % (power["fast"] * 1e3), "", ""))
 
     lines = ["Layout of build %s at %.3f ns (make pnr-%s)" % (build, PERIOD_NS, build), ""]
     width = max(len(name) for name, _, _, _ in rows)
     for name, value, target, verdict in rows:
-        lines.append("%-*s  %14s  %6s  %s" % (width, name, value, target, verdict).rstrip())
+        lines.append(("%-*s  %14s  %6s  %s" % (width, name, value, target, verdict)).rstrip())
     if failing:
         lines.append("")
         lines.append("Failing endpoints by unit:")
