@@ -178,8 +178,7 @@ pnr-report-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
 
 pnr-summary-%:
-	@$(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt); \
-	status=$$?; cat $(BUILD_DIR)/layout/$*/summary.txt 2>/dev/null; exit $$status
+	@$(call PNR_SUMMARY_CMD,$(BUILD_DIR)/layout/$*/flow,$*,$(BUILD_DIR)/layout/$*/summary.txt)
 
 # Equivalence of the synthesized netlist (EQUIV_NETLIST=synth, with the synthesis stages as hints)
 # or of the routed one (EQUIV_NETLIST=routed) against the RTL of each build.

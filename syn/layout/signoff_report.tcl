@@ -36,34 +36,43 @@ signoff_section "recovery removal failing"
 report_check_types -recovery -removal -violators -format end -digits 3 -no_line_splits >> $::signoff_file
 
 # floorplan and cells
+# Cell area and utilization are summed here rather than taken from report_design_area, whose
+# redirected output does not mix with the lines appended above.
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
 set core [$block getCoreArea]
-set dbu [$block getDbUnitsPerMicron]
+
+set cells 0
+set macros 0
+set physical 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+    set cell_area [expr {$cell_area + $area}]
+  } elseif {[regexp {fill|decap} [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
 signoff_section "area"
 signoff_line [format "die %.2f %.2f" \
   [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 signoff_line [format "core %.2f %.2f" \
   [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
-report_design_area >> $::signoff_file
+signoff_line [format "cell_area %.0f utilization %.1f" $cell_area [expr {100.0 * $cell_area / $core_area}]]
 
-set cells 0
-set macros 0
-set physical 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master getType] eq "BLOCK"} {
-    incr macros
-  } elseif {[regexp {fill|decap|tap|antenna} [$master getName]]} {
-    incr physical
-  } else {
-    incr cells
-  }
-}
 signoff_section "instances"
 signoff_line "cells $cells"
 signoff_line "macros $macros"
-signoff_line "physical $physical"
+signoff_line "fill $physical"
 
 signoff_section "antenna"
 signoff_line "violations [check_antennas]"
