@@ -195,3 +195,62 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
 
 The proofs treat the asynchronous resets as synchronous, so a reset that lands between clock edges is covered by the
 simulations (``reset_commit_race``, ``review_reset_assert``) and not by the proofs.
+
+Netlist checks
+--------------
+
+Three targets outside CI check the gate-level netlists of the three builds. Each build is synthesized once more for
+them (``make layout-synth-BUILD``), with the constraints and kept units of ``make synth``, and that netlist is the one
+that is laid out, proved against the RTL and simulated. Every figure below names the make target that gave it, and the
+wall times were taken on the shared eight-core machine at a load average between 65 and 80.
+
+``make equiv-BUILD`` proves the synthesized netlist of a build equal to its RTL, with the SRAM macros compared at their
+pins and the synthesis stages as hints. The claim is that every start state of the netlist behaves as some start state of
+the RTL (registers need not pair one to one), with one clock, so glitches and clock-domain crossings are not covered. Only
+a proof passes; an undecided or unmatched point, a time-out of the one-hour budget or any other end fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Build
+     - Netlist
+     - Result (``make equiv-BUILD``)
+   * - regenerative
+     - ``build/layout/regen/synth/rbx_top.v``, 229,240 cells, 29,484 registers
+     - equivalent: 70 output and 630 macro pin points; 49 minutes, 4.7 GB
+   * - transparent
+     - ``build/layout/transp/synth/rbx_top.v``, 196,192 cells, 25,087 registers
+     - equivalent: 70 output and 474 macro pin points; 30 minutes, 4.1 GB
+
+The routed netlists (``EQUIV_NETLIST=routed``) have not been checked.
+
+The gate-level wrapper ``dv/gate/rbx_top_gate.sv`` takes the place of ``rbx_top`` under the top-level testbench. Its
+ports come from the netlist, whose modules are renamed ``gate_rbx_*``. A copy of the RTL runs beside it on the same
+inputs, and at every falling clock edge from eight clocks after both resets every output bit that the RTL drives to a
+known value must equal the netlist's. The internal nets that the tests read and the checkers that
+``dv/chk/rbx_top_bind.sv`` binds in an RTL run are taken from the RTL copy, which the output comparison ties to the
+netlist. ``rbx_gate_known_chk`` requires the control outputs (``pready``, ``pslverr``, ``irq``, the ``tc_*`` outputs,
+``tm_clk`` and ``agc_gain``) of the netlist to be known from eight clocks after both resets. The simulator runs in four
+states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM models. The two short tests sit in
+``dv/gate/rbx_gate_tests.sv``, which is bound into ``tb_top`` and uses its tasks and verdict:
+
+* ``gate_lock`` (transponder builds) locks the carrier loop on an unmodulated uplink at rest, checks the lock flag
+  through the APB, and after 64,000 clocks in lock compares the downlink phase with 880/749 times the uplink phase for
+  64,000 clocks (peak-to-peak under 0.01 cycle), with the exact turnaround checker running.
+* ``gate_tc`` (command receiver) locks the carrier and the telecommand demodulator at 32 kbit/s on a 64 kHz subcarrier
+  and checks 64 bits on the serial and stream outputs against the sent bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 40 30
+
+   * - Build
+     - Test
+     - Netlist
+     - Result (``make gate-sim-BUILD``)
+   * - regenerative
+     - ``gate_lock``
+     - ``build/layout/regen/synth/rbx_top.v`` (229,240 cells)
+     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 16
+       minutes
