@@ -254,3 +254,16 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
      - ``build/layout/regen/synth/rbx_top.v`` (229,240 cells)
      - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 16
        minutes
+   * - transparent
+     - ``gate_lock``
+     - ``build/layout/transp/synth/rbx_top.v`` (196,192 cells)
+     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 19
+       minutes
+   * - command receiver
+     - ``gate_tc``
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (156,959 cells, the flat form of the synthesized netlist)
+     - passed: carrier lock after 262,152 clocks, bit lock 121,904 clocks later, 64 bits checked, 513,163 clocks
+       compared with no mismatch; 17 minutes
+
+The gate-level tests run the netlist that was synthesized for the layout, not the routed one. The netlist's internal
+nets are not observed: the checkers and the internal readings of the tests see the RTL copy.
