@@ -14,9 +14,10 @@ Features not built yet
 
    * - Item
      - Reason
-   * - Place and route, equivalence of the routed netlist, gate-level test
-     - Not written yet. ``make synth`` synthesizes and times each build, but no build has been placed and routed, no
-       netlist has been proved equal to its RTL, and no netlist has been simulated.
+   * - Equivalence and simulation of the routed netlists
+     - ``make equiv-BUILD EQUIV_NETLIST=routed`` is written but has not been run, and the gate-level tests run the
+       synthesized netlists only. The routed netlists (``6_final.v``) therefore carry the router's repairs, hold buffers
+       and clock trees unchecked by either.
 
 Failing tests
 -------------
@@ -80,6 +81,11 @@ Targets
      - The synthesis tool's layout estimate meets in the regenerative build with +0.034 ns, which rests on its estimate of
        the wires. With ideal clocks and wire loads by fan-out before repair, 1,643 endpoints fail by up to 3.83 ns (worst in
        rbx_tcd's Costas amplitude filter, rbx_ddc's DC removal and rbx_agc's loop). Only place and route can settle it.
+   * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
+     - Met in the regenerative and transparent builds (``make pnr-regen``, ``make pnr-transp``): worst setup slack
+       +0.186 ns and +0.260 ns at the slow corner, worst hold slack +0.150 ns and +0.128 ns at the fast corner, no DRC
+       or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck and LVS of the
+       kit have not been run on the GDS.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
@@ -157,3 +163,17 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
+   * - layout
+     - The floorplan is a square at 45% core utilization, and the whole die (8.7 mm2 in the regenerative build) is far
+       larger than the cells need, because hold repair at the 0.2 ns margin and the macro halos were sized for safety,
+       not area. Hold repair adds about 40,000 buffers per build. The power figures are the flow's vectorless estimate.
+       In the regenerative build the power grid left 46 places without a via from the Metal1 rails to one TopMetal1
+       stripe (PDN-0110, one column beside a macro), and the static IR drop is 0.35%.
+   * - equivalence check
+     - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
+       so glitches and crossings are not judged. It covers the synthesized netlist, not the routed one.
+   * - gate-level tests
+     - The netlist runs without delays (``-nospecify``). The tests read internal nets and run the bound checkers on the
+       RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. The
+       command receiver's netlist is the flat form written by the same synthesis run, because make removed the
+       hierarchical file of that run as an intermediate file (the rule keeps it now).
