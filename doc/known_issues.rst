@@ -164,9 +164,9 @@ Weaknesses
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
    * - layout
-     - The floorplan is a square at 45% core utilization, and the whole die (8.7 mm2 in the regenerative build) is far
-       larger than the cells need, because hold repair at the 0.2 ns margin and the macro halos were sized for safety,
-       not area. Hold repair adds about 40,000 buffers per build. The power figures are the flow's vectorless estimate.
+     - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
+       A denser floorplan has not been tried, so the die (8.7 mm2 in the regenerative build) is larger than the cells
+       need. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's vectorless estimate.
        In the regenerative build the power grid left 46 places without a via from the Metal1 rails to one TopMetal1
        stripe (PDN-0110, one column beside a macro), and the static IR drop is 0.35%.
    * - equivalence check
