@@ -37,6 +37,7 @@ help:
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
+	@echo "make layout-synth-BUILD netlist of one build for layout, equivalence and gate level (outside CI)"
 	@echo "make pnr           place and route of one build, BUILD=$(BUILD) (pnr-regen, pnr-transp, pnr-cmdrx; outside CI)"
 	@echo "make equiv         equivalence of each build's netlist with its RTL (EQUIV_NETLIST=routed for the layout's; outside CI)"
 	@echo "make gate-sim      short top-level test of each build's netlist in the simulator (outside CI)"
