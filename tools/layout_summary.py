@@ -82,7 +82,13 @@ def worst(result, check, group, where):
 
 
 def unit_of(endpoint):
-    return endpoint.split("/")[0] if "/" in endpoint else "(top)"
+    """First instance of the path: a hierarchical netlist joins it with slashes, a flat one with dots."""
+    if "/" not in endpoint:
+        return "(top)"
+    instance = endpoint.rsplit("/", 1)[0]
+    if "/" in instance:
+        return instance.split("/")[0]
+    return instance.split(".")[0] if "." in instance else "(top)"
 
 
 def power_total(lines, where):
