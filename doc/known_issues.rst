@@ -82,10 +82,10 @@ Targets
        the wires. With ideal clocks and wire loads by fan-out before repair, 1,643 endpoints fail by up to 3.83 ns (worst in
        rbx_tcd's Costas amplitude filter, rbx_ddc's DC removal and rbx_agc's loop). Only place and route can settle it.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in the regenerative and transparent builds (``make pnr-regen``, ``make pnr-transp``): worst setup slack
-       +0.186 ns and +0.260 ns at the slow corner, worst hold slack +0.150 ns and +0.128 ns at the fast corner, no DRC
-       or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck and LVS of the
-       kit have not been run on the GDS.
+     - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.186 ns,
+       +0.260 ns and +0.403 ns at the slow corner, worst hold slack +0.150 ns, +0.128 ns and +0.136 ns at the fast
+       corner, no DRC or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck
+       and LVS of the kit have not been run on the GDS.
 
 Tests that do not run in both engines in CI
 -------------------------------------------

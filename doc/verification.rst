@@ -222,6 +222,9 @@ a proof passes; an undecided or unmatched point, a time-out of the one-hour budg
    * - transparent
      - ``build/layout/transp/synth/rbx_top.v``, 196,192 cells, 25,087 registers
      - equivalent: 70 output and 474 macro pin points; 30 minutes, 4.1 GB
+   * - command receiver
+     - ``build/layout/cmdrx/synth/rbx_top.v``, 156,959 cells, 19,611 registers (the flat form)
+     - equivalent: 70 output and 474 macro pin points; 23 minutes, 3.4 GB
 
 The routed netlists (``EQUIV_NETLIST=routed``) have not been checked.
 
