@@ -37,12 +37,12 @@ PNR_SUMMARY_CMD = python3 tools/layout_summary.py $(1) $(2) $(3)
 # $(4) netlist, $(5) stages folder or empty, $(6) work folder.
 # eqcheck refuses inputs in its own folder, so they go one folder below it.
 EQUIV_CMD = rm -rf $(6) && mkdir -p $(6)/in && cp $(4) $(6)/in/netlist.v && \
-  $(if $(5),cp -r $(5) $(6)/in/stages &&) \
+  $(if $(strip $(5)),cp -r $(strip $(5)) $(6)/in/stages &&) \
   gatesyn ref --top $(2) --lib $(CELL_LIB_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(foreach m,$(ELAB_BLACKBOX),--lib $(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib --blackbox $(m)) \
     --findings $(6)/in/findings.txt -o $(6)/in/ref.v \
     -I rtl/include -G BUILD=$(3) -f rtl/rbx_ram_models.f -f $(1) && \
-  python3 tools/equiv_job.py $(6) $(2) $(if $(5),in/stages) \
+  python3 tools/equiv_job.py $(6) $(2) $(if $(strip $(5)),in/stages) \
     $(CELL_LIB_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(foreach m,$(ELAB_BLACKBOX),$(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib) && \
   cd $(6) && eqcheck --config job.yaml
