@@ -16,6 +16,10 @@ module rbx_gate_known_chk #(
     input logic [7:0] agc_gain
 );
 
+  wire [15:0] controls = {
+    pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain
+  };
+
   // The reset synchronizers need a few clocks before the outputs can settle.
   int unsigned released = 0;
   int unsigned fail_count = 0;
@@ -28,11 +32,10 @@ module rbx_gate_known_chk #(
       released <= released + 1;
     end else begin
       check_count <= check_count + 1;
-      if ($isunknown({pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain})) begin
+      if ($isunknown(controls)) begin
         fail_count <= fail_count + 1;
-        if (fail_count < 4)
-          $error("unknown control output at %t: pready %b pslverr %b irq %b tc_tvalid %b tc_bit %b tc_clk %b tc_lock %b tm_clk %b agc_gain %b",
-               $time, pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain);
+        // pready pslverr irq tc_tvalid tc_bit tc_clk tc_lock tm_clk agc_gain[7:0]
+        if (fail_count < 4) $error("unknown control output: %b", controls);
       end
     end
   end

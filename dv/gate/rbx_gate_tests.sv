@@ -15,9 +15,19 @@ module rbx_gate_tests;
   longint unsigned gate_span = 64_000;
 
   task automatic outputs_known(input string when);
-    tb_top.check(!$isunknown({tb_top.pready, tb_top.pslverr, tb_top.irq, tb_top.tc_tvalid,
-                              tb_top.tc_bit, tb_top.tc_clk, tb_top.tc_lock, tb_top.tm_clk,
-                              tb_top.agc_gain}), {"control outputs known ", when});
+    logic [15:0] controls;
+    controls = {
+      tb_top.pready,
+      tb_top.pslverr,
+      tb_top.irq,
+      tb_top.tc_tvalid,
+      tb_top.tc_bit,
+      tb_top.tc_clk,
+      tb_top.tc_lock,
+      tb_top.tm_clk,
+      tb_top.agc_gain
+    };
+    tb_top.check(!$isunknown(controls), {"control outputs known ", when});
   endtask
 
   task automatic netlist_verdict();
@@ -38,8 +48,9 @@ module rbx_gate_tests;
     tb_top.cpll_write(tb_top.cpll_default(100.0));
     tb_top.xnco_write(1'b1, 1'b1, GATE_M, GATE_N, 0.0);
     tb_top.dlmod_write(1'b1, 0.9, 0.0, 1'b0, 0.0, 0.0, 0.0);
-    tb_top.commit((1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL) | (1 << RBX_GRP_XNCO) |
-                  (1 << RBX_GRP_DLMOD), 2000);
+    tb_top.commit(
+        (1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL) | (1 << RBX_GRP_XNCO) | (1 << RBX_GRP_DLMOD),
+        2000);
     tb_top.wait_lock(900_000, clocks);
     $display("carrier lock after %0d clocks", clocks);
     tb_top.read_flags(flags);
@@ -57,10 +68,11 @@ module rbx_gate_tests;
     $display("downlink - M/N x uplink: peak-to-peak %.5f cycle over %0d clocks (limit %.3f)", pp,
              tb_top.coherence.n, GATE_PP_MAX);
     tb_top.check(pp < GATE_PP_MAX, $sformatf("coherent phase peak-to-peak %.5f cycle", pp));
-    tb_top.check(tb_top.u_dac.amplitude > 1000.0, $sformatf("downlink amplitude %.0f LSB",
-                                                            tb_top.u_dac.amplitude));
+    tb_top.check(tb_top.u_dac.amplitude > 1000.0, $sformatf(
+                 "downlink amplitude %.0f LSB", tb_top.u_dac.amplitude));
     tb_top.check(tb_top.carrier_locked(), "lock held");
-    tb_top.check(tb_top.u_dut.u_turnaround_chk.check_count > gate_span, "turnaround relation checked");
+    tb_top.check(tb_top.u_dut.u_turnaround_chk.check_count > gate_span,
+                 "turnaround relation checked");
     netlist_verdict();
   endtask
 

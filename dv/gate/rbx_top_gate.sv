@@ -38,6 +38,7 @@ module rbx_top #(
 
   `include "rbx_rgen_regs.vh"
 
+  // netlist
   gate_rbx_top u_netlist (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -178,7 +179,18 @@ module rbx_top #(
   localparam int OUT_W = 14 + 8 + 32 + 1 + 1 + 1 + 8 + 1 + 1 + 1 + 1 + 1;
 
   wire [OUT_W-1:0] gate_out = {
-    dac_data, agc_gain, prdata, pready, pslverr, irq, tc_tdata, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk
+    dac_data,
+    agc_gain,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    tc_tdata,
+    tc_tvalid,
+    tc_bit,
+    tc_clk,
+    tc_lock,
+    tm_clk
   };
   wire [OUT_W-1:0] rtl_out = {
     rtl_dac_data,
@@ -209,13 +221,18 @@ module rbx_top #(
       for (int i = 0; i < OUT_W; i++) begin
         if (!$isunknown(rtl_out[i]) && gate_out[i] !== rtl_out[i]) begin
           if (mismatch_count < 8)
-            $error("netlist output bit %0d is %b, RTL %b, at %t", i, gate_out[i], rtl_out[i], $time);
+            $error("netlist output bit %0d is %b, RTL %b", i, gate_out[i], rtl_out[i]);
           mismatch_count++;
         end
       end
     end
   end
 
-  final $display("netlist against RTL: %0d clocks compared, %0d bit mismatches", compare_count, mismatch_count);
+  final
+    $display(
+        "netlist against RTL: %0d clocks compared, %0d bit mismatches",
+        compare_count,
+        mismatch_count
+    );
 
 endmodule
