@@ -1,7 +1,8 @@
 // Short top-level tests for a netlist, bound into tb_top
 //
 // gate_lock (transponder builds): carrier lock at rest and the coherent downlink at M/N = 880/749.
-// gate_tc (command receiver): carrier and bit lock at 32 kbit/s on 64 kHz, and commands out.
+// gate_tc (command receiver): carrier and bit lock at 32 kbit/s on 64 kHz, and 64 bits out on both
+// telecommand interfaces, checked against the sent bits.
 // Both start from X and pass through the testbench's own tasks and verdict.
 module rbx_gate_tests;
 
@@ -90,7 +91,7 @@ module rbx_gate_tests;
     tb_top.tc_wait_bit_lock(1_000_000, clocks);
     $display("bit lock %0d clocks after carrier lock", clocks);
     tb_top.tc_wait_bits(64, 200_000);
-    $display("%0d bits checked on the serial and stream outputs", tb_top.u_tc.serial_checked);
+    tb_top.tc_stream_checks(-1);
     netlist_verdict();
   endtask
 `endif
