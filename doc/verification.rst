@@ -202,7 +202,7 @@ Netlist checks
 Three targets outside CI check the gate-level netlists of the three builds. Each build is synthesized once more for
 them (``make layout-synth-BUILD``), with the constraints and kept units of ``make synth``, and that netlist is the one
 that is laid out, proved against the RTL and simulated. Every figure below names the make target that gave it, and the
-wall times were taken on the shared eight-core machine at a load average between 65 and 80.
+wall times were taken on the shared eight-core machine at a load average between 15 and 80.
 
 ``make equiv-BUILD`` proves the synthesized netlist of a build equal to its RTL, with the SRAM macros compared at their
 pins and the synthesis stages as hints. The claim is that every start state of the netlist behaves as some start state of
@@ -241,8 +241,9 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
 * ``gate_lock`` (transponder builds) locks the carrier loop on an unmodulated uplink at rest, checks the lock flag
   through the APB, and after 64,000 clocks in lock compares the downlink phase with 880/749 times the uplink phase for
   64,000 clocks (peak-to-peak under 0.01 cycle), with the exact turnaround checker running.
-* ``gate_tc`` (command receiver) locks the carrier and the telecommand demodulator at 32 kbit/s on a 64 kHz subcarrier
-  and checks 64 bits on the serial and stream outputs against the sent bits.
+* ``gate_tc`` (command receiver) locks the carrier and the telecommand demodulator at 32 kbit/s on a 64 kHz subcarrier,
+  waits for 64 bits on the serial output that match the sent bits, and runs the stream and serial checks of the
+  top-level telecommand tests (no bit error, every stream beat a serial bit in order, no timing or range error).
 
 .. list-table::
    :header-rows: 1
@@ -255,18 +256,18 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
    * - regenerative
      - ``gate_lock``
      - ``build/layout/regen/synth/rbx_top.v`` (229,240 cells)
-     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 16
-       minutes
+     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 9
+       minutes (16 at a load average near 75)
    * - transparent
      - ``gate_lock``
      - ``build/layout/transp/synth/rbx_top.v`` (196,192 cells)
-     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 19
+     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 8
        minutes
    * - command receiver
      - ``gate_tc``
      - ``build/layout/cmdrx/synth/rbx_top.v`` (156,959 cells, the flat form of the synthesized netlist)
-     - passed: carrier lock after 262,152 clocks, bit lock 121,904 clocks later, 64 bits checked, 513,163 clocks
-       compared with no mismatch; 17 minutes
+     - passed: carrier lock after 262,152 clocks, bit lock 121,904 clocks later, 64 bits checked with no error on
+       either interface, 513,196 clocks compared with no mismatch; 8 minutes
 
 The gate-level tests run the netlist that was synthesized for the layout, not the routed one. The netlist's internal
 nets are not observed: the checkers and the internal readings of the tests see the RTL copy.
