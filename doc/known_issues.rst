@@ -15,9 +15,9 @@ Features not built yet
    * - Item
      - Reason
    * - Equivalence and simulation of the routed netlists
-     - ``make equiv-BUILD EQUIV_NETLIST=routed`` is written but has not been run, and the gate-level tests run the
-       synthesized netlists only. The routed netlists (``6_final.v``) therefore carry the router's repairs, hold buffers
-       and clock trees unchecked by either.
+     - ``make equiv-BUILD EQUIV_NETLIST=routed`` has been run on the command receiver only, where it passed. The routed
+       netlists of the regenerative and transparent builds, with the router's repairs, hold buffers and clock trees,
+       are not proved, and the gate-level tests run the synthesized netlists of all three builds.
 
 Failing tests
 -------------
@@ -171,7 +171,8 @@ Weaknesses
        stripe (PDN-0110, one column beside a macro), and the static IR drop is 0.35%.
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
-       so glitches and crossings are not judged. It covers the synthesized netlist, not the routed one.
+       so glitches and crossings are not judged. It covers the synthesized netlists, and the routed one of the command
+       receiver only.
    * - gate-level tests
      - The netlist runs without delays (``-nospecify``). The tests read internal nets and run the bound checkers on the
        RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. The

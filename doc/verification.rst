@@ -226,7 +226,10 @@ a proof passes; an undecided or unmatched point, a time-out of the one-hour budg
      - ``build/layout/cmdrx/synth/rbx_top.v``, 156,959 cells, 19,611 registers (the flat form)
      - equivalent: 70 output and 474 macro pin points; 23 minutes, 3.4 GB
 
-The routed netlists (``EQUIV_NETLIST=routed``) have not been checked.
+The routed netlist of the command receiver (``make equiv-cmdrx EQUIV_NETLIST=routed``, ``6_final.v`` of its layout,
+199,739 cells with the clock tree, repair and hold buffers) is equivalent to the RTL as well, with 70 output and 474
+macro pin points, without hints, in 26 minutes and 1.6 GB. The routed netlists of the two transponder builds have not
+been checked.
 
 The gate-level wrapper ``dv/gate/rbx_top_gate.sv`` takes the place of ``rbx_top`` under the top-level testbench. Its
 ports come from the netlist, whose modules are renamed ``gate_rbx_*``. A copy of the RTL runs beside it on the same
