@@ -14,9 +14,10 @@ Features not built yet
 
    * - Item
      - Reason
-   * - Place and route, equivalence of the routed netlist, gate-level test
-     - Not written yet. ``make synth`` synthesizes and times each build, but no build has been placed and routed, no
-       netlist has been proved equal to its RTL, and no netlist has been simulated.
+   * - Equivalence and simulation of the routed netlists
+     - ``make equiv-BUILD EQUIV_NETLIST=routed`` has been run on the command receiver only, where it passed. The routed
+       netlists of the regenerative and transparent builds, with the router's repairs, hold buffers and clock trees,
+       are not proved, and the gate-level tests run the synthesized netlists of all three builds.
 
 Failing tests
 -------------
@@ -88,6 +89,11 @@ Targets
        generator of rbx_rdll. The rest fail by logic depth in rbx_tcd, rbx_cpll, rbx_xnco, rbx_rgen, the DDC halfbands and
        CIC4 and the DLL's loop filter and correlators (72, 63 and 54 register groups in the three builds), and a few by
        fan-out. Only place and route can settle it.
+   * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
+     - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.186 ns,
+       +0.260 ns and +0.403 ns at the slow corner, worst hold slack +0.150 ns, +0.128 ns and +0.136 ns at the fast
+       corner, no DRC or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck
+       and LVS of the kit have not been run on the GDS.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
@@ -209,3 +215,18 @@ Weaknesses
        than four times wider than the wide set gives a last step of their ratio (77 in a bounded run). The register
        description does not bound the ratio. The shift clamp in ``rbx_cpll`` lies outside the proof, which
        takes K1 as K1_track 4^k.
+   * - layout
+     - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
+       A denser floorplan has not been tried, so the die (8.7 mm2 in the regenerative build) is larger than the cells
+       need. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's vectorless estimate.
+       In the regenerative build the power grid left 46 places without a via from the Metal1 rails to one TopMetal1
+       stripe (PDN-0110, one column beside a macro), and the static IR drop is 0.35%.
+   * - equivalence check
+     - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
+       so glitches and crossings are not judged. It covers the synthesized netlists, and the routed one of the command
+       receiver only.
+   * - gate-level tests
+     - The netlist runs without delays (``-nospecify``). The tests read internal nets and run the bound checkers on the
+       RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. The
+       command receiver's netlist is the flat form written by the same synthesis run, because make removed the
+       hierarchical file of that run as an intermediate file (the rule keeps it now).
