@@ -86,7 +86,7 @@ Tests that do not run in both engines in CI
 
 The tests below run in the simulator only in ``make test``, because each takes far longer than the test budget in Verilator.
 Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, which has not been run
-yet. The Verilator runs of 24 more tests (inner sweep points, two measurements and five telecommand tests) left CI to keep
+yet. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
 it within its time on two cores. The verification plan lists them in its section on the CI time budget.
 
 .. list-table::

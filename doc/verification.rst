@@ -180,15 +180,15 @@ mutants and the model check fit in the rest. The runs that stay out of CI are th
        ``review_narrow_reacq``, ``meas_code_p60k``, ``regen_coh_switch``
      - Each would take a large part of the time budget in Verilator.
    * - Verilator runs of ``lock_track_m100k``, ``lock_track_0``, ``lock_track_p100k``, ``acq_lock_0``,
-       ``acq_lock_p100k``, ``acq_lock_m100k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``, ``rng_delay_p100k_2m``,
+       ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``, ``rng_delay_p100k_2m``,
        ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``, ``transp_delay_p200k_2m``,
        ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
        ``transp_delay_p200k_tone``
-     - Inner points of a sweep, and the slowest chip rate. CI runs every point in the simulator and the Doppler end
-       points in Verilator. ``make coverage`` checks in every CI run that the Verilator runs left in CI reach the
+     - Inner points of a sweep, the slowest chip rate and one of the two acquisition end points (6.9 M clocks each).
+       CI runs every point in the simulator and the other Doppler end points in Verilator. ``make coverage`` checks in every CI run that the Verilator runs left in CI reach the
        coverage target.
-   * - Verilator runs of ``phase_err_short`` and ``rng_jitter_top``
-     - Measurements of 1.5 to 8.6 M clocks that the simulator makes in CI at a fraction of the cost.
+   * - Verilator runs of ``phase_err_short``, ``rng_jitter_top`` and ``acq_readout_snr20``
+     - Measurements of 2.1 to 8.1 M clocks that the simulator makes in CI at a fraction of the cost.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_reset_core``
      - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
