@@ -52,7 +52,7 @@ one() {
       (cd "$work" && ENGINES=sim CHECK_BUILD=1 JOBS=1 TEST_OUT="$work/test" \
         RESULTS="" "$root/dv/tests/run.sh" "$test") >>"$work/run.log" 2>&1
       result=$(cat "$work/test/$test/sim.result" 2>/dev/null)
-      if grep -qE "^PASS   $test( |\$)" "$work/run.log"; then
+      if grep -qE "^(PASS   $test( |\$)|KNOWN  $test:)" "$work/run.log"; then
         continue
       elif grep -q "BUILD_ERROR" <<<"$result"; then
         verdict=BUILD_ERROR
@@ -100,6 +100,8 @@ campaign_tests() {
       print $1, $2, dut }' |
     while read -r name list dut; do
       grep -qxF "$file" "$lists/$(tr '/' '_' <<<"$list")" || continue
+      # a test that fails unmutated can kill nothing
+      ! grep -q "^$name " "$known" 2>/dev/null || continue
       case $list in
         dv/tb/*) group=2 ;;
         *) group=1 ;;
