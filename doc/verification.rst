@@ -164,10 +164,39 @@ every build (``dv/tests/runtime_cache.sh``). The top-level groups of one RTL bui
 the five regenerative groups built together took 501 CPU seconds, where the design and testbench alone take
 about 140 in each separate build.
 
+The CPU times below were measured on this tree with the runner's own records (``make test``, ``make formal``,
+``make model-check`` and ``make mutants``), on the eight-core machine under a load average of 30 to 75, so they are
+somewhat high. Half the sum is the least wall time on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Work
+     - CPU minutes
+   * - 34 Verilator builds of the unit tests and benches
+     - 17.6
+   * - 145 runs of the unit tests and benches, both engines
+     - 16.6
+   * - shared Verilator builds: regenerative, command receiver
+     - 7.8, 5.4
+   * - 81 top-level simulator runs
+     - 30.9
+   * - formal proofs, model check, 30 CI mutants
+     - 1.6, 0.1, 1.0
+
+The transparent build and the 50 top-level Verilator runs left in CI were not timed in full. Seven of them took
+6 to 58 CPU seconds, 20,000 to 36,000 clocks a second, and from the clock counts of the simulator runs the 50
+take about 50 CPU minutes at 20,000 clocks a second. CI then needs about 135 CPU minutes, close to 70 minutes on
+two cores. This is an estimate. The whole of ``.ci/run`` has not been timed on two cores.
+
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
-CI. A test added to CI must leave ``make test`` within about 120 CPU minutes, so that coverage, the proofs, the CI
-mutants and the model check fit in the rest. The runs that stay out of CI are these.
+CI. ``make test`` must stay within about 150 CPU minutes, so that coverage, the proofs, the CI mutants, the model
+check and the uneven end of each step fit in the rest of the 90 minutes. At about 130 CPU minutes now, that leaves
+room for roughly 20 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
+comes with ``long=vlt`` unless its Verilator run is needed for coverage, and a long one with ``long=sim,vlt``. The
+runs that stay out of CI are these.
 
 .. list-table::
    :header-rows: 1
