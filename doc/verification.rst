@@ -259,6 +259,11 @@ and all 14 cover points of the test plan (``make coverage``). No line is exclude
 run instantiates, and every file in ``rtl/units`` and ``rtl/common`` had coverage points in that run. The line figure
 includes the lines of the constant tables (the sin/cos, twiddle, log and halfband tables), which are nearly all hit.
 
+The unit tests carry most of it. Their Verilator runs alone, with six short top-level runs (``make test`` of the
+unit tests, then ``dv/coverage/report.py`` over those 76 runs), gave 98.1% of the lines, 97.4% of the branches and
+all 14 cover points, so the top-level Verilator runs that left CI for its time budget cannot take CI below the
+target.
+
 Formal proofs
 -------------
 
