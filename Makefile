@@ -90,12 +90,15 @@ mutants-full:
 
 # The runs that tests.list moves out of CI with long=ENGINES, and the lines of long.list
 test-long:
-	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test-long.txt; status=0; \
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test-long.txt; status=0; ran=0; \
 	for list in dv/tests/tests.list dv/tests/long.list; do \
 	  TEST_MODE=$$([ $$list = dv/tests/tests.list ] && echo long) TEST_LIST=$$list ALLOW_EMPTY=1 \
 	    TEST_OUT=$(BUILD_DIR)/test-long RESULTS=$(RESULTS)/test-long.txt TEST_TIMEOUT=7200 \
-	    dv/tests/run.sh $(TESTS) || status=1; \
-	done; exit $$status
+	    dv/tests/run.sh $(TESTS); code=$$?; \
+	  [ $$code = 3 ] || ran=1; [ $$code = 0 ] || [ $$code = 3 ] || status=1; \
+	done; \
+	if [ $$ran = 0 ]; then echo "FAIL   no tests to run" | tee -a $(RESULTS)/test-long.txt; status=1; fi; \
+	exit $$status
 
 coverage:
 	@rm -f $(RESULTS)/coverage.txt; mkdir -p $(RESULTS) $(BUILD_DIR)/coverage

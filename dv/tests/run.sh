@@ -196,7 +196,8 @@ else
 fi
 if [ -z "$tests" ] && [ -n "${ALLOW_EMPTY:-}" ]; then
   echo "no tests to run in $list"
-  exit "$bad"
+  [ "$bad" = 0 ] || exit 1
+  exit 3
 elif [ -z "$tests" ]; then
   echo "no tests to run"
   [ -n "$results" ] && echo "FAIL   no tests in $list" >>"$results"
