@@ -243,6 +243,116 @@ file, shortest first, until one kills it, and prints killed, survived and equiva
 wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
 (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
+The table has 74 rows. M35 to M78 were drawn for the measurement latch, the downlink modulator, acquisition (FFT and
+peak search), the DLL and its code generator, and the shared commit, FIFO, multiplier, divider and sin/cos modules.
+M66 left the table because its replication count is negative and it does not build. The units that other work was
+still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
+register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
+was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). Equivalent
+rows are those with an eqy proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 16 16
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Equivalent
+   * - acq
+     - 6
+     - 4
+     - 2
+     - 0
+   * - agc
+     - 3
+     - 3
+     - 0
+     - 0
+   * - cfg_active (commit)
+     - 6
+     - 4
+     - 2
+     - 0
+   * - cpll
+     - 3
+     - 2
+     - 0
+     - 1
+   * - ddc
+     - 3
+     - 3
+     - 0
+     - 0
+   * - divu
+     - 6
+     - 4
+     - 2
+     - 0
+   * - dlmod
+     - 6
+     - 4
+     - 2
+     - 0
+   * - fifo
+     - 6
+     - 6
+     - 0
+     - 0
+   * - meas
+     - 6
+     - 6
+     - 0
+     - 0
+   * - mul
+     - 5
+     - 3
+     - 2
+     - 0
+   * - racq
+     - 2
+     - 2
+     - 0
+     - 0
+   * - rdll
+     - 6
+     - 2
+     - 3
+     - 1
+   * - regs
+     - 2
+     - 2
+     - 0
+     - 0
+   * - rgen
+     - 2
+     - 2
+     - 0
+     - 0
+   * - sincos
+     - 6
+     - 3
+     - 3
+     - 0
+   * - tcd
+     - 3
+     - 3
+     - 0
+     - 0
+   * - xnco
+     - 2
+     - 1
+     - 0
+     - 1
+
+M34 is a listed known issue. The 15 new survivors have not yet been through ``make mutants-full`` in full, so they
+are not in ``dv/mutants/ci.list``. Ten of them change the reset value of a register (M40, M42, M43, M45, M50,
+M62, M64, M70, M76, M78). M72 widens the zero padding of a concatenation that the assignment truncates to the
+register's width, and M73 sends the 20-bit phase of every instance through the widening branch with a pad of no
+bits, so both look equivalent, but neither has a proof yet. M46, M48 and M51 change control terms of the DLL lock
+count, the code generator's clock bit and the commit load.
+
 Coverage
 --------
 
