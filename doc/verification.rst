@@ -152,10 +152,10 @@ top-level testbench about four to seven times slower than the simulator (``lock_
 pool of ``JOBS`` slots (the number of cores), and each task starts as soon as a slot is free and its build is done,
 longest first by the CPU times in ``dv/tests/durations.tsv``, so that the last task to end is a short one. A
 build ranks with the longest run that waits for it. A test or build without a time there gets a guess by its
-kind (a top-level Verilator run 300 s, a top-level build 600 s), so a new top-level test starts early. Every run writes its time next to its log and the runner collects them in
-``build/test/durations.tsv``, which is copied over the committed table when tests are added. At the end
-``make test`` prints the CPU minutes of its builds and runs and their half, the wall time that two cores need at
-least.
+kind (a top-level Verilator run 300 s, a top-level build 600 s), so a new top-level test starts early. Every
+run writes its time next to its log and the runner collects them in ``build/test/durations.tsv``, which is copied
+over the committed table when tests are added. At the end ``make test`` prints the CPU minutes of its builds and
+runs and their half, the wall time that two cores need at least.
 
 The builds are made cheaper in three ways. The generated C++ is compiled at ``-O1`` instead of Verilator's
 ``-Os``, which took a fifth less CPU time on the base group (155 against 197 s) and ran as fast, with the same
@@ -185,10 +185,11 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 30 CI mutants
      - 1.6, 0.1, 1.0
 
-The transparent build and the 50 top-level Verilator runs left in CI were not timed in full. Seven of them took
-6 to 58 CPU seconds, 20,000 to 36,000 clocks a second, and from the clock counts of the simulator runs the 50
-take about 50 CPU minutes at 20,000 clocks a second. CI then needs about 135 CPU minutes, close to 70 minutes on
-two cores. This is an estimate. The whole of ``.ci/run`` has not been timed on two cores.
+The transparent build and the 46 top-level Verilator runs left in CI were not timed in full. Seven top-level
+Verilator runs that were timed ran at 12,000 to 36,000 clocks a second (6 to 118 CPU seconds), and from the clock
+counts of the simulator runs the 46 take about 50 CPU minutes at 20,000 clocks a second. CI then needs about 135
+CPU minutes, close to 70 minutes on two cores. This is an estimate. The whole of ``.ci/run`` has not been timed on
+two cores.
 
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
@@ -209,13 +210,13 @@ runs that stay out of CI are these.
        ``review_narrow_reacq``, ``meas_code_p60k``, ``regen_coh_switch``
      - Each would take a large part of the time budget in Verilator.
    * - Verilator runs of ``lock_track_m100k``, ``lock_track_0``, ``lock_track_p100k``, ``acq_lock_0``,
-       ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``, ``rng_delay_p100k_2m``,
-       ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``, ``transp_delay_p200k_2m``,
-       ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
+       ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``,
+       ``rng_delay_p100k_2m``, ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``,
+       ``transp_delay_p200k_2m``, ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
        ``transp_delay_p200k_tone``
      - Inner points of a sweep, the slowest chip rate and one of the two acquisition end points (6.9 M clocks each).
-       CI runs every point in the simulator and the other Doppler end points in Verilator. ``make coverage`` checks in every CI run that the Verilator runs left in CI reach the
-       coverage target.
+       CI runs every point in the simulator and the other Doppler end points in Verilator. ``make coverage`` checks
+       in every CI run that the Verilator runs left in CI reach the coverage target.
    * - Verilator runs of ``phase_err_short``, ``rng_jitter_top`` and ``acq_readout_snr20``
      - Measurements of 2.1 to 8.1 M clocks that the simulator makes in CI at a fraction of the cost.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
