@@ -182,8 +182,8 @@ somewhat high. Half the sum is the least wall time on two cores.
      - 7.8, 5.4
    * - 81 top-level simulator runs
      - 30.9
-   * - formal proofs, model check, 30 CI mutants
-     - 1.6, 0.1, 1.0
+   * - formal proofs, model check, 59 CI mutants
+     - 1.6, 0.1, 1.4
 
 The transparent build and the 46 top-level Verilator runs left in CI were not timed in full. Seven top-level
 Verilator runs that were timed ran at 12,000 to 36,000 clocks a second (6 to 118 CPU seconds), and from the clock
@@ -249,8 +249,10 @@ peak search), the DLL and its code generator, and the shared commit, FIFO, multi
 M66 left the table because its replication count is negative and it does not build. The units that other work was
 still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
 register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
-was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). Equivalent
-rows are those with an eqy proof.
+was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78), and M46,
+M48 and M51 also in ``make mutants-full``, where ``xnco_exact`` killed M51, so its row now names that test.
+Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
+kill.
 
 .. list-table::
    :header-rows: 1
@@ -273,8 +275,8 @@ rows are those with an eqy proof.
      - 0
    * - cfg_active (commit)
      - 6
-     - 4
-     - 2
+     - 5
+     - 1
      - 0
    * - cpll
      - 3
@@ -347,12 +349,12 @@ rows are those with an eqy proof.
      - 0
      - 1
 
-M34 is a listed known issue. The 15 new survivors have not yet been through ``make mutants-full`` in full, so they
-are not in ``dv/mutants/ci.list``. Ten of them change the reset value of a register (M40, M42, M43, M45, M50,
+M34 is a listed known issue. The 14 new survivors have not been through ``make mutants-full`` in full, so they are
+not in ``dv/mutants/ci.list``. Ten of them change the reset value of a register (M40, M42, M43, M45, M50,
 M62, M64, M70, M76, M78). M72 widens the zero padding of a concatenation that the assignment truncates to the
 register's width, and M73 sends the 20-bit phase of every instance through the widening branch with a pad of no
-bits, so both look equivalent, but neither has a proof yet. M46, M48 and M51 change control terms of the DLL lock
-count, the code generator's clock bit and the commit load.
+bits, so both look equivalent, but neither has a proof yet. M46 and M48 change control terms of the DLL lock count
+and the code generator's clock bit.
 
 Coverage
 --------
