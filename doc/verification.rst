@@ -244,7 +244,7 @@ file, shortest first, until one kills it, and prints killed, survived and equiva
 wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
 (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 74 rows. M35 to M78 were drawn for the measurement latch, the downlink modulator, acquisition (FFT and
+The table has 73 rows. M35 to M78 were drawn for the measurement latch, the downlink modulator, acquisition (FFT and
 peak search), the DLL and its code generator, and the shared commit, FIFO, multiplier, divider and sin/cos modules.
 M66 left the table because its replication count is negative and it does not build. The units that other work was
 still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
