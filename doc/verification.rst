@@ -249,8 +249,9 @@ peak search), the DLL and its code generator, and the shared commit, FIFO, multi
 M66 left the table because its replication count is negative and it does not build. The units that other work was
 still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
 register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
-was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78), and M46,
-M48 and M51 also in ``make mutants-full``, where ``xnco_exact`` killed M51, so its row now names that test.
+was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). M51 also ran
+in ``make mutants-full``, where ``xnco_exact`` killed it, so its row now names that test. M46 and M48 survived the
+62 shortest of their 66 tests there, and the run had not ended when this table was written.
 Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
 kill.
 
