@@ -168,10 +168,10 @@ top-level testbench about four to seven times slower than the simulator (``lock_
 pool of ``JOBS`` slots (the number of cores), and each task starts as soon as a slot is free and its build is done,
 longest first by the CPU times in ``dv/tests/durations.tsv``, so that the last task to end is a short one. A
 build ranks with the longest run that waits for it. A test or build without a time there gets a guess by its
-kind (a top-level Verilator run 300 s, a top-level build 600 s), so a new top-level test starts early. Every run writes its time next to its log and the runner collects them in
-``build/test/durations.tsv``, which is copied over the committed table when tests are added. At the end
-``make test`` prints the CPU minutes of its builds and runs and their half, the wall time that two cores need at
-least.
+kind (a top-level Verilator run 300 s, a top-level build 600 s), so a new top-level test starts early. Every
+run writes its time next to its log and the runner collects them in ``build/test/durations.tsv``, which is copied
+over the committed table when tests are added. At the end ``make test`` prints the CPU minutes of its builds and
+runs and their half, the wall time that two cores need at least.
 
 The builds are made cheaper in three ways. The generated C++ is compiled at ``-O1`` instead of Verilator's
 ``-Os``, which took a fifth less CPU time on the base group (155 against 197 s) and ran as fast, with the same
@@ -180,10 +180,40 @@ every build (``dv/tests/runtime_cache.sh``). The top-level groups of one RTL bui
 the five regenerative groups built together took 501 CPU seconds, where the design and testbench alone take
 about 140 in each separate build.
 
+The CPU times below were measured on this tree with the runner's own records (``make test``, ``make formal``,
+``make model-check`` and ``make mutants``), on the eight-core machine under a load average of 30 to 75, so they are
+somewhat high. Half the sum is the least wall time on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Work
+     - CPU minutes
+   * - 34 Verilator builds of the unit tests and benches
+     - 17.6
+   * - 145 runs of the unit tests and benches, both engines
+     - 16.6
+   * - shared Verilator builds: regenerative, command receiver
+     - 7.8, 5.4
+   * - 81 top-level simulator runs
+     - 30.9
+   * - formal proofs, model check, 59 CI mutants
+     - 1.6, 0.1, 1.4
+
+The transparent build and the 46 top-level Verilator runs left in CI were not timed in full. Seven top-level
+Verilator runs that were timed ran at 12,000 to 36,000 clocks a second (6 to 118 CPU seconds), and from the clock
+counts of the simulator runs the 46 take about 50 CPU minutes at 20,000 clocks a second. CI then needs about 135
+CPU minutes, close to 70 minutes on two cores. This is an estimate. The whole of ``.ci/run`` has not been timed on
+two cores.
+
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
-CI. A test added to CI must leave ``make test`` within about 120 CPU minutes, so that coverage, the proofs, the CI
-mutants and the model check fit in the rest. The runs that stay out of CI are these.
+CI. ``make test`` must stay within about 150 CPU minutes, so that coverage, the proofs, the CI mutants, the model
+check and the uneven end of each step fit in the rest of the 90 minutes. At about 130 CPU minutes now, that leaves
+room for roughly 20 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
+comes with ``long=vlt`` unless its Verilator run is needed for coverage, and a long one with ``long=sim,vlt``. The
+runs that stay out of CI are these.
 
 .. list-table::
    :header-rows: 1
@@ -196,15 +226,15 @@ mutants and the model check fit in the rest. The runs that stay out of CI are th
        ``review_narrow_reacq``, ``meas_code_p60k``, ``regen_coh_switch``
      - Each would take a large part of the time budget in Verilator.
    * - Verilator runs of ``lock_track_m100k``, ``lock_track_0``, ``lock_track_p100k``, ``acq_lock_0``,
-       ``acq_lock_p100k``, ``acq_lock_m100k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``, ``rng_delay_p100k_2m``,
-       ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``, ``transp_delay_p200k_2m``,
-       ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
+       ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``rng_delay_m100k_2m``, ``rng_delay_0_2m``,
+       ``rng_delay_p100k_2m``, ``rng_delay_0_1m``, ``rng_delay_0_100k``, ``transp_delay_0_2m``,
+       ``transp_delay_p200k_2m``, ``transp_delay_m200k_100k``, ``transp_delay_0_100k``, ``transp_delay_m200k_tone``,
        ``transp_delay_p200k_tone``
-     - Inner points of a sweep, and the slowest chip rate. CI runs every point in the simulator and the Doppler end
-       points in Verilator. ``make coverage`` checks in every CI run that the Verilator runs left in CI reach the
-       coverage target.
-   * - Verilator runs of ``phase_err_short`` and ``rng_jitter_top``
-     - Measurements of 1.5 to 8.6 M clocks that the simulator makes in CI at a fraction of the cost.
+     - Inner points of a sweep, the slowest chip rate and one of the two acquisition end points (6.9 M clocks each).
+       CI runs every point in the simulator and the other Doppler end points in Verilator. ``make coverage`` checks
+       in every CI run that the Verilator runs left in CI reach the coverage target.
+   * - Verilator runs of ``phase_err_short``, ``rng_jitter_top`` and ``acq_readout_snr20``
+     - Measurements of 2.1 to 8.1 M clocks that the simulator makes in CI at a fraction of the cost.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_reset_core``
      - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
@@ -239,6 +269,119 @@ file, shortest first, until one kills it, and prints killed, survived and equiva
 wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
 (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
+The table has 73 rows. M35 to M78 were drawn for the measurement latch, the downlink modulator, acquisition (FFT and
+peak search), the DLL and its code generator, and the shared commit, FIFO, multiplier, divider and sin/cos modules.
+M66 left the table because its replication count is negative and it does not build. The units that other work was
+still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
+register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
+was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). M51 also ran
+in ``make mutants-full``, where ``xnco_exact`` killed it, so its row now names that test. M46 and M48 survived all
+66 of their tests there (the DLL's unit tests and benches and every regenerative top-level test).
+Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
+kill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 16 16
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Equivalent
+   * - acq
+     - 6
+     - 4
+     - 2
+     - 0
+   * - agc
+     - 3
+     - 3
+     - 0
+     - 0
+   * - cfg_active (commit)
+     - 6
+     - 5
+     - 1
+     - 0
+   * - cpll
+     - 3
+     - 2
+     - 0
+     - 1
+   * - ddc
+     - 3
+     - 3
+     - 0
+     - 0
+   * - divu
+     - 6
+     - 4
+     - 2
+     - 0
+   * - dlmod
+     - 6
+     - 4
+     - 2
+     - 0
+   * - fifo
+     - 6
+     - 6
+     - 0
+     - 0
+   * - meas
+     - 6
+     - 6
+     - 0
+     - 0
+   * - mul
+     - 5
+     - 3
+     - 2
+     - 0
+   * - racq
+     - 2
+     - 2
+     - 0
+     - 0
+   * - rdll
+     - 6
+     - 2
+     - 3
+     - 1
+   * - regs
+     - 2
+     - 2
+     - 0
+     - 0
+   * - rgen
+     - 2
+     - 2
+     - 0
+     - 0
+   * - sincos
+     - 6
+     - 3
+     - 3
+     - 0
+   * - tcd
+     - 3
+     - 3
+     - 0
+     - 0
+   * - xnco
+     - 2
+     - 1
+     - 0
+     - 1
+
+M34 is a listed known issue. The 14 new survivors have not been through ``make mutants-full`` in full, so they are
+not in ``dv/mutants/ci.list``. Ten of them change the reset value of a register (M40, M42, M43, M45, M50,
+M62, M64, M70, M76, M78). M72 widens the zero padding of a concatenation that the assignment truncates to the
+register's width, and M73 sends the 20-bit phase of every instance through the widening branch with a pad of no
+bits, so both look equivalent, but neither has a proof yet. M46 and M48 change control terms of the DLL lock count
+and the code generator's clock bit.
+
 Coverage
 --------
 
@@ -254,6 +397,11 @@ In a full ``make ci`` run of this tree, the 138 Verilator runs merged gave 98.8%
 and all 14 cover points of the test plan (``make coverage``). No line is excluded. The report counts only modules that some
 run instantiates, and every file in ``rtl/units`` and ``rtl/common`` had coverage points in that run. The line figure
 includes the lines of the constant tables (the sin/cos, twiddle, log and halfband tables), which are nearly all hit.
+
+The unit tests carry most of it. Their Verilator runs alone, with six short top-level runs (``make test`` of the
+unit tests, then ``dv/coverage/report.py`` over those 76 runs), gave 98.1% of the lines, 97.4% of the branches and
+all 14 cover points, so the top-level Verilator runs that left CI for its time budget cannot take CI below the
+target.
 
 Formal proofs
 -------------
