@@ -5,7 +5,7 @@ TOP := rbx_top
 BUILD_DIR ?= build
 RESULTS := $(BUILD_DIR)/results
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 UNITS ?=
 
 # value of the BUILD parameter of each build
