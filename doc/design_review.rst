@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 25 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 42 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -296,3 +296,29 @@ were designed and verified, and were reviewed the same way.
        path in the unit. Two rotations a clock on one register were tried first and failed 64 MHz by 2.6 ns.
      - ``cordic_random`` (inputs 8 clocks apart, ``rbx_cordic_chk`` bound), ``rgen_transp``, ``transp_delay_*``,
        ``transp_filter``, ``transp_sfdr``
+   * - 40
+     - Before repair, with ideal clocks, paths of 41 to 79 cells failed 64 MHz by up to 3.8 ns at the slow corner by their
+       logic depth: the DC removal of rbx_ddc, the AGC's word iteration, gain and detector sum, the acquisition peak
+       search, the code acquisition ratio multiplier, the code generator's chip end, the measurement latch's cycle count,
+       and the DLL's loop filter and correlator sums.
+     - medium
+     - Each was restructured or pipelined with the same results clock for clock where the interface states a timing: one
+       carry chain in the DC removal loop, registered limits and carry-select sums in the AGC, a four-stage multiplier
+       form, a registered APB request decode, the DLL loop filter on a narrower multiplier with its sums in halves (F 14
+       clocks after the dump, the dump one clock later). ``make synth`` now reports the logic depth of each failing
+       group, and none of these groups fails.
+     - ``make synth``, the unit tests of each unit (``ddc_dcround`` checks the DC removal bit for bit), ``rdll_track``,
+       ``rdll_jitter_q``, ``rdll_jitter_h``, ``rng_delay_*``, ``regs_*``, the reset tests
+   * - 41
+     - The hand-over sequencer steps K1 by more than four when the pull-in set lies outside a quarter of to 4^8 times the
+       tracking set: about 2^27 on the first step for a far wider pull-in set, and the ratio of the two on the last step
+       for a tracking set wider than the pull-in set.
+     - low
+     - No design change. The specification states the range of the two sets within which every step is at most four.
+     - ``cpll_seq`` proof in ``make formal`` (every step at most four and only at a dump boundary, within that range)
+   * - 42
+     - Two commits of M, N or the turnaround mode less than 25 clocks apart can leave the held apply without a ratio
+       result, so ``xnco_exact`` returns 25 clocks after the last commit instead of on the first apply.
+     - low
+     - None yet. Listed in the known issues.
+     - ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart); the closer case is not covered

@@ -18,6 +18,20 @@ Features not built yet
      - ``make equiv-BUILD EQUIV_NETLIST=routed`` has been run on the command receiver only, where it passed. The routed
        netlists of the regenerative and transparent builds, with the router's repairs, hold buffers and clock trees,
        are not proved, and the gate-level tests run the synthesized netlists of all three builds.
+   * - Mutants of every unit
+     - Rows are drawn for every unit, at least six each (``dv/mutants/mutants.tsv``). The 41 rows drawn last (M81 to M121:
+       the telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC, down-converter, AGC, register
+       file and code acquisition) have not been run yet, and ``make mutants-full`` has been run on three rows only. Of the
+       rows M36 to M78, 14 survive their named test and are neither killed nor proved equivalent: ten change a register's
+       reset value, M72 and M73 look equivalent but have no proof, and M46 and M48 survived all 66 tests of their unit
+       and build.
+   * - Runs outside CI on this tree
+     - ``make test-long``, ``make bench-cpll``, ``make bench-tcd``, the full DLL bench and the regenerative delay sweep at
+       every Doppler and chip rate have not been run on this tree. The figures of these targets in the README come from
+       earlier trees and say so.
+   * - Release 1.0
+     - Not made. The ID register still reads the earlier version, because the figures in the README have not all been
+       measured on one tree.
 
 Failing tests
 -------------
@@ -81,14 +95,15 @@ Targets
      - Met on the DLL bench (``rdll_jitter_q``, ``rdll_jitter_h``, and the full length in ``make -C dv/bench/rdll
        full``) and at the top level (``rng_jitter_top``). The bench figures hold for loop bandwidths near 2 kHz at
        1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
-   * - No negative slack at 64 MHz
-     - The synthesis tool's layout estimate meets in every build, with +0.054 ns (regenerative), +0.296 ns (transparent)
-       and +0.454 ns (command receiver), which rests on its estimate of the wires (``make synth``). With ideal clocks and
-       wire loads by fan-out before repair, 1,317, 1,034 and 982 endpoints fail by up to 3.34, 3.11 and 2.77 ns. None of
-       them lies in rbx_regs, rbx_agc, rbx_acq, rbx_meas, rbx_racq, rbx_dlmod, the DC removal of rbx_ddc or the code
-       generator of rbx_rdll. The rest fail by logic depth in rbx_tcd, rbx_cpll, rbx_xnco, rbx_rgen, the DDC halfbands and
-       CIC4 and the DLL's loop filter and correlators (72, 63 and 54 register groups in the three builds), and a few by
-       fan-out. Only place and route can settle it.
+   * - No path that fails before repair by its logic depth
+     - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
+       test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
+       amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
+       restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
+       clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
+       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
+       (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
+       and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.186 ns,
        +0.260 ns and +0.403 ns at the slow corner, worst hold slack +0.150 ns, +0.128 ns and +0.136 ns at the fast
@@ -186,6 +201,12 @@ Weaknesses
        exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
        2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
        an apply hold longer than the 32 clocks allowed.
+   * - rbx_rdll
+     - The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
+       of ``rdll_track`` reads the integrator once at the end while it swings by about 4% of the aid over a code period,
+       so that check depends on the loop's latency (it reads 1.6% against a 2% limit, 1.1% before). The dump scale takes
+       d from one clock earlier, which differs only when a reload changes d while the DLL stays enabled one clock before a
+       dump; no test covers that case.
    * - rbx_regs
      - About 22,600 cells, most of them the shadow and committed copies. The request decode is registered in every clock
        without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer.

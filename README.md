@@ -31,13 +31,15 @@ rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live ph
   pull-in set to the tracking set, a sideband false-lock detector at four programmable offsets, and Doppler and Doppler-rate
   readout.
 - Downlink NCO at exactly M/N times the uplink NCO (M and N from 1 to 4095) by remainder arithmetic, with phase-continuous
-  switching between coherent and non-coherent modes.
+  switching between coherent and non-coherent modes. After a commit the uplink NCO's next apply waits for the new ratio, so
+  the relation holds from that apply on.
 - Regenerative PN ranging: a carrier-aided second-order code DLL with band-limited replica edges, folding acquisition of up to six
   components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock.
-- Transparent ranging: phase demodulation of the wipe-off output by a CORDIC, a linear-phase turnaround filter, a gain and
-  interpolation to 64 Msps with a fixed delay.
+- Transparent ranging: phase demodulation of the wipe-off output by a time-shared CORDIC, a linear-phase turnaround
+  filter, a gain and interpolation to 64 Msps with a fixed delay.
 - Telecommand demodulator: 3-stage CIC to 1 Msps, a carrier-aided Costas loop on the subcarrier, a DTTL, integrate-and-dump
-  detection, bit lock, an Eb/N0 estimate, 6-bit soft bits on an AXI4-Stream behind a 16-entry FIFO, and a serial bit, clock and
+  detection, bit lock that needs both subcarrier and symbol-timing lock, loops that hold while the carrier is unlocked, an
+  Eb/N0 estimate, 6-bit soft bits on an AXI4-Stream behind a 16-entry FIFO, and a serial bit, clock and
   lock for the command decoder. Bit rates 4 bit/s to 32 kbit/s on subcarriers of 2 kHz to 64 kHz.
 - Measurement latch: carrier cycles and fraction, code phases, chip count, Doppler, Doppler rate and a time tag taken on one
   clock on PPS or a register latch, with a sequence number and an overrun flag.
