@@ -306,7 +306,8 @@ were designed and verified, and were reviewed the same way.
        carry chain in the DC removal loop, registered limits and carry-select sums in the AGC, a four-stage multiplier
        form, a registered APB request decode, the DLL loop filter on a narrower multiplier with its sums in halves (F 14
        clocks after the dump, the dump one clock later). ``make synth`` now reports the logic depth of each failing
-       group, and none of these groups fails.
+       group. None of these groups failed in the synthesis run after its change, but a later run of the whole block showed
+       two endpoints of rbx_acq and one of rbx_racq failing again by small margins, as the synthesis varies from run to run.
      - ``make synth``, the unit tests of each unit (``ddc_dcround`` checks the DC removal bit for bit), ``rdll_track``,
        ``rdll_jitter_q``, ``rdll_jitter_h``, ``rng_delay_*``, ``regs_*``, the reset tests
    * - 41
