@@ -1,20 +1,7 @@
 -f rtl/rbx_ram_models.f
 -f rtl/rbx_core.f
 -f rtl/rbx_downlink.f
-+incdir+rtl/include
-+incdir+dv/tb
-+incdir+dv/tests/top
-dv/tb/rbx_uplink_gen.sv
-dv/tb/rbx_apb_bfm.sv
-dv/tb/rbx_adc_model.sv
-dv/tb/rbx_dac_monitor.sv
-dv/tb/rbx_tm_source.sv
-dv/tb/rbx_tc_sink.sv
-dv/tb/rbx_pps_model.sv
-dv/tb/rbx_ref_model.sv
-dv/chk/rbx_turnaround_chk.sv
-dv/chk/rbx_sat_chk.sv
-dv/chk/rbx_rgen_chk.sv
+-f dv/tb/top_tb_models.f
 dv/gate/rbx_gate_known_chk.sv
 dv/gate/rbx_top_gate.sv
 dv/gate/rbx_gate_tests.sv
