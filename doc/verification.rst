@@ -618,5 +618,7 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
      - passed: carrier lock after 262,152 clocks, bit lock 121,904 clocks later, 64 bits checked with no error on
        either interface, 513,196 clocks compared with no mismatch; 8 minutes
 
-The gate-level tests run the netlist that was synthesized for the layout, not the routed one. The netlist's internal
+The equivalence and gate-level results above were measured on an earlier RTL, before the pipelining for 64 MHz and
+the fixes of design review rows 26 to 42, and have not been rerun on this tree. The layouts were rerun on this tree
+(``syn/README.rst``). The gate-level tests run the netlist that was synthesized for the layout, not the routed one. The netlist's internal
 nets are not observed: the checkers and the internal readings of the tests see the RTL copy.

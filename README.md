@@ -62,18 +62,43 @@ receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and 
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `regen_coh_switch`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 2 Mchip/s and 0.1 to 2 Mchip/s at zero Doppler | within 2 ns of the nominal 150 clocks | 149.988 to 150.056 clocks (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample | `make test` (`rng_delay_*`, `rng_phase_sweep`) |
 | mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 396.5 clocks | -1.96 to +0.34 ns at 2 Mchip/s and on the tone; -1.98 to +2.00 ns over one sample of arrival phase at zero Doppler; -1.92 to +0.56 ns at the other sixteen points from 500 kchip/s to 2 Mchip/s; at 100 kchip/s over 0.5 s records -2.96 ns at 0 Hz (standard error 0.07 ns) and -1.15 to -1.21 ns at plus or minus 100 and 200 kHz (see the known issues) | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` |
-| DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%) | `make -C dv/bench/rdll full` |
+| DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), measured before the DLL loop filter was pipelined and not rerun | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%) | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
 | the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 and 1.044 in the simulator and Verilator (6.4 M clocks, interval 4.1% and 4.3%) | `make test` (`rng_jitter_top`) |
-| telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.6e-4 at 7.29 dB by the paired estimate (loss 0.04 dB, one-sided 95% bound 0.15 dB) over 100,000 bits | `make bench-tcd` (`tcd_bench_ber_full`) |
+| telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.6e-4 at 7.29 dB by the paired estimate (loss 0.04 dB, one-sided 95% bound 0.15 dB) over 100,000 bits, measured before the telecommand start-up, lock and pipelining changes and not rerun | `make bench-tcd` (`tcd_bench_ber_full`) |
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits | `make test` (`tcd_bench_ber`) |
-| the same at 4 bit/s | listed once | not measured (a 95% bound at 1e-3 needs at least 6,400 bits, 1.0e11 clocks) | none |
+| the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.22 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB | `make bench-tcd-4bps` |
 | line and branch coverage of the RTL by the tests | at least 90% | 98.8% of lines, 97.8% of branches, 14 of 14 cover points | `make coverage` |
-| synthesis at 64 MHz, IHP SG13G2 slow corner | no negative slack | worst slack +0.034 ns by the synthesis tool's layout estimate in the regenerative build (229,240 cells, 3.83 mm2 with the SRAM macros); -3.83 ns with ideal clocks and wire loads by fan-out before repair; not placed and routed | `make synth` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +0.688 ns at the slow corner, hold +0.136 ns at the fast corner, recovery +6.18 ns and removal +0.235 ns routed, no DRC or antenna violation (298,739 cells, die 2.99 mm square); transparent: +1.408 ns, +0.123 ns, +7.54 ns, +0.229 ns, none (246,668 cells, 2.71 mm); command receiver: CMDRX_LAYOUT | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
+| synthesized netlist equal to the RTL | proved | equivalent in all three builds, and the routed netlist of the command receiver, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make equiv` |
+| gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
 at a shorter length in `make test`. Coverage and the formal proofs are reported by `make coverage` and `make formal`, and
 their figures are in [doc/verification.rst](doc/verification.rst).
+
+### Area
+
+Cells of each unit at the IHP SG13G2 slow corner, before the units were pipelined for 64 MHz (`make synth`) and on this
+tree (`make layout-synth-regen` and `make layout-synth-transp`, which synthesize with the same settings). The pipelining
+added registers in most units, and the time-shared CORDIC, the narrower DLL loop multiplier and the shared rounding
+shifter of the carrier loop took some of that back.
+
+| unit | regenerative before | regenerative now | transparent before | transparent now |
+|---|---|---|---|---|
+| rbx_ddc | 27,807 | 28,643 | 28,341 | 28,695 |
+| rbx_agc | 10,302 | 10,868 | 10,583 | 10,968 |
+| rbx_acq | 9,863 | 10,154 | 10,166 | 10,121 |
+| rbx_cpll | 46,501 | 46,583 | 47,931 | 46,580 |
+| rbx_xnco | 4,847 | 4,910 | 4,943 | 4,869 |
+| rbx_rdll | 20,819 | 19,272 | | |
+| rbx_racq | 24,635 | 25,879 | | |
+| rbx_rgen | 4,486 | 4,674 | 20,627 | 16,508 |
+| rbx_tcd | 44,480 | 48,395 | 46,289 | 48,436 |
+| rbx_dlmod | 9,950 | 10,174 | 10,176 | 10,187 |
+| rbx_meas | 1,680 | 1,748 | 1,256 | 1,367 |
+| rbx_regs | 23,643 | 22,740 | 15,756 | 15,301 |
+| whole build | 229,240 | 234,172 | 196,192 | 193,092 |
 
 ## Using it
 
