@@ -17,7 +17,9 @@ Features not built yet
    * - Equivalence and simulation of the routed netlists
      - ``make equiv-BUILD EQUIV_NETLIST=routed`` has been run on the command receiver only, where it passed. The routed
        netlists of the regenerative and transparent builds, with the router's repairs, hold buffers and clock trees,
-       are not proved, and the gate-level tests run the synthesized netlists of all three builds.
+       are not proved, and the gate-level tests run the synthesized netlists of all three builds. Every equivalence and gate-level run
+       so far was made on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42,
+       and none has been made on this tree.
    * - Mutants of every unit
      - Rows are drawn for every unit, at least six each (``dv/mutants/mutants.tsv``). The 41 rows drawn last (M81 to M121:
        the telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC, down-converter, AGC, register
@@ -105,8 +107,8 @@ Targets
        (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
        and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.186 ns,
-       +0.260 ns and +0.403 ns at the slow corner, worst hold slack +0.150 ns, +0.128 ns and +0.136 ns at the fast
+     - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
+       +1.408 ns and +0.789 ns at the slow corner, worst hold slack +0.136 ns, +0.123 ns and +0.117 ns at the fast
        corner, no DRC or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck
        and LVS of the kit have not been run on the GDS.
 

@@ -69,7 +69,7 @@ receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and 
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.22 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB | `make bench-tcd-4bps` |
 | line and branch coverage of the RTL by the tests | at least 90% | 98.8% of lines, 97.8% of branches, 14 of 14 cover points | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +0.688 ns at the slow corner, hold +0.136 ns at the fast corner, recovery +6.18 ns and removal +0.235 ns routed, no DRC or antenna violation (298,739 cells, die 2.99 mm square); transparent: +1.408 ns, +0.123 ns, +7.54 ns, +0.229 ns, none (246,668 cells, 2.71 mm); command receiver: CMDRX_LAYOUT | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +0.688 ns at the slow corner, hold +0.136 ns at the fast corner, recovery +6.18 ns and removal +0.235 ns routed, no DRC or antenna violation (298,739 cells, die 2.99 mm square); transparent: +1.408 ns, +0.123 ns, +7.54 ns, +0.229 ns, none (246,668 cells, 2.71 mm); command receiver: +0.789 ns, +0.117 ns, +6.83 ns, +0.220 ns, none (200,876 cells, 2.49 mm) | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
 | synthesized netlist equal to the RTL | proved | equivalent in all three builds, and the routed netlist of the command receiver, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make equiv` |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make gate-sim` |
 
