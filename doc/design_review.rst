@@ -188,7 +188,8 @@ were designed and verified, and were reviewed the same way.
      - The turnaround unit holds a due apply of the carrier NCO until its divider is done (at most 32 clocks), loads q and
        r for the word in use as soon as they are ready when no word is waiting, and takes no commit on an apply clock.
      - ``xnco_exact`` (commits 0 to 27 clocks before an apply with moving and constant words, and on a held word, with the
-       turnaround checker), ``cpll_nco_apply`` (random holds)
+       turnaround checker; it fails for some start states, see the known issues), ``cpll_nco_apply`` (random holds),
+       ``review_xnco_sweep``, ``review_xnco_held``
    * - 27
      - With the false-lock step off, a false lock that lasted raised the false-lock event again at every decision (about every
        4 ms), so the event counter and the interrupt could not tell one false lock from many.
