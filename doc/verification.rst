@@ -201,17 +201,20 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 59 CI mutants
      - 1.6, 0.1, 1.4
 
-The transparent build and the 46 top-level Verilator runs left in CI were not timed in full. Seven top-level
-Verilator runs that were timed ran at 12,000 to 36,000 clocks a second (6 to 118 CPU seconds), and from the clock
-counts of the simulator runs the 46 take about 50 CPU minutes at 20,000 clocks a second. CI then needs about 135
-CPU minutes, close to 70 minutes on two cores. This is an estimate. The whole of ``.ci/run`` has not been timed on
-two cores.
+A full ``.ci/run`` of this tree less the four Verilator runs named last in the table below, on six cores of the
+eight-core machine (``taskset -c 2-7``) while layout runs shared those cores, took 39 minutes. Its ``make test``
+recorded 35.4 CPU minutes in 41 builds and 113.4 in 301 runs. The four runs moved out afterwards took 16 CPU minutes,
+so ``make test`` now needs about 133 CPU minutes, 67 minutes on two idle cores, and lint, elaboration, coverage,
+the proofs, the CI mutants and the model check add about six. An earlier tree, with 20 CPU minutes more in
+``make test``, ran on two cores (``taskset -c 0,1``) while other jobs shared those cores for its first hour, and its
+``make test`` alone took 90 minutes there. That run was stopped in its proofs, so no whole two-core run of ``.ci/run``
+has been timed yet.
 
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
 CI. ``make test`` must stay within about 150 CPU minutes, so that coverage, the proofs, the CI mutants, the model
-check and the uneven end of each step fit in the rest of the 90 minutes. At about 130 CPU minutes now, that leaves
-room for roughly 20 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
+check and the uneven end of each step fit in the rest of the 90 minutes. At about 133 CPU minutes now, that leaves
+room for roughly 15 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
 comes with ``long=vlt`` unless its Verilator run is needed for coverage, and a long one with ``long=sim,vlt``. The
 runs that stay out of CI are these.
 
@@ -235,6 +238,11 @@ runs that stay out of CI are these.
        in every CI run that the Verilator runs left in CI reach the coverage target.
    * - Verilator runs of ``phase_err_short``, ``rng_jitter_top`` and ``acq_readout_snr20``
      - Measurements of 2.1 to 8.1 M clocks that the simulator makes in CI at a fraction of the cost.
+   * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
+     - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
+       lock tests run in Verilator there.
+   * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
+     - Layout, netlist checks and long measurements of 8 minutes to several hours each.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_reset_core``
      - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
