@@ -283,7 +283,9 @@ M66 left the table because its replication count is negative and it does not bui
 still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
 register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
 was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). M51 also ran
-in ``make mutants-full``, where ``xnco_exact`` killed it, so its row now names that test. M46 and M48 survived all
+in ``make mutants-full``, where ``xnco_exact`` killed it. Since ``xnco_exact`` is a listed known issue (it fails for
+some start states) and so can kill nothing, M51 now names ``review_xnco_sweep`` and M11 names ``xnco_props``, each
+of which kills it (``make mutants MUTANTS='M11 M51'`` on this tree). M46 and M48 survived all
 66 of their tests there (the DLL's unit tests and benches and every regenerative top-level test).
 Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
 kill.
