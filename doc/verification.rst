@@ -201,20 +201,18 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 59 CI mutants
      - 1.6, 0.1, 1.4
 
-A full ``.ci/run`` of this tree less the four Verilator runs named last in the table below, on six cores of the
-eight-core machine (``taskset -c 2-7``) while layout runs shared those cores, took 39 minutes. Its ``make test``
-recorded 35.4 CPU minutes in 41 builds and 113.4 in 301 runs. The four runs moved out afterwards took 16 CPU minutes,
-so ``make test`` now needs about 133 CPU minutes, 67 minutes on two idle cores, and lint, elaboration, coverage,
-the proofs, the CI mutants and the model check add about six. An earlier tree, with 20 CPU minutes more in
-``make test``, ran on two cores (``taskset -c 0,1``) while other jobs shared those cores for its first hour, and its
-``make test`` alone took 90 minutes there. That run was stopped in its proofs, so no whole two-core run of ``.ci/run``
-has been timed yet.
+A full ``.ci/run`` of this tree on six cores of the eight-core machine (``taskset -c 2-7``), while a two-core run
+used the other two, took 23 minutes. Its ``make test`` recorded 30.2 CPU minutes in 41 builds and 93.6 in 297 runs,
+about 62 minutes on two idle cores, and lint, elaboration, coverage, the proofs, the CI mutants and the model check
+add about six. An earlier tree, with about 40 CPU minutes more in ``make test``, ran on two cores
+(``taskset -c 0,1``) while other jobs shared those cores for its first hour, and its ``make test`` alone took
+90 minutes there. That run was stopped in its proofs, so no whole two-core run of ``.ci/run`` has been timed yet.
 
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
 CI. ``make test`` must stay within about 150 CPU minutes, so that coverage, the proofs, the CI mutants, the model
-check and the uneven end of each step fit in the rest of the 90 minutes. At about 133 CPU minutes now, that leaves
-room for roughly 15 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
+check and the uneven end of each step fit in the rest of the 90 minutes. At about 124 CPU minutes now, that leaves
+room for roughly 25 CPU minutes of new runs, a few top-level tests in the simulator. A new top-level test therefore
 comes with ``long=vlt`` unless its Verilator run is needed for coverage, and a long one with ``long=sim,vlt``. The
 runs that stay out of CI are these.
 
