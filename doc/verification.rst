@@ -201,12 +201,10 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 59 CI mutants
      - 1.6, 0.1, 1.4
 
-A full ``.ci/run`` of this tree on six cores of the eight-core machine (``taskset -c 2-7``), while a two-core run
-used the other two, took 23 minutes. Its ``make test`` recorded 30.2 CPU minutes in 41 builds and 93.6 in 297 runs,
-about 62 minutes on two idle cores, and lint, elaboration, coverage, the proofs, the CI mutants and the model check
-add about six. An earlier tree, with about 40 CPU minutes more in ``make test``, ran on two cores
-(``taskset -c 0,1``) while other jobs shared those cores for its first hour, and its ``make test`` alone took
-90 minutes there. That run was stopped in its proofs, so no whole two-core run of ``.ci/run`` has been timed yet.
+A full ``.ci/run`` of this tree, from a fresh clone with an empty home folder, took 65 minutes on two cores
+(``taskset -c 0,1``) and 23 minutes on the other six cores of the same eight-core machine, with both runs at once. The
+two-core run's ``make test`` recorded 31.4 CPU minutes in 41 builds and 90.8 in 297 runs. Both runs preceded only the
+change of the test names of mutants M11 and M51, whose rows then failed, and which ``make mutants`` passes since.
 
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside

@@ -106,9 +106,8 @@ shifter of the carrier loop took some of that back.
 the synthesis lint with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator from
 a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
-what CI needs and calls it. A full `.ci/run` of this tree took 23 minutes on six cores of an eight-core machine
-(`taskset -c 2-7`), while a two-core run used the other two. On two cores it needs an estimated 68 minutes from the CPU
-times it records (see the verification plan). The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
+what CI needs and calls it. A full `.ci/run` of this tree took 65 minutes on two cores (`taskset -c 0,1`) and
+23 minutes on the other six cores of the same eight-core machine, both runs at once (see the verification plan). The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
 `make pnr`, `make equiv`, `make gate-sim`, `make mutants-full` and the full-length benches. The tools, their versions and
 which one runs each step are in [tools/README.rst](tools/README.rst).
