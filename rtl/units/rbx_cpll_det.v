@@ -25,23 +25,42 @@ module rbx_cpll_det (
   localparam integer RECIP_W = 25;
   localparam [RECIP_W-1:0] RECIP_MAX = {1'b0, {(RECIP_W - 1) {1'b1}}};
 
-  // amplitude filter
+  // Amplitude filter, one step per dump in three clocks: the difference, the rounded step, then
+  // the sum. Dumps are at least 64 clocks apart, so the next dump always sees the new value.
   reg signed [FILT_W-1:0] amp_filt_q;
+  reg signed [DIFF_W-1:0] amp_diff_q;
+  reg signed [FILT_W-1:0] amp_step_q;
+  reg amp_diff_valid_q;
+  reg amp_step_valid_q;
   wire signed [DIFF_W-1:0] amp_target = {dump_i[AMP_W-1], dump_i, {AMP_FRAC{1'b0}}};
   wire signed [DIFF_W-1:0] amp_diff = amp_target - {amp_filt_q[FILT_W-1], amp_filt_q};
   wire signed [DIFF_W-1:0] amp_half = ({{(DIFF_W - 1) {1'b0}}, 1'b1} << amp_shift) >> 1;
   wire signed [DIFF_W-1:0] amp_bias = (amp_shift == 4'd0) ? {DIFF_W{1'b0}} :
-      (amp_half - {{(DIFF_W - 1) {1'b0}}, 1'b1} + {{(DIFF_W - 1) {1'b0}}, amp_diff[{2'b00, amp_shift}]});
+      (amp_half - {{(DIFF_W - 1) {1'b0}}, 1'b1} + {{(DIFF_W - 1) {1'b0}}, amp_diff_q[{2'b00, amp_shift}]});
   // verilator lint_off UNUSEDSIGNAL
   // the step never reaches the guard bit
-  wire signed [DIFF_W-1:0] amp_step = (amp_diff + amp_bias) >>> amp_shift;
+  wire signed [DIFF_W-1:0] amp_step = (amp_diff_q + amp_bias) >>> amp_shift;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      amp_filt_q <= {FILT_W{1'b0}};
-    end else if (dump_valid) begin
-      amp_filt_q <= amp_filt_q + amp_step[FILT_W-1:0];
+      amp_filt_q       <= {FILT_W{1'b0}};
+      amp_diff_q       <= {DIFF_W{1'b0}};
+      amp_step_q       <= {FILT_W{1'b0}};
+      amp_diff_valid_q <= 1'b0;
+      amp_step_valid_q <= 1'b0;
+    end else begin
+      amp_diff_valid_q <= dump_valid;
+      amp_step_valid_q <= amp_diff_valid_q;
+      if (dump_valid) begin
+        amp_diff_q <= amp_diff;
+      end
+      if (amp_diff_valid_q) begin
+        amp_step_q <= amp_step[FILT_W-1:0];
+      end
+      if (amp_step_valid_q) begin
+        amp_filt_q <= amp_filt_q + amp_step_q;
+      end
     end
   end
 
@@ -51,13 +70,26 @@ module rbx_cpll_det (
   wire signed [FILT_W-1:0] amp_round = amp_filt_q + {{(AMP_W) {1'b0}}, 1'b0, {(AMP_FRAC - 1) {1'b1}}} +
       {{(FILT_W - 1) {1'b0}}, amp_filt_q[AMP_FRAC]};
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [AMP_W-1:0] amp_value = amp_round[FILT_W-1:AMP_FRAC];
+
+  // The rounded amplitude and its clamp are registered, so the reciprocal starts from registers.
+  // The floor passes through one register only, as the divider start expects.
+  reg signed [AMP_W-1:0] amp_value_q;
+  reg [AMP_W-1:0] amp_clamped_q;
 
   // clamp at the floor and at one
   wire [AMP_W-1:0] amp_floor_min = (amp_floor == {AMP_W{1'b0}}) ? {{(AMP_W - 1) {1'b0}}, 1'b1} :
       amp_floor;
-  wire amp_below = amp_value[AMP_W-1] | (amp_value < amp_floor_min);
-  wire [AMP_W-1:0] amp_clamped = amp_below ? amp_floor_min : amp_value;
+  wire amp_below = amp_value_q[AMP_W-1] | (amp_value_q < amp_floor_min);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_value_q   <= {AMP_W{1'b0}};
+      amp_clamped_q <= {{(AMP_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      amp_value_q   <= amp_round[FILT_W-1:AMP_FRAC];
+      amp_clamped_q <= amp_below ? amp_floor_min : amp_value_q;
+    end
+  end
 
   // leading zero count
   reg [4:0] amp_lz;
@@ -66,13 +98,13 @@ module rbx_cpll_det (
   always @(*) begin
     amp_lz = 5'd0;
     for (k = 0; k < AMP_W; k = k + 1) begin
-      if (amp_clamped[k]) begin
+      if (amp_clamped_q[k]) begin
         amp_lz = AMP_W[4:0] - 5'd1 - k[4:0];
       end
     end
   end
 
-  wire [AMP_W-1:0] amp_norm = amp_clamped << amp_lz;
+  wire [AMP_W-1:0] amp_norm = amp_clamped_q << amp_lz;
 
   // free-running reciprocal
   reg recip_start_q;
@@ -133,7 +165,7 @@ module rbx_cpll_det (
     end
   end
 
-  assign amp         = amp_value;
+  assign amp         = amp_value_q;
   assign recip       = recip_q;
   assign recip_norm  = recip_norm_q;
   assign recip_valid = (recip_floor_q == amp_floor);
