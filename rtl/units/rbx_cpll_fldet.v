@@ -410,6 +410,47 @@ module rbx_cpll_fldet (
   wire [POW_W-1:0] fl_sq_pair = {{(POW_W - P_W) {1'b0}}, fl_held_q} +
       {{(POW_W - P_W) {1'b0}}, fl_prod};
 
+  // Pair sums are registered and go into their accumulators in the next clock. The last
+  // correlation lands in slot 31, before the squares read it from slot 32, and the last power
+  // in slot 51, before the decision clears the powers in slot 55.
+  reg fl_corr_add_q;
+  reg fl_corr_add_im_q;
+  reg [1:0] fl_corr_add_k_q;
+  reg signed [SEG_W-1:0] fl_pair_plus_q;
+  reg signed [SEG_W-1:0] fl_pair_minus_q;
+  reg fl_sq_add_q;
+  reg fl_sq_add_lo_q;
+  reg [1:0] fl_sq_add_k_q;
+  reg [POW_W-1:0] fl_sq_pair_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_corr_add_q    <= 1'b0;
+      fl_corr_add_im_q <= 1'b0;
+      fl_corr_add_k_q  <= 2'd0;
+      fl_pair_plus_q   <= {SEG_W{1'b0}};
+      fl_pair_minus_q  <= {SEG_W{1'b0}};
+      fl_sq_add_q      <= 1'b0;
+      fl_sq_add_lo_q   <= 1'b0;
+      fl_sq_add_k_q    <= 2'd0;
+      fl_sq_pair_q     <= {POW_W{1'b0}};
+    end else begin
+      fl_corr_add_q <= fl_enable & fl_in_corr_out & fl_corr_out_op[0];
+      fl_sq_add_q   <= fl_enable & fl_in_sq_out & fl_sq_out_second;
+      if (fl_in_corr_out && fl_corr_out_op[0]) begin
+        fl_corr_add_im_q <= fl_corr_out_op[1];
+        fl_corr_add_k_q  <= fl_corr_out_k;
+        fl_pair_plus_q   <= fl_pair_plus_r;
+        fl_pair_minus_q  <= fl_pair_minus_r;
+      end
+      if (fl_in_sq_out && fl_sq_out_second) begin
+        fl_sq_add_lo_q <= fl_sq_out_side;
+        fl_sq_add_k_q  <= fl_sq_out_k;
+        fl_sq_pair_q   <= fl_sq_pair;
+      end
+    end
+  end
+
   // normalization to 17 bits for the ratio test, one offset per slot
   wire [POW_W-1:0] fl_norm_up_src = fl_pow_up_q[fl_norm_k];
   wire [POW_W-1:0] fl_norm_lo_src = fl_pow_lo_q[fl_norm_k];
@@ -473,28 +514,28 @@ module rbx_cpll_fldet (
       fl_flag_lo_q <= {N{1'b0}};
     end else begin
       // correlations: up = x e^-jp, low = x e^+jp
-      if (fl_in_corr_out) begin
-        case (fl_corr_out_op)
-          2'd1: begin
-            fl_up_re_q[fl_corr_out_k] <= fl_up_re_q[fl_corr_out_k] + fl_pair_plus_r;
-            fl_lo_re_q[fl_corr_out_k] <= fl_lo_re_q[fl_corr_out_k] + fl_pair_minus_r;
-          end
-          2'd3: begin
-            fl_up_im_q[fl_corr_out_k] <= fl_up_im_q[fl_corr_out_k] + fl_pair_minus_r;
-            fl_lo_im_q[fl_corr_out_k] <= fl_lo_im_q[fl_corr_out_k] + fl_pair_plus_r;
-          end
-          default: fl_held_q <= fl_prod;
-        endcase
+      if (fl_in_corr_out && !fl_corr_out_op[0]) begin
+        fl_held_q <= fl_prod;
+      end
+      if (fl_corr_add_q) begin
+        if (!fl_corr_add_im_q) begin
+          fl_up_re_q[fl_corr_add_k_q] <= fl_up_re_q[fl_corr_add_k_q] + fl_pair_plus_q;
+          fl_lo_re_q[fl_corr_add_k_q] <= fl_lo_re_q[fl_corr_add_k_q] + fl_pair_minus_q;
+        end else begin
+          fl_up_im_q[fl_corr_add_k_q] <= fl_up_im_q[fl_corr_add_k_q] + fl_pair_minus_q;
+          fl_lo_im_q[fl_corr_add_k_q] <= fl_lo_im_q[fl_corr_add_k_q] + fl_pair_plus_q;
+        end
       end
 
       // segment powers
-      if (fl_in_sq_out) begin
-        if (!fl_sq_out_second) begin
-          fl_held_q <= fl_prod;
-        end else if (fl_sq_out_side) begin
-          fl_pow_lo_q[fl_sq_out_k] <= fl_pow_lo_q[fl_sq_out_k] + fl_sq_pair;
+      if (fl_in_sq_out && !fl_sq_out_second) begin
+        fl_held_q <= fl_prod;
+      end
+      if (fl_sq_add_q) begin
+        if (fl_sq_add_lo_q) begin
+          fl_pow_lo_q[fl_sq_add_k_q] <= fl_pow_lo_q[fl_sq_add_k_q] + fl_sq_pair_q;
         end else begin
-          fl_pow_up_q[fl_sq_out_k] <= fl_pow_up_q[fl_sq_out_k] + fl_sq_pair;
+          fl_pow_up_q[fl_sq_add_k_q] <= fl_pow_up_q[fl_sq_add_k_q] + fl_sq_pair_q;
         end
       end
 
