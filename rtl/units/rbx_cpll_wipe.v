@@ -3,7 +3,8 @@
 // Each AGC sample is rotated by the conjugate NCO phasor, sampled on the strobe, using one shared
 // multiplier over four clocks (I cos, Q sin, Q cos, I sin). The 8 Msps result leaves on wo_* and is
 // summed over 2^d samples. Every dump is scaled by 2^(8-d), so its gain does not depend on d. The dump
-// length is compared live, because the active d only changes on the boundary clock itself.
+// length is registered, which is safe because d changes only on a boundary clock and the next
+// sample comes several clocks later.
 module rbx_cpll_wipe (
     input  wire        clk,
     input  wire        rst_n,
@@ -228,8 +229,25 @@ module rbx_cpll_wipe (
 
   wire [3:0] dump_d = (wipe_dump_log2 < 4'd3) ? 4'd3 : (wipe_dump_log2 > 4'd13) ? 4'd13 :
       wipe_dump_log2;
-  wire [COUNT_W-1:0] dump_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << dump_d) - 1'b1;
-  wire dump_end = wo_valid_q & (dump_count_q >= dump_last);
+
+  // dump length, one clock behind the sequencer
+  reg [3:0] dump_d_q;
+  reg [3:0] dump_shift_q;
+  reg [COUNT_W-1:0] dump_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_d_q     <= 4'd3;
+      dump_shift_q <= 4'd0;
+      dump_last_q  <= {{(COUNT_W - 3) {1'b0}}, 3'b111};
+    end else begin
+      dump_d_q     <= dump_d;
+      dump_shift_q <= dump_d - 4'd3;
+      dump_last_q  <= ({{(COUNT_W - 1) {1'b0}}, 1'b1} << dump_d) - 1'b1;
+    end
+  end
+
+  wire dump_end = wo_valid_q & (dump_count_q >= dump_last_q);
   wire signed [ACC_W-1:0] dump_sum_i = dump_acc_i_q + {{(ACC_W - RBX_IQ_W) {wo_i_q[RBX_IQ_W-1]}}, wo_i_q};
   wire signed [ACC_W-1:0] dump_sum_q = dump_acc_q_q + {{(ACC_W - RBX_IQ_W) {wo_q_q[RBX_IQ_W-1]}}, wo_q_q};
 
@@ -275,9 +293,9 @@ module rbx_cpll_wipe (
         dump_acc_i_q <= {ACC_W{1'b0}};
         dump_acc_q_q <= {ACC_W{1'b0}};
         dump_count_q <= {COUNT_W{1'b0}};
-        dump_i_q     <= dump_scale(dump_sum_i, dump_d - 4'd3);
-        dump_q_q     <= dump_scale(dump_sum_q, dump_d - 4'd3);
-        dump_log2_q  <= dump_d;
+        dump_i_q     <= dump_scale(dump_sum_i, dump_shift_q);
+        dump_q_q     <= dump_scale(dump_sum_q, dump_shift_q);
+        dump_log2_q  <= dump_d_q;
       end else if (wo_valid_q) begin
         dump_acc_i_q <= dump_sum_i;
         dump_acc_q_q <= dump_sum_q;
