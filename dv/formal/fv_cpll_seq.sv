@@ -166,8 +166,9 @@ module fv_cpll_seq (
   end
 `endif
 
-  // Strengthening invariants: the level search ends on the widest level below the wide set, and
-  // pull-in after its first boundary runs on the wide set.
+  // Strengthening invariants: the level search ends on the widest level below the wide set, its
+  // registered level test is current when marked so, and pull-in after its first boundary runs on
+  // the wide set.
   wire search = u_seq.seq_search_q;
   wire level_used = level_below_wide({1'b0, level});
   wire above_unused = (level == 3'd7) || !level_below_wide({1'b0, level} + 4'd1);
@@ -180,6 +181,7 @@ module fv_cpll_seq (
       assert (!search || above_unused);
       assert (!(lock && wide_set && !search) || (above_unused && (level_used || level == 3'd0)));
       assert (!(state == RBX_CPLL_ST_PULL_IN && pull_boundary) || (wide_set && !search));
+      assert (!(search && u_seq.seq_fresh_q) || (u_seq.seq_level_used_q == u_seq.seq_level_used));
     end
   end
 `endif

@@ -59,39 +59,50 @@ module rbx_cpll_seq (
   localparam integer TAU_W = RBX_CPLL_TAU_W;
   localparam [STEP_W-1:0] LEVEL_TOP = {STEP_W{1'b1}};
 
-  reg  [       2:0] seq_state_q;
-  reg               seq_track_q;
-  reg               seq_wide_q;
-  reg               seq_search_q;
-  reg  [STEP_W-1:0] seq_level_q;
-  reg  [STEP_W-1:0] seq_steps_q;
-  reg  [ TAU_W-1:0] seq_settle_q;
-  reg               seq_restart_q;
-  reg               seq_acq_start_q;
-  reg               seq_preset_q;
-  reg  [      39:0] seq_preset_word_q;
-  reg               seq_step_q;
-  reg  [      39:0] seq_step_word_q;
-  reg               seq_evt_lock_q;
-  reg               seq_evt_loss_q;
-  reg               seq_evt_timeout_q;
-  reg               seq_evt_false_lock_q;
-  reg               seq_fl_reported_q;
-  reg  [TICK_W-1:0] seq_tick_q;
-  reg  [      15:0] seq_elapsed_q;
+  reg [2:0] seq_state_q;
+  reg seq_track_q;
+  reg seq_wide_q;
+  reg seq_search_q;
+  reg [STEP_W-1:0] seq_level_q;
+  reg [STEP_W-1:0] seq_steps_q;
+  reg [TAU_W-1:0] seq_settle_q;
+  reg seq_restart_q;
+  reg seq_acq_start_q;
+  reg seq_preset_q;
+  reg [39:0] seq_preset_word_q;
+  reg seq_step_q;
+  reg [39:0] seq_step_word_q;
+  reg seq_evt_lock_q;
+  reg seq_evt_loss_q;
+  reg seq_evt_timeout_q;
+  reg seq_evt_false_lock_q;
+  reg seq_fl_reported_q;
+  reg [TICK_W-1:0] seq_tick_q;
+  reg [15:0] seq_elapsed_q;
+  reg seq_fresh_q;
+  reg seq_level_used_q;
+  reg [TAU_W-1:0] seq_tau_add_q;
+  reg [TAU_W-1:0] seq_tau_next_q;
+  reg seq_settled_q;
+  reg [1:0] seq_quiet_q;
 
-  wire              seq_tick = &seq_tick_q;
+  wire seq_tick = &seq_tick_q;
 
   // the dump doubles at each step from WIDE_D up to TRACK_D, the tracking set keeps its own
-  wire [       3:0] seq_room = (track_d > wide_d) ? track_d - wide_d : 4'd0;
-  wire [       3:0] seq_short = seq_room - {1'b0, seq_steps_q};
+  wire [3:0] seq_room = (track_d > wide_d) ? track_d - wide_d : 4'd0;
+  wire [3:0] seq_short = seq_room - {1'b0, seq_steps_q};
   wire [STEP_W-1:0] seq_halvings = (seq_track_q || seq_room <= {1'b0, seq_steps_q}) ?
       {STEP_W{1'b0}} : (seq_short > 4'd7) ? {STEP_W{1'b1}} : seq_short[STEP_W-1:0];
 
   // Level k is used only while K1_track 4^k < K1_wide, that is m_t 2^E < m_w with
   // E = 2k + s_w - s_t. The search counts down from the top level after lock.
-  wire signed [8:0] seq_level_exp = $signed({5'd0, seq_level_q, 1'b0}) +
-      $signed({3'b000, wide_k1[21:16]}) - $signed({3'b000, track_k1[21:16]});
+  wire signed [8:0] seq_level_exp = $signed(
+      {5'd0, seq_level_q, 1'b0}
+  ) + $signed(
+      {3'b000, wide_k1[21:16]}
+  ) - $signed(
+      {3'b000, track_k1[21:16]}
+  );
   // Both sides are taken up by 2^15, so that one left shift of the tracking mantissa by E + 15
   // covers E from -15 to 15.
   wire [46:0] seq_wide_up = {16'd0, wide_k1[15:0], 15'd0};
@@ -105,15 +116,18 @@ module rbx_cpll_seq (
 
   // K1 and d of the set in use for the time-constant count
   wire [15:0] seq_use_mant = seq_wide_q ? wide_k1[15:0] : track_k1[15:0];
-  wire [ 6:0] seq_level_shift = {1'b0, track_k1[21:16]} - {3'b000, seq_level_q, 1'b0};
+  wire [6:0] seq_level_shift = {1'b0, track_k1[21:16]} - {3'b000, seq_level_q, 1'b0};
   wire [ 6:0] seq_use_shift = seq_wide_q ? {1'b0, wide_k1[21:16]} :
       (seq_level_shift[6] ? 7'd0 : seq_level_shift);
-  wire [ 3:0] seq_use_d = seq_wide_q ? wide_d : track_d - {1'b0, seq_halvings};
+  wire [3:0] seq_use_d = seq_wide_q ? wide_d : track_d - {1'b0, seq_halvings};
 
   // Time constants at 2^-32 per unit of 2.4 / (2 pi): each dump adds m 2^(d + 11 - s), which is
   // w0 T for the b = 2.4 coefficient shape.
-  wire signed [8:0] seq_tau_exp = $signed({5'd0, seq_use_d}) + 9'sd11 -
-      $signed({2'b00, seq_use_shift});
+  wire signed [8:0] seq_tau_exp = $signed(
+      {5'd0, seq_use_d}
+  ) + 9'sd11 - $signed(
+      {2'b00, seq_use_shift}
+  );
   // One right shift of m 2^26 by 26 - E covers E from -52 to 26.
   wire [TAU_W+1:0] seq_tau_up = {seq_use_mant, 26'd0};
   // verilator lint_off UNUSEDSIGNAL
@@ -122,7 +136,7 @@ module rbx_cpll_seq (
   wire [TAU_W+1:0] seq_tau_shifted = seq_tau_up >> seq_tau_right[6:0];
   // verilator lint_on UNUSEDSIGNAL
   wire [TAU_W-1:0] seq_tau_add = seq_tau_shifted[TAU_W-1:0];
-  wire [TAU_W:0] seq_tau_sum = {1'b0, seq_settle_q} + {1'b0, seq_tau_add};
+  wire [TAU_W:0] seq_tau_sum = {1'b0, seq_settle_q} + {1'b0, seq_tau_add_q};
   wire [TAU_W-1:0] seq_tau_next = seq_tau_sum[TAU_W] ? {TAU_W{1'b1}} : seq_tau_sum[TAU_W-1:0];
 
   reg [TAU_W-1:0] seq_settle_limit_q;
@@ -135,7 +149,27 @@ module rbx_cpll_seq (
     end
   end
 
-  wire seq_settled = (seq_tau_next >= seq_settle_limit_q);
+  // Count pipeline: increment, sum and limit test, one register each. Its inputs change only on
+  // a boundary, at lock and during the level search, so three quiet clocks make it current.
+  wire seq_quiet = (seq_quiet_q == 2'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tau_add_q  <= {TAU_W{1'b0}};
+      seq_tau_next_q <= {TAU_W{1'b0}};
+      seq_settled_q  <= 1'b0;
+      seq_quiet_q    <= 2'd0;
+    end else begin
+      seq_tau_add_q  <= seq_tau_add;
+      seq_tau_next_q <= seq_tau_next;
+      seq_settled_q  <= (seq_tau_next_q >= seq_settle_limit_q);
+      if (!seq_enable || boundary || seq_search_q || seq_state_q != RBX_CPLL_ST_LOCK) begin
+        seq_quiet_q <= 2'd0;
+      end else if (!seq_quiet) begin
+        seq_quiet_q <= seq_quiet_q + 2'd1;
+      end
+    end
+  end
   wire seq_timed_out = (timeout != 16'd0) & (seq_elapsed_q >= timeout);
 
   always @(posedge clk or negedge rst_n) begin
@@ -160,6 +194,8 @@ module rbx_cpll_seq (
       seq_fl_reported_q    <= 1'b0;
       seq_tick_q           <= {TICK_W{1'b0}};
       seq_elapsed_q        <= 16'd0;
+      seq_fresh_q          <= 1'b0;
+      seq_level_used_q     <= 1'b0;
     end else begin
       seq_restart_q        <= 1'b0;
       seq_acq_start_q      <= 1'b0;
@@ -175,9 +211,14 @@ module rbx_cpll_seq (
         seq_fl_reported_q <= 1'b0;
       end
 
-      // level search after lock
+      // Level search after lock, one level every two clocks: the test of a level is registered,
+      // and seq_fresh_q marks the clock in which it belongs to the level held.
+      seq_level_used_q <= seq_level_used;
+      seq_fresh_q      <= 1'b0;
       if (seq_search_q) begin
-        if (seq_level_used || seq_level_q == {STEP_W{1'b0}}) begin
+        if (!seq_fresh_q) begin
+          seq_fresh_q <= 1'b1;
+        end else if (seq_level_used_q || seq_level_q == {STEP_W{1'b0}}) begin
           seq_search_q <= 1'b0;
         end else begin
           seq_level_q <= seq_level_q - 1'b1;
@@ -190,10 +231,11 @@ module rbx_cpll_seq (
         seq_wide_q   <= 1'b1;
         seq_search_q <= 1'b0;
         seq_level_q  <= {STEP_W{1'b0}};
+        seq_fresh_q  <= 1'b0;
         seq_steps_q  <= {STEP_W{1'b0}};
         seq_settle_q <= {TAU_W{1'b0}};
-      end else if (boundary && !seq_track_q && !seq_search_q) begin
-        if (seq_settled) begin
+      end else if (boundary && !seq_track_q && !seq_search_q && seq_quiet) begin
+        if (seq_settled_q) begin
           seq_settle_q <= {TAU_W{1'b0}};
           seq_steps_q  <= seq_steps_q + 1'b1;
           seq_wide_q   <= 1'b0;
@@ -204,7 +246,7 @@ module rbx_cpll_seq (
             seq_track_q <= (seq_level_q == {{(STEP_W - 1) {1'b0}}, 1'b1});
           end
         end else begin
-          seq_settle_q <= seq_tau_next;
+          seq_settle_q <= seq_tau_next_q;
         end
       end
 
@@ -258,6 +300,7 @@ module rbx_cpll_seq (
               seq_state_q    <= RBX_CPLL_ST_LOCK;
               seq_search_q   <= 1'b1;
               seq_level_q    <= LEVEL_TOP;
+              seq_fresh_q    <= 1'b0;
               seq_settle_q   <= {TAU_W{1'b0}};
             end else if (seq_timed_out) begin
               seq_evt_timeout_q <= 1'b1;
