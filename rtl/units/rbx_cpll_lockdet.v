@@ -39,7 +39,7 @@ module rbx_cpll_lockdet (
   localparam integer MUL_A_W = 17;
   localparam integer MUL_B_W = 34;
   localparam integer P_W = MUL_A_W + MUL_B_W;
-  localparam integer MUL_STAGES = 3;
+  localparam integer MUL_STAGES = 4;
   localparam signed [SUM_W-1:0] IQ_MAX = {{(SUM_W - IQ_W + 1) {1'b0}}, {(IQ_W - 1) {1'b1}}};
   localparam signed [SUM_W-1:0] IQ_MIN = {{(SUM_W - IQ_W + 1) {1'b1}}, {(IQ_W - 1) {1'b0}}};
 
@@ -54,13 +54,30 @@ module rbx_cpll_lockdet (
   localparam integer POWER_W = RBX_CPLL_POWER_W;
   localparam integer POWER_DROP = RBX_CPLL_POWER_DROP;
   localparam integer POWER_SUM_W = 2 * IQ_W - POWER_DROP + RBX_CPLL_LOCK_WIN_MAX;
+  localparam integer POWER_LO_W = 2 * IQ_W - POWER_DROP;
+  localparam integer POWER_HI_W = POWER_SUM_W - POWER_LO_W;
   localparam integer SQ_STAGES = 3;
   localparam integer CMP_W = 33 + RBX_CPLL_LOCK_WIN_MAX + 1;
 
   // window sums
-  wire [4:0] lock_w = (lock_win_log2 < RBX_CPLL_LOCK_WIN_MIN[4:0]) ? RBX_CPLL_LOCK_WIN_MIN[4:0] :
-      (lock_win_log2 > RBX_CPLL_LOCK_WIN_MAX[4:0]) ? RBX_CPLL_LOCK_WIN_MAX[4:0] : lock_win_log2;
-  wire [COUNT_W-1:0] lock_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << lock_w) - 1'b1;
+  wire [4:0] lock_w_live = (lock_win_log2 < RBX_CPLL_LOCK_WIN_MIN[4:0]) ?
+      RBX_CPLL_LOCK_WIN_MIN[4:0] : (lock_win_log2 > RBX_CPLL_LOCK_WIN_MAX[4:0]) ?
+      RBX_CPLL_LOCK_WIN_MAX[4:0] : lock_win_log2;
+
+  // The window length is registered. It changes on a dump boundary, which is a sample clock, so
+  // the next sample already sees the new length.
+  reg [4:0] lock_w;
+  reg [COUNT_W-1:0] lock_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_w    <= RBX_CPLL_LOCK_WIN_MIN[4:0];
+      lock_last <= {COUNT_W{1'b1}} >> (COUNT_W - RBX_CPLL_LOCK_WIN_MIN);
+    end else begin
+      lock_w    <= lock_w_live;
+      lock_last <= ({{(COUNT_W - 1) {1'b0}}, 1'b1} << lock_w_live) - 1'b1;
+    end
+  end
 
   reg signed [SUM_W-1:0] lock_sum_i_q;
   reg signed [SUM_W-1:0] lock_sum_q_q;
@@ -69,21 +86,26 @@ module rbx_cpll_lockdet (
   wire signed [SUM_W-1:0] lock_next_q = lock_sum_q_q + {{(SUM_W - IQ_W) {wo_q[IQ_W-1]}}, wo_q};
   wire lock_window_end = lock_enable & wo_valid & (lock_count_q >= lock_last);
 
-  // window mean, rounded half to even and saturated
-  function [IQ_W-1:0] lock_mean;
+  // window mean, rounded half to even, then saturated in the next clock
+  function signed [SUM_W-1:0] lock_mean;
     input signed [SUM_W-1:0] sum;
     input [4:0] shift;
     reg signed [SUM_W-1:0] half;
-    reg signed [SUM_W-1:0] rounded;
     begin
       half = ({{(SUM_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1;
-      rounded = (sum + half + $signed({{(SUM_W - 1) {1'b0}}, sum[{1'b0, shift}]})) >>> shift;
-      if (rounded > IQ_MAX) begin
-        lock_mean = IQ_MAX[IQ_W-1:0];
-      end else if (rounded < IQ_MIN) begin
-        lock_mean = IQ_MIN[IQ_W-1:0];
+      lock_mean = (sum + half + $signed({{(SUM_W - 1) {1'b0}}, sum[{1'b0, shift}]})) >>> shift;
+    end
+  endfunction
+
+  function [IQ_W-1:0] lock_clip;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > IQ_MAX) begin
+        lock_clip = IQ_MAX[IQ_W-1:0];
+      end else if (value < IQ_MIN) begin
+        lock_clip = IQ_MIN[IQ_W-1:0];
       end else begin
-        lock_mean = rounded[IQ_W-1:0];
+        lock_clip = value[IQ_W-1:0];
       end
     end
   endfunction
@@ -154,30 +176,65 @@ module rbx_cpll_lockdet (
       .p        (lock_sq_out)
   );
 
-  // squares are truncated by 2^8 before they are summed
-  reg [POWER_SUM_W-1:0] lock_power_sum_q;
+  // Squares are truncated by 2^8 before they are summed. The sum is kept as a low word, its carry
+  // and a high count that takes the carry one clock later, so no clock carries the full width. At
+  // the close the parts are registered and joined in the next clock, then the mean follows.
+  reg [POWER_LO_W-1:0] lock_power_lo_q;
+  reg lock_power_carry_q;
+  reg [POWER_HI_W-1:0] lock_power_hi_q;
+  reg [POWER_LO_W-1:0] lock_power_end_lo_q;
+  reg [POWER_HI_W-1:0] lock_power_end_hi_q;
+  reg lock_power_end_q;
   reg [POWER_W-1:0] lock_power_q;
   reg lock_power_ready_q;
   wire lock_sq_take = lock_sq_out_valid & lock_sq_live_q[SQ_STAGES-1];
   wire lock_sq_close = lock_sq_take & lock_sq_tag_q[SQ_STAGES-1];
-  wire [POWER_SUM_W-1:0] lock_power_next = lock_power_sum_q +
-      {{(POWER_SUM_W - 2 * IQ_W + POWER_DROP) {1'b0}}, lock_sq_out[2*IQ_W-1:POWER_DROP]};
+  wire [POWER_LO_W:0] lock_power_lo_next = {1'b0, lock_power_lo_q} +
+      {1'b0, lock_sq_out[2*IQ_W-1:POWER_DROP]};
+  wire [POWER_HI_W-1:0] lock_power_hi_next = lock_power_hi_q +
+      {{(POWER_HI_W - 1) {1'b0}}, lock_power_carry_q};
+  wire [POWER_SUM_W-1:0] lock_power_total = {lock_power_end_hi_q, lock_power_end_lo_q};
   // verilator lint_off UNUSEDSIGNAL
   // a mean of 2^w samples fits the power width
-  wire [POWER_SUM_W-1:0] lock_power_mean = lock_power_next >> lock_w;
+  wire [POWER_SUM_W-1:0] lock_power_mean = lock_power_total >> lock_w;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
-      lock_power_q     <= {POWER_W{1'b0}};
+      lock_power_lo_q     <= {POWER_LO_W{1'b0}};
+      lock_power_carry_q  <= 1'b0;
+      lock_power_hi_q     <= {POWER_HI_W{1'b0}};
+      lock_power_end_lo_q <= {POWER_LO_W{1'b0}};
+      lock_power_end_hi_q <= {POWER_HI_W{1'b0}};
+      lock_power_end_q    <= 1'b0;
+      lock_power_q        <= {POWER_W{1'b0}};
     end else if (!lock_enable || lock_restart) begin
-      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
-    end else if (lock_sq_close) begin
-      lock_power_sum_q <= {POWER_SUM_W{1'b0}};
-      lock_power_q     <= lock_power_mean[POWER_W-1:0];
-    end else if (lock_sq_take) begin
-      lock_power_sum_q <= lock_power_next;
+      lock_power_lo_q    <= {POWER_LO_W{1'b0}};
+      lock_power_carry_q <= 1'b0;
+      lock_power_hi_q    <= {POWER_HI_W{1'b0}};
+      lock_power_end_q   <= 1'b0;
+    end else begin
+      lock_power_end_q <= lock_sq_close;
+      if (lock_power_end_q) begin
+        lock_power_q <= lock_power_mean[POWER_W-1:0];
+      end
+      if (lock_sq_close) begin
+        // the last carry joins the high count, which the join then completes
+        lock_power_end_lo_q <= lock_power_lo_next[POWER_LO_W-1:0];
+        lock_power_end_hi_q <= lock_power_hi_next +
+            {{(POWER_HI_W - 1) {1'b0}}, lock_power_lo_next[POWER_LO_W]};
+        lock_power_lo_q <= {POWER_LO_W{1'b0}};
+        lock_power_carry_q <= 1'b0;
+        lock_power_hi_q <= {POWER_HI_W{1'b0}};
+      end else begin
+        lock_power_hi_q <= lock_power_hi_next;
+        if (lock_sq_take) begin
+          lock_power_lo_q    <= lock_power_lo_next[POWER_LO_W-1:0];
+          lock_power_carry_q <= lock_power_lo_next[POWER_LO_W];
+        end else begin
+          lock_power_carry_q <= 1'b0;
+        end
+      end
     end
   end
 
@@ -188,7 +245,7 @@ module rbx_cpll_lockdet (
       lock_power_ready_q <= 1'b0;
     end else if (!lock_enable || lock_restart) begin
       lock_power_ready_q <= 1'b0;
-    end else if (lock_sq_close) begin
+    end else if (lock_power_end_q) begin
       lock_power_ready_q <= 1'b1;
     end else if (lock_state_q == ST_FLOOR) begin
       lock_power_ready_q <= 1'b0;
@@ -208,6 +265,7 @@ module rbx_cpll_lockdet (
   reg lock_mean_q;
   reg signed [SUM_W-1:0] lock_win_i_q;
   reg signed [SUM_W-1:0] lock_win_q_q;
+  reg lock_clip_q;
 
   reg lock_mul_valid;
   reg signed [MUL_A_W-1:0] lock_mul_a;
@@ -277,12 +335,14 @@ module rbx_cpll_lockdet (
       lock_mean_q      <= 1'b0;
       lock_win_i_q     <= {SUM_W{1'b0}};
       lock_win_q_q     <= {SUM_W{1'b0}};
+      lock_clip_q      <= 1'b0;
     end else begin
       lock_pass_q <= 1'b0;
       if (!lock_enable || lock_restart) begin
         lock_state_q  <= ST_SUM;
         lock_decide_q <= 1'b0;
         lock_mean_q   <= 1'b0;
+        lock_clip_q   <= 1'b0;
       end else begin
         case (lock_state_q)
           ST_SUM: begin
@@ -290,12 +350,17 @@ module rbx_cpll_lockdet (
               lock_decide_q   <= 1'b0;
               lock_sq_index_q <= 1'b0;
               lock_state_q    <= ST_SQ_Q;
-            end else if (lock_mean_q) begin
-              // the window sums are registered first, the mean takes the next clock
-              lock_i_q      <= lock_mean(lock_win_i_q, lock_w);
-              lock_q_q      <= lock_mean(lock_win_q_q, lock_w);
-              lock_mean_q   <= 1'b0;
+            end else if (lock_clip_q) begin
+              lock_i_q      <= lock_clip(lock_win_i_q);
+              lock_q_q      <= lock_clip(lock_win_q_q);
+              lock_clip_q   <= 1'b0;
               lock_decide_q <= 1'b1;
+            end else if (lock_mean_q) begin
+              // the window sums are registered first, then rounded, then saturated
+              lock_win_i_q <= lock_mean(lock_win_i_q, lock_w);
+              lock_win_q_q <= lock_mean(lock_win_q_q, lock_w);
+              lock_mean_q  <= 1'b0;
+              lock_clip_q  <= 1'b1;
             end else if (lock_window_end) begin
               lock_win_i_q <= lock_next_i;
               lock_win_q_q <= lock_next_q;
@@ -396,8 +461,8 @@ module rbx_cpll_lockdet (
 
   assign lock_hit = lock_hit_q;
   assign loss_hit = loss_hit_q;
-  assign lock_i   = lock_i_q;
-  assign lock_q   = lock_q_q;
+  assign lock_i = lock_i_q;
+  assign lock_q = lock_q_q;
   assign pass_run = lock_pass_run_q;
   assign fail_run = lock_fail_run_q;
   assign window_power = lock_power_q;
