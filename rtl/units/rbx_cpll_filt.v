@@ -1,10 +1,11 @@
 // Third-order carrier loop filter
 //
 // After each dump one shared multiplier forms the phase error e = Q R 2^(n-31) and then K1 e, K2 e
-// and K3 e. The word f + K1 e is taken before f and r move. The frequency integrator f (words, 32 fraction bits) and the rate integrator r (words per
-// dump) hold physical quantities, so a coefficient change is bumpless, and r is rescaled by a shift
-// when the dump length changes. Presets and false-lock steps write f directly and also leave as a
-// new NCO word.
+// and K3 e. The word f + K1 e is taken before f and r move. The frequency integrator f (words, 32
+// fraction bits) and the rate integrator r (words per dump) hold physical quantities, so a
+// coefficient change is bumpless, and r is rescaled by a shift when the dump length changes. Every
+// wide sum is split into a low half and a high half on consecutive clocks. Presets and false-lock
+// steps write f directly and also leave as a new NCO word.
 module rbx_cpll_filt (
     input  wire        clk,
     input  wire        rst_n,
@@ -48,14 +49,27 @@ module rbx_cpll_filt (
   localparam integer MUL_STAGES = 3;
   localparam integer SH_W = T_W + 4;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_WAIT_ERR = 3'd1;
-  localparam [2:0] ST_K1 = 3'd2;
-  localparam [2:0] ST_K2 = 3'd3;
-  localparam [2:0] ST_K3 = 3'd4;
-  localparam [2:0] ST_WAIT_PROD = 3'd5;
-  localparam [2:0] ST_WORD = 3'd6;
-  localparam [2:0] ST_RATE = 3'd7;
+  localparam integer WORD_HI_W = T_W - FRAC_W;
+  localparam integer F_SUM_W = F_W + 4;
+  localparam integer F_LO_W = F_SUM_W / 2;
+  localparam integer R_SUM_W = F_W + 1;
+  localparam integer R_LO_W = R_SUM_W / 2;
+
+  // ST_RATE keeps its number, the testbench watches it
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_WAIT_ERR = 4'd1;
+  localparam [3:0] ST_K1 = 4'd2;
+  localparam [3:0] ST_K2 = 4'd3;
+  localparam [3:0] ST_K3 = 4'd4;
+  localparam [3:0] ST_WAIT_PROD = 4'd5;
+  localparam [3:0] ST_WORD = 4'd6;
+  localparam [3:0] ST_RATE = 4'd7;
+  localparam [3:0] ST_SCALE_R = 4'd8;
+  localparam [3:0] ST_ROUND_R = 4'd9;
+  localparam [3:0] ST_SCALE_A = 4'd10;
+  localparam [3:0] ST_ROUND_A = 4'd11;
+  localparam [3:0] ST_AVG_DIFF = 4'd12;
+  localparam [3:0] ST_AVG_STEP = 4'd13;
   localparam [4:0] RATE_AVG_LOG2 = 5'd16;
   localparam integer AVG_AGE_W = 20;
   localparam [AVG_AGE_W-1:0] AVG_FULL = 20'h80000;
@@ -68,22 +82,6 @@ module rbx_cpll_filt (
   localparam signed [T_W-1:0] W_MIN = {{(T_W - WORD_W + 1) {1'b1}}, {(WORD_W - 1) {1'b0}}};
   localparam signed [P_W-1:0] E_MAX = {{(P_W - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}};
   localparam signed [P_W-1:0] E_MIN = {{(P_W - ERR_W + 1) {1'b1}}, {(ERR_W - 1) {1'b0}}};
-
-  // shift right with rounding half to even
-  function signed [T_W-1:0] round_shift;
-    input signed [T_W-1:0] value;
-    input [6:0] shift;
-    reg signed [T_W-1:0] half;
-    begin
-      if (shift == 7'd0) begin
-        round_shift = value;
-      end else begin
-        half = ({{(T_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1;
-        round_shift = (value + half + $signed({{(T_W - 1) {1'b0}}, value[{1'b0, shift[5:0]}]})) >>>
-            shift;
-      end
-    end
-  endfunction
 
   // the same rounding, four bits wider for the product shifter
   function signed [SH_W-1:0] round_shift_product;
@@ -98,6 +96,33 @@ module rbx_cpll_filt (
         round_shift_product =
             (value + half + $signed({{(SH_W - 1) {1'b0}}, value[{1'b0, shift[5:0]}]})) >>> shift;
       end
+    end
+  endfunction
+
+  // Carry of a right shift rounded half to even, so that the rounded value is the shifted value
+  // plus this bit. The shifted value and the bit are registered before the sum.
+  function round_carry;
+    input signed [T_W-1:0] value;
+    input [4:0] shift;
+    reg [T_W-1:0] below;
+    begin
+      if (shift == 5'd0) begin
+        round_carry = 1'b0;
+      end else begin
+        below = value & (({{(T_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1);
+        round_carry = value[{2'b00, shift}-7'd1] & ((|below) | value[{2'b00, shift}]);
+      end
+    end
+  endfunction
+
+  // a value fits W bits when its bits from W - 1 up are all equal
+  function fits;
+    input [T_W-1:0] value;
+    input integer width;
+    reg [T_W-1:0] top;
+    begin
+      top  = value >> (width - 1);
+      fits = (top == {T_W{1'b0}}) || (top == ({T_W{1'b1}} >> (width - 1)));
     end
   endfunction
 
@@ -116,12 +141,10 @@ module rbx_cpll_filt (
     end
   endfunction
 
-  reg [2:0] filt_state_q;
+  reg [3:0] filt_state_q;
   reg [1:0] filt_out_index_q;
   reg signed [F_W-1:0] filt_f_q;
   reg signed [R_W-1:0] filt_r_q;
-  reg signed [T_W-1:0] filt_f_part_q;
-  reg signed [T_W-1:0] filt_word_sum_q;
   reg signed [ERR_W-1:0] filt_err_q;
   reg [4:0] filt_norm_q;
   reg [3:0] filt_dump_log2_q;
@@ -138,6 +161,8 @@ module rbx_cpll_filt (
   reg signed [T_W-1:0] filt_term_q;
   reg [1:0] filt_term_index_q;
   reg filt_term_valid_q;
+  reg [6:0] filt_prod_shift_q;
+  reg filt_loop_word_q;
 
   // The next dump length changes only on a dump boundary, many clocks before the rescale, so a
   // registered copy takes the configuration decode off the rescale paths.
@@ -215,64 +240,132 @@ module rbx_cpll_filt (
 
   // One shifter for every product. Each product is taken up by 2^32 and then shifted right with
   // rounding, by 63 - n for the phase error Q R 2^(n-31) and by s for a term m e 2^(32-s) in units
-  // of 2^-32 word. The four extra bits keep Q R 2^32 and its rounding offset in range.
-  wire [6:0] filt_prod_shift = (filt_state_q == ST_WAIT_ERR) ? 7'd63 - {2'b00, filt_norm_q} :
-      {1'b0, (filt_out_index_q == 2'd1) ? coef_k1[21:16] : (filt_out_index_q == 2'd2) ?
-      coef_k2[21:16] : coef_k3[21:16]};
+  // of 2^-32 word. The four extra bits keep Q R 2^32 and its rounding offset in range. The shift
+  // is registered ahead of each product, which arrives at least one clock after its index moves.
+  wire [1:0] filt_next_index = filt_out_index_q + {1'b0, filt_prod_valid};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filt_prod_shift_q <= 7'd0;
+    end else if (filt_state_q == ST_WAIT_ERR && !filt_prod_valid) begin
+      filt_prod_shift_q <= 7'd63 - {2'b00, filt_norm_q};
+    end else begin
+      filt_prod_shift_q <= {
+        1'b0,
+        (filt_next_index == 2'd1) ? coef_k1[21:16] :
+          (filt_next_index == 2'd2) ? coef_k2[21:16] : coef_k3[21:16]
+      };
+    end
+  end
+
   wire signed [SH_W-1:0] filt_prod_up = {{(SH_W - P_W) {filt_prod[P_W-1]}}, filt_prod} <<< FRAC_W;
   // verilator lint_off UNUSEDSIGNAL
   // error and terms fit T_W bits after the shift
-  wire signed [SH_W-1:0] filt_prod_shifted = round_shift_product(filt_prod_up, filt_prod_shift);
+  wire signed [SH_W-1:0] filt_prod_shifted = round_shift_product(filt_prod_up, filt_prod_shift_q);
   // verilator lint_on UNUSEDSIGNAL
 
-  // phase error from Q R
+  // phase error from Q R, saturated by its top bits
   wire signed [T_W-1:0] filt_err_wide = filt_prod_shifted[T_W-1:0];
-  wire filt_err_hi = filt_err_wide > $signed({{(T_W - P_W) {1'b0}}, E_MAX});
-  wire filt_err_lo = filt_err_wide < $signed({{(T_W - P_W) {1'b1}}, E_MIN});
+  wire filt_err_fits = fits(filt_err_wide, ERR_W);
+  wire filt_err_hi = ~filt_err_fits & ~filt_err_wide[T_W-1];
+  wire filt_err_lo = ~filt_err_fits & filt_err_wide[T_W-1];
   wire [ERR_W-1:0] filt_err_sat = filt_err_hi ? E_MAX[ERR_W-1:0] : filt_err_lo ? E_MIN[ERR_W-1:0] :
       filt_err_wide[ERR_W-1:0];
-
-  // integrator updates
-  wire signed [T_W-1:0] filt_f_wide = {{(T_W - F_W) {filt_f_q[F_W-1]}}, filt_f_q};
-  wire signed [T_W-1:0] filt_r_wide = {{(T_W - R_W) {filt_r_q[R_W-1]}}, filt_r_q};
   wire signed [T_W-1:0] filt_term = filt_prod_shifted[T_W-1:0];
-  wire signed [T_W-1:0] filt_f_sum = filt_f_part_q + filt_r_wide;
-  wire signed [T_W-1:0] filt_r_sum = filt_r_wide + filt_term_q;
-  wire signed [T_W-1:0] filt_f_new = clamp(filt_f_sum, F_MAX, F_MIN);
-  wire signed [T_W-1:0] filt_r_new = clamp(filt_r_sum, R_MAX, R_MIN);
-  wire filt_f_sat = (filt_f_new != filt_f_sum);
-  wire filt_r_sat = (filt_r_new != filt_r_sum);
 
-  // NCO word
-  wire signed [T_W-1:0] filt_word_wide = round_shift(filt_word_sum_q, FRAC_W[6:0]);
-  wire signed [T_W-1:0] filt_word_new = clamp(filt_word_wide, W_MAX, W_MIN);
-  wire filt_word_sat = (filt_word_new != filt_word_wide);
+  // NCO word: f + K1 e, low half with K1 e, high half in the next clock, rounding at ST_WORD
+  reg [FRAC_W-1:0] filt_word_lo_q;
+  reg filt_word_carry_q;
+  reg signed [WORD_HI_W-1:0] filt_word_term_q;
+  reg signed [WORD_HI_W-1:0] filt_word_hi_q;
+  wire [FRAC_W:0] filt_word_lo_sum = {1'b0, filt_f_q[FRAC_W-1:0]} + {1'b0, filt_term_q[FRAC_W-1:0]};
+  wire signed [WORD_HI_W-1:0] filt_word_hi_sum =
+      {{(WORD_HI_W - WORD_W) {filt_f_q[F_W-1]}}, filt_f_q[F_W-1:FRAC_W]} + filt_word_term_q +
+      {{(WORD_HI_W - 1) {1'b0}}, filt_word_carry_q};
+  wire filt_word_up = filt_word_lo_q[FRAC_W-1] & ((|filt_word_lo_q[FRAC_W-2:0]) | filt_word_hi_q[0]);
+  wire signed [WORD_HI_W-1:0] filt_word_round = filt_word_hi_q +
+      {{(WORD_HI_W - 1) {1'b0}}, filt_word_up};
+  wire filt_word_fits = fits(
+      {{(T_W - WORD_HI_W) {filt_word_round[WORD_HI_W-1]}}, filt_word_round}, WORD_W
+  );
+  wire [WORD_W-1:0] filt_word_new = filt_word_fits ? filt_word_round[WORD_W-1:0] :
+      filt_word_round[WORD_HI_W-1] ? W_MIN[WORD_W-1:0] : W_MAX[WORD_W-1:0];
 
-  // Rate rescale on a dump length change. The two directions stay apart, because one rounding
-  // shifter followed by the clamp made the deepest path of the filter.
+  // f + K2 e + r: carry-save first, then the low half and the high half with the clamp
+  wire signed [F_SUM_W-1:0] filt_fa = {{(F_SUM_W - F_W) {filt_f_q[F_W-1]}}, filt_f_q};
+  wire signed [F_SUM_W-1:0] filt_fb = filt_term_q[F_SUM_W-1:0];
+  wire signed [F_SUM_W-1:0] filt_fc = {{(F_SUM_W - R_W) {filt_r_q[R_W-1]}}, filt_r_q};
+  wire [F_SUM_W-1:0] filt_fs = filt_fa ^ filt_fb ^ filt_fc;
+  wire [F_SUM_W-1:0] filt_fcy = {
+    (filt_fa[F_SUM_W-2:0] & filt_fb[F_SUM_W-2:0]) |
+      (filt_fa[F_SUM_W-2:0] & filt_fc[F_SUM_W-2:0]) | (filt_fb[F_SUM_W-2:0] & filt_fc[F_SUM_W-2:0]),
+    1'b0
+  };
+  reg [F_LO_W-1:0] filt_f_lo_q;
+  reg filt_f_carry_q;
+  reg [F_SUM_W-F_LO_W-1:0] filt_fs_hi_q;
+  reg [F_SUM_W-F_LO_W-1:0] filt_fcy_hi_q;
+  wire [F_LO_W:0] filt_f_lo_sum = {1'b0, filt_fs[F_LO_W-1:0]} + {1'b0, filt_fcy[F_LO_W-1:0]};
+  wire [F_SUM_W-F_LO_W-1:0] filt_f_hi_sum = filt_fs_hi_q + filt_fcy_hi_q +
+      {{(F_SUM_W - F_LO_W - 1) {1'b0}}, filt_f_carry_q};
+  wire [F_SUM_W-1:0] filt_f_sum = {filt_f_hi_sum, filt_f_lo_q};
+  wire filt_f_fits = fits({{(T_W - F_SUM_W) {filt_f_sum[F_SUM_W-1]}}, filt_f_sum}, F_W);
+  wire [F_W-1:0] filt_f_new = filt_f_fits ? filt_f_sum[F_W-1:0] :
+      filt_f_sum[F_SUM_W-1] ? F_MIN[F_W-1:0] : F_MAX[F_W-1:0];
+
+  // r + K3 e, the same way. K3 e stays below 2^71 in units of 2^-32 word.
+  wire signed [R_SUM_W-1:0] filt_ra = {{(R_SUM_W - R_W) {filt_r_q[R_W-1]}}, filt_r_q};
+  wire signed [R_SUM_W-1:0] filt_rb = filt_term_q[R_SUM_W-1:0];
+  reg [R_LO_W-1:0] filt_r_lo_q;
+  reg filt_r_carry_q;
+  reg [R_SUM_W-R_LO_W-1:0] filt_rb_hi_q;
+  wire [R_LO_W:0] filt_r_lo_sum = {1'b0, filt_ra[R_LO_W-1:0]} + {1'b0, filt_rb[R_LO_W-1:0]};
+  wire [R_SUM_W-R_LO_W-1:0] filt_r_hi_sum = filt_ra[R_SUM_W-1:R_LO_W] + filt_rb_hi_q +
+      {{(R_SUM_W - R_LO_W - 1) {1'b0}}, filt_r_carry_q};
+  wire [R_SUM_W-1:0] filt_r_sum = {filt_r_hi_sum, filt_r_lo_q};
+  wire filt_r_fits = fits({{(T_W - R_SUM_W) {filt_r_sum[R_SUM_W-1]}}, filt_r_sum}, R_W);
+  wire [R_W-1:0] filt_r_new = filt_r_fits ? filt_r_sum[R_W-1:0] :
+      filt_r_sum[R_SUM_W-1] ? R_MIN[R_W-1:0] : R_MAX[R_W-1:0];
+
+  // Rate rescale on a dump length change, r first and then the average, each as a shift with its
+  // rounding carry and then the sum. A left shift saturates, a right shift rounds half to even.
   wire [3:0] filt_up = filt_next_log2_q - filt_dump_log2_q;
   wire [3:0] filt_down = filt_dump_log2_q - filt_next_log2_q;
-  wire signed [T_W-1:0] filt_r_avg_wide = {{(T_W - R_W) {filt_r_avg_q[R_W-1]}}, filt_r_avg_q};
-  wire signed [T_W-1:0] filt_rescale_in = (filt_state_q == ST_RATE) ? filt_r_avg_wide : filt_r_wide;
-  wire signed [T_W-1:0] filt_r_up = filt_rescale_in <<< filt_up;
-  wire signed [T_W-1:0] filt_r_up_sat = clamp(filt_r_up, R_MAX, R_MIN);
-  // verilator lint_off UNUSEDSIGNAL
-  // a right shift cannot leave the rate width
-  wire signed [T_W-1:0] filt_r_down = round_shift(filt_rescale_in, {3'b000, filt_down});
-  // verilator lint_on UNUSEDSIGNAL
   wire filt_rescale_up = (filt_next_log2_q > filt_dump_log2_q);
   wire filt_rescale_down = (filt_next_log2_q < filt_dump_log2_q);
-  wire signed [T_W-1:0] filt_rescaled = filt_rescale_up ? filt_r_up_sat :
-      filt_rescale_down ? filt_r_down : filt_rescale_in;
+  wire signed [T_W-1:0] filt_r_wide = {{(T_W - R_W) {filt_r_q[R_W-1]}}, filt_r_q};
+  wire signed [T_W-1:0] filt_r_avg_wide = {{(T_W - R_W) {filt_r_avg_q[R_W-1]}}, filt_r_avg_q};
+  wire signed [T_W-1:0] filt_rescale_in = (filt_state_q == ST_SCALE_A) ? filt_r_avg_wide :
+      filt_r_wide;
+  wire signed [T_W-1:0] filt_r_up = filt_rescale_in <<< filt_up;
+  wire filt_r_up_fits = fits(filt_r_up, R_W);
+  wire [R_W-1:0] filt_r_up_sat = filt_r_up_fits ? filt_r_up[R_W-1:0] :
+      filt_r_up[T_W-1] ? R_MIN[R_W-1:0] : R_MAX[R_W-1:0];
+  // verilator lint_off UNUSEDSIGNAL
+  // a right shift cannot leave the rate width
+  wire signed [T_W-1:0] filt_r_down = filt_rescale_in >>> filt_down;
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg signed [R_W-1:0] filt_scaled_q;
+  reg filt_scaled_carry_q;
+  reg filt_scaled_sat_q;
+  reg signed [R_W-1:0] filt_avg_base_q;
+  reg signed [R_W:0] filt_avg_diff_q;
+  reg signed [R_W:0] filt_avg_step_q;
+  reg filt_avg_carry_q;
+  wire signed [R_W-1:0] filt_scaled_sum = filt_scaled_q + {{(R_W - 1) {1'b0}}, filt_scaled_carry_q};
 
   // Rate average over about 2^16 samples, loaded into r when the coefficients change. A wide loop
   // leaves a noisy rate behind, which a narrow loop would otherwise take as a rate step and slip.
-  wire [6:0] filt_avg_shift = {2'b00, RATE_AVG_LOG2} - {3'b000, filt_next_log2_q};
+  wire [4:0] filt_avg_shift = RATE_AVG_LOG2 - {1'b0, filt_next_log2_q};
+  wire signed [T_W-1:0] filt_avg_diff_wide = {
+    {(T_W - R_W - 1) {filt_avg_diff_q[R_W]}}, filt_avg_diff_q
+  };
   // verilator lint_off UNUSEDSIGNAL
   // an average of rates stays within the rate width
-  wire signed [T_W-1:0] filt_avg_new = filt_rescaled + round_shift(
-      filt_r_wide - filt_rescaled, filt_avg_shift
-  );
+  wire signed [T_W-1:0] filt_avg_shifted = filt_avg_diff_wide >>> filt_avg_shift;
+  wire signed [R_W:0] filt_avg_new = {filt_avg_base_q[R_W-1], filt_avg_base_q} + filt_avg_step_q +
+      {{R_W{1'b0}}, filt_avg_carry_q};
   // verilator lint_on UNUSEDSIGNAL
 
   // Samples averaged since the last preset, step or set change, held at the full averaging time
@@ -284,6 +377,7 @@ module rbx_cpll_filt (
       filt_avg_age_sum;
 
   // step of the frequency integrator
+  wire signed [T_W-1:0] filt_f_wide = {{(T_W - F_W) {filt_f_q[F_W-1]}}, filt_f_q};
   wire signed [T_W-1:0] filt_step_sum = filt_f_wide +
       {{(T_W - WORD_W - FRAC_W) {filt_step_q[WORD_W-1]}}, filt_step_q, {FRAC_W{1'b0}}};
   wire signed [T_W-1:0] filt_step_new = clamp(filt_step_sum, F_MAX, F_MIN);
@@ -294,8 +388,6 @@ module rbx_cpll_filt (
       filt_out_index_q    <= 2'd0;
       filt_f_q            <= {F_W{1'b0}};
       filt_r_q            <= {R_W{1'b0}};
-      filt_f_part_q       <= {T_W{1'b0}};
-      filt_word_sum_q     <= {T_W{1'b0}};
       filt_err_q          <= {ERR_W{1'b0}};
       filt_norm_q         <= 5'd0;
       filt_dump_log2_q    <= 4'd3;
@@ -311,6 +403,25 @@ module rbx_cpll_filt (
       filt_req_q          <= 1'b0;
       filt_word_q         <= {WORD_W{1'b0}};
       filt_sat_q          <= 1'b0;
+      filt_word_lo_q      <= {FRAC_W{1'b0}};
+      filt_word_carry_q   <= 1'b0;
+      filt_word_term_q    <= {WORD_HI_W{1'b0}};
+      filt_word_hi_q      <= {WORD_HI_W{1'b0}};
+      filt_f_lo_q         <= {F_LO_W{1'b0}};
+      filt_f_carry_q      <= 1'b0;
+      filt_fs_hi_q        <= {(F_SUM_W - F_LO_W) {1'b0}};
+      filt_fcy_hi_q       <= {(F_SUM_W - F_LO_W) {1'b0}};
+      filt_r_lo_q         <= {R_LO_W{1'b0}};
+      filt_r_carry_q      <= 1'b0;
+      filt_rb_hi_q        <= {(R_SUM_W - R_LO_W) {1'b0}};
+      filt_scaled_q       <= {R_W{1'b0}};
+      filt_scaled_carry_q <= 1'b0;
+      filt_scaled_sat_q   <= 1'b0;
+      filt_avg_base_q     <= {R_W{1'b0}};
+      filt_avg_diff_q     <= {(R_W + 1) {1'b0}};
+      filt_avg_step_q     <= {(R_W + 1) {1'b0}};
+      filt_avg_carry_q    <= 1'b0;
+      filt_loop_word_q    <= 1'b0;
     end else begin
       filt_req_q <= 1'b0;
       filt_sat_q <= 1'b0;
@@ -350,7 +461,9 @@ module rbx_cpll_filt (
               filt_avg_age_q      <= {AVG_AGE_W{1'b0}};
               filt_f_q            <= filt_step_new[F_W-1:0];
               filt_sat_q          <= (filt_step_new != filt_step_sum);
-              filt_word_sum_q     <= filt_step_new;
+              filt_word_lo_q      <= filt_step_new[FRAC_W-1:0];
+              filt_word_hi_q      <= filt_step_new[T_W-1:FRAC_W];
+              filt_loop_word_q    <= 1'b0;
               filt_state_q        <= ST_WORD;
             end
           end
@@ -365,7 +478,9 @@ module rbx_cpll_filt (
           ST_K2:   filt_state_q <= ST_K3;
           ST_K3:   filt_state_q <= ST_WAIT_PROD;
           ST_WAIT_PROD: begin
-            // aligned products are registered first, then added
+            // Aligned products are registered first. K1 e starts the word, whose high half
+            // follows in the K2 e clock together with the low half of f, and the K3 e clock
+            // ends f and starts r.
             if (filt_prod_valid) begin
               filt_term_q       <= filt_term;
               filt_term_index_q <= filt_out_index_q;
@@ -373,28 +488,67 @@ module rbx_cpll_filt (
             end
             if (filt_term_valid_q) begin
               case (filt_term_index_q)
-                2'd1: filt_word_sum_q <= filt_f_wide + filt_term_q;
-                2'd2: filt_f_part_q <= filt_f_wide + filt_term_q;
+                2'd1: begin
+                  filt_word_lo_q    <= filt_word_lo_sum[FRAC_W-1:0];
+                  filt_word_carry_q <= filt_word_lo_sum[FRAC_W];
+                  filt_word_term_q  <= filt_term_q[T_W-1:FRAC_W];
+                end
+                2'd2: begin
+                  filt_word_hi_q <= filt_word_hi_sum;
+                  filt_f_lo_q    <= filt_f_lo_sum[F_LO_W-1:0];
+                  filt_f_carry_q <= filt_f_lo_sum[F_LO_W];
+                  filt_fs_hi_q   <= filt_fs[F_SUM_W-1:F_LO_W];
+                  filt_fcy_hi_q  <= filt_fcy[F_SUM_W-1:F_LO_W];
+                end
                 default: begin
-                  filt_f_q     <= filt_f_new[F_W-1:0];
-                  filt_r_q     <= filt_r_new[R_W-1:0];
-                  filt_sat_q   <= filt_f_sat | filt_r_sat;
-                  filt_state_q <= ST_WORD;
+                  filt_f_q         <= filt_f_new;
+                  filt_sat_q       <= ~filt_f_fits;
+                  filt_r_lo_q      <= filt_r_lo_sum[R_LO_W-1:0];
+                  filt_r_carry_q   <= filt_r_lo_sum[R_LO_W];
+                  filt_rb_hi_q     <= filt_rb[R_SUM_W-1:R_LO_W];
+                  filt_loop_word_q <= 1'b1;
+                  filt_state_q     <= ST_WORD;
                 end
               endcase
             end
           end
           ST_WORD: begin
-            filt_req_q  <= 1'b1;
-            filt_word_q <= filt_word_new[WORD_W-1:0];
-            filt_sat_q  <= filt_word_sat;
-            if (filt_rescale_up) begin
-              filt_r_q   <= filt_r_up_sat[R_W-1:0];
-              filt_sat_q <= filt_word_sat | (filt_r_up_sat != filt_r_up);
-            end else if (filt_rescale_down) begin
-              filt_r_q <= filt_r_down[R_W-1:0];
+            // The word leaves here, and r of a loop update is completed. A step comes here with
+            // r untouched.
+            filt_req_q   <= 1'b1;
+            filt_word_q  <= filt_word_new;
+            filt_sat_q   <= ~filt_word_fits;
+            filt_state_q <= ST_SCALE_R;
+            if (filt_loop_word_q) begin
+              filt_r_q   <= filt_r_new;
+              filt_sat_q <= ~filt_word_fits | ~filt_r_fits;
             end
-            filt_state_q <= ST_RATE;
+          end
+          ST_SCALE_R, ST_SCALE_A: begin
+            filt_scaled_q <= filt_rescale_up ? filt_r_up_sat : filt_r_down[R_W-1:0];
+            filt_scaled_carry_q <= filt_rescale_down & round_carry(
+                filt_rescale_in, {1'b0, filt_down}
+            );
+            filt_scaled_sat_q <= filt_rescale_up & ~filt_r_up_fits;
+            filt_state_q <= (filt_state_q == ST_SCALE_R) ? ST_ROUND_R : ST_ROUND_A;
+          end
+          ST_ROUND_R: begin
+            filt_r_q     <= filt_scaled_sum;
+            filt_sat_q   <= filt_scaled_sat_q;
+            filt_state_q <= ST_SCALE_A;
+          end
+          ST_ROUND_A: begin
+            filt_avg_base_q <= filt_scaled_sum;
+            filt_state_q    <= ST_AVG_DIFF;
+          end
+          ST_AVG_DIFF: begin
+            filt_avg_diff_q <= {filt_r_q[R_W-1], filt_r_q} - {filt_avg_base_q[R_W-1], filt_avg_base_q};
+            filt_state_q <= ST_AVG_STEP;
+          end
+          ST_AVG_STEP: begin
+            filt_avg_step_q  <= filt_avg_shifted[R_W:0];
+            filt_avg_carry_q <= round_carry(filt_avg_diff_wide, filt_avg_shift);
+            filt_state_q     <= ST_RATE;
           end
           ST_RATE: begin
             filt_r_avg_q   <= filt_avg_new[R_W-1:0];
