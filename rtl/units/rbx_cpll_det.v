@@ -25,21 +25,26 @@ module rbx_cpll_det (
   localparam integer RECIP_W = 25;
   localparam [RECIP_W-1:0] RECIP_MAX = {1'b0, {(RECIP_W - 1) {1'b1}}};
 
-  // Amplitude filter, one step per dump in three clocks: the difference, the rounded step, then
-  // the sum. Dumps are at least 64 clocks apart, so the next dump always sees the new value.
+  // Amplitude filter, one step per dump in three clocks: the difference, the shifted step with its
+  // rounding carry, then the sum. Dumps are at least 64 clocks apart, so the next dump always sees
+  // the new value.
   reg signed [FILT_W-1:0] amp_filt_q;
   reg signed [DIFF_W-1:0] amp_diff_q;
   reg signed [FILT_W-1:0] amp_step_q;
+  reg amp_carry_q;
   reg amp_diff_valid_q;
   reg amp_step_valid_q;
   wire signed [DIFF_W-1:0] amp_target = {dump_i[AMP_W-1], dump_i, {AMP_FRAC{1'b0}}};
   wire signed [DIFF_W-1:0] amp_diff = amp_target - {amp_filt_q[FILT_W-1], amp_filt_q};
-  wire signed [DIFF_W-1:0] amp_half = ({{(DIFF_W - 1) {1'b0}}, 1'b1} << amp_shift) >> 1;
-  wire signed [DIFF_W-1:0] amp_bias = (amp_shift == 4'd0) ? {DIFF_W{1'b0}} :
-      (amp_half - {{(DIFF_W - 1) {1'b0}}, 1'b1} + {{(DIFF_W - 1) {1'b0}}, amp_diff_q[{2'b00, amp_shift}]});
+  // Rounding half to even adds one to the shifted step when the bits shifted out are above one
+  // half, or exactly one half with the step odd. The shift is at most 15.
+  wire [15:0] amp_low = amp_diff_q[15:0];
+  wire [15:0] amp_rest = amp_low & ~(16'hffff << amp_shift) & ~(16'h8000 >> (5'd16 - {1'b0, amp_shift}));
+  wire amp_carry = (amp_shift != 4'd0) & amp_diff_q[{2'b00, amp_shift - 4'd1}] &
+      ((|amp_rest) | amp_diff_q[{2'b00, amp_shift}]);
   // verilator lint_off UNUSEDSIGNAL
   // the step never reaches the guard bit
-  wire signed [DIFF_W-1:0] amp_step = (amp_diff_q + amp_bias) >>> amp_shift;
+  wire signed [DIFF_W-1:0] amp_step = amp_diff_q >>> amp_shift;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
@@ -47,6 +52,7 @@ module rbx_cpll_det (
       amp_filt_q       <= {FILT_W{1'b0}};
       amp_diff_q       <= {DIFF_W{1'b0}};
       amp_step_q       <= {FILT_W{1'b0}};
+      amp_carry_q      <= 1'b0;
       amp_diff_valid_q <= 1'b0;
       amp_step_valid_q <= 1'b0;
     end else begin
@@ -56,10 +62,11 @@ module rbx_cpll_det (
         amp_diff_q <= amp_diff;
       end
       if (amp_diff_valid_q) begin
-        amp_step_q <= amp_step[FILT_W-1:0];
+        amp_step_q  <= amp_step[FILT_W-1:0];
+        amp_carry_q <= amp_carry;
       end
       if (amp_step_valid_q) begin
-        amp_filt_q <= amp_filt_q + amp_step_q;
+        amp_filt_q <= amp_filt_q + amp_step_q + {{(FILT_W - 1) {1'b0}}, amp_carry_q};
       end
     end
   end
