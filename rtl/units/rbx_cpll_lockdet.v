@@ -86,26 +86,31 @@ module rbx_cpll_lockdet (
   wire signed [SUM_W-1:0] lock_next_q = lock_sum_q_q + {{(SUM_W - IQ_W) {wo_q[IQ_W-1]}}, wo_q};
   wire lock_window_end = lock_enable & wo_valid & (lock_count_q >= lock_last);
 
-  // window mean, rounded half to even, then saturated in the next clock
-  function signed [SUM_W-1:0] lock_mean;
+  // Window mean, rounded half to even: the shifted sum and its rounding carry are registered,
+  // and the next clock adds the carry and saturates. The shift is at least 14.
+  function lock_round_carry;
     input signed [SUM_W-1:0] sum;
     input [4:0] shift;
-    reg signed [SUM_W-1:0] half;
+    reg [SUM_W-1:0] below;
     begin
-      half = ({{(SUM_W - 1) {1'b0}}, 1'b1} << (shift - 1)) - 1;
-      lock_mean = (sum + half + $signed({{(SUM_W - 1) {1'b0}}, sum[{1'b0, shift}]})) >>> shift;
+      below = sum & (({{(SUM_W - 1) {1'b0}}, 1'b1} << (shift - 5'd1)) - 1'b1);
+      lock_round_carry = sum[{1'b0, shift-5'd1}] & ((|below) | sum[{1'b0, shift}]);
     end
   endfunction
 
   function [IQ_W-1:0] lock_clip;
-    input signed [SUM_W-1:0] value;
+    input signed [SUM_W-1:0] shifted;
+    input carry;
+    reg signed [SUM_W-1:0] value;
     begin
-      if (value > IQ_MAX) begin
-        lock_clip = IQ_MAX[IQ_W-1:0];
-      end else if (value < IQ_MIN) begin
+      value = shifted + $signed({{(SUM_W - 1) {1'b0}}, carry});
+      if (value[SUM_W-1:IQ_W-1] == {(SUM_W - IQ_W + 1) {1'b0}} ||
+          value[SUM_W-1:IQ_W-1] == {(SUM_W - IQ_W + 1) {1'b1}}) begin
+        lock_clip = value[IQ_W-1:0];
+      end else if (value[SUM_W-1]) begin
         lock_clip = IQ_MIN[IQ_W-1:0];
       end else begin
-        lock_clip = value[IQ_W-1:0];
+        lock_clip = IQ_MAX[IQ_W-1:0];
       end
     end
   endfunction
@@ -266,6 +271,8 @@ module rbx_cpll_lockdet (
   reg signed [SUM_W-1:0] lock_win_i_q;
   reg signed [SUM_W-1:0] lock_win_q_q;
   reg lock_clip_q;
+  reg lock_carry_i_q;
+  reg lock_carry_q_q;
 
   reg lock_mul_valid;
   reg signed [MUL_A_W-1:0] lock_mul_a;
@@ -336,6 +343,8 @@ module rbx_cpll_lockdet (
       lock_win_i_q     <= {SUM_W{1'b0}};
       lock_win_q_q     <= {SUM_W{1'b0}};
       lock_clip_q      <= 1'b0;
+      lock_carry_i_q   <= 1'b0;
+      lock_carry_q_q   <= 1'b0;
     end else begin
       lock_pass_q <= 1'b0;
       if (!lock_enable || lock_restart) begin
@@ -351,16 +360,18 @@ module rbx_cpll_lockdet (
               lock_sq_index_q <= 1'b0;
               lock_state_q    <= ST_SQ_Q;
             end else if (lock_clip_q) begin
-              lock_i_q      <= lock_clip(lock_win_i_q);
-              lock_q_q      <= lock_clip(lock_win_q_q);
+              lock_i_q      <= lock_clip(lock_win_i_q, lock_carry_i_q);
+              lock_q_q      <= lock_clip(lock_win_q_q, lock_carry_q_q);
               lock_clip_q   <= 1'b0;
               lock_decide_q <= 1'b1;
             end else if (lock_mean_q) begin
               // the window sums are registered first, then rounded, then saturated
-              lock_win_i_q <= lock_mean(lock_win_i_q, lock_w);
-              lock_win_q_q <= lock_mean(lock_win_q_q, lock_w);
-              lock_mean_q  <= 1'b0;
-              lock_clip_q  <= 1'b1;
+              lock_win_i_q <= lock_win_i_q >>> lock_w;
+              lock_win_q_q <= lock_win_q_q >>> lock_w;
+              lock_carry_i_q <= lock_round_carry(lock_win_i_q, lock_w);
+              lock_carry_q_q <= lock_round_carry(lock_win_q_q, lock_w);
+              lock_mean_q <= 1'b0;
+              lock_clip_q <= 1'b1;
             end else if (lock_window_end) begin
               lock_win_i_q <= lock_next_i;
               lock_win_q_q <= lock_next_q;
