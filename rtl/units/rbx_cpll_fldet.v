@@ -412,7 +412,8 @@ module rbx_cpll_fldet (
 
   // Pair sums are registered and go into their accumulators in the next clock. The last
   // correlation lands in slot 31, before the squares read it from slot 32, and the last power
-  // in slot 51, before the decision clears the powers in slot 55.
+  // in slot 51, before the decision clears the powers in slot 55. The power that a sum goes into
+  // is read out with it, because no other clock writes that power in between.
   reg fl_corr_add_q;
   reg fl_corr_add_im_q;
   reg [1:0] fl_corr_add_k_q;
@@ -422,6 +423,7 @@ module rbx_cpll_fldet (
   reg fl_sq_add_lo_q;
   reg [1:0] fl_sq_add_k_q;
   reg [POW_W-1:0] fl_sq_pair_q;
+  reg [POW_W-1:0] fl_sq_base_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,6 +436,7 @@ module rbx_cpll_fldet (
       fl_sq_add_lo_q   <= 1'b0;
       fl_sq_add_k_q    <= 2'd0;
       fl_sq_pair_q     <= {POW_W{1'b0}};
+      fl_sq_base_q     <= {POW_W{1'b0}};
     end else begin
       fl_corr_add_q <= fl_enable & fl_in_corr_out & fl_corr_out_op[0];
       fl_sq_add_q   <= fl_enable & fl_in_sq_out & fl_sq_out_second;
@@ -447,6 +450,7 @@ module rbx_cpll_fldet (
         fl_sq_add_lo_q <= fl_sq_out_side;
         fl_sq_add_k_q  <= fl_sq_out_k;
         fl_sq_pair_q   <= fl_sq_pair;
+        fl_sq_base_q   <= fl_sq_out_side ? fl_pow_lo_q[fl_sq_out_k] : fl_pow_up_q[fl_sq_out_k];
       end
     end
   end
@@ -533,9 +537,9 @@ module rbx_cpll_fldet (
       end
       if (fl_sq_add_q) begin
         if (fl_sq_add_lo_q) begin
-          fl_pow_lo_q[fl_sq_add_k_q] <= fl_pow_lo_q[fl_sq_add_k_q] + fl_sq_pair_q;
+          fl_pow_lo_q[fl_sq_add_k_q] <= fl_sq_base_q + fl_sq_pair_q;
         end else begin
-          fl_pow_up_q[fl_sq_add_k_q] <= fl_pow_up_q[fl_sq_add_k_q] + fl_sq_pair_q;
+          fl_pow_up_q[fl_sq_add_k_q] <= fl_sq_base_q + fl_sq_pair_q;
         end
       end
 
