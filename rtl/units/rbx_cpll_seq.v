@@ -82,7 +82,7 @@ module rbx_cpll_seq (
   reg seq_fresh_q;
   reg seq_level_used_q;
   reg [TAU_W-1:0] seq_tau_add_q;
-  reg [TAU_W-1:0] seq_tau_next_q;
+  reg [TAU_W:0] seq_tau_next_q;
   reg seq_settled_q;
   reg [1:0] seq_quiet_q;
 
@@ -137,7 +137,8 @@ module rbx_cpll_seq (
   // verilator lint_on UNUSEDSIGNAL
   wire [TAU_W-1:0] seq_tau_add = seq_tau_shifted[TAU_W-1:0];
   wire [TAU_W:0] seq_tau_sum = {1'b0, seq_settle_q} + {1'b0, seq_tau_add_q};
-  wire [TAU_W-1:0] seq_tau_next = seq_tau_sum[TAU_W] ? {TAU_W{1'b1}} : seq_tau_sum[TAU_W-1:0];
+  // the sum saturates where it is used
+  wire [TAU_W-1:0] seq_tau_next = seq_tau_next_q[TAU_W] ? {TAU_W{1'b1}} : seq_tau_next_q[TAU_W-1:0];
 
   reg [TAU_W-1:0] seq_settle_limit_q;
 
@@ -156,13 +157,13 @@ module rbx_cpll_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_tau_add_q  <= {TAU_W{1'b0}};
-      seq_tau_next_q <= {TAU_W{1'b0}};
+      seq_tau_next_q <= {(TAU_W + 1) {1'b0}};
       seq_settled_q  <= 1'b0;
       seq_quiet_q    <= 2'd0;
     end else begin
       seq_tau_add_q  <= seq_tau_add;
-      seq_tau_next_q <= seq_tau_next;
-      seq_settled_q  <= (seq_tau_next_q >= seq_settle_limit_q);
+      seq_tau_next_q <= seq_tau_sum;
+      seq_settled_q  <= seq_tau_next_q[TAU_W] | (seq_tau_next_q[TAU_W-1:0] >= seq_settle_limit_q);
       if (!seq_enable || boundary || seq_search_q || seq_state_q != RBX_CPLL_ST_LOCK) begin
         seq_quiet_q <= 2'd0;
       end else if (!seq_quiet) begin
@@ -246,7 +247,7 @@ module rbx_cpll_seq (
             seq_track_q <= (seq_level_q == {{(STEP_W - 1) {1'b0}}, 1'b1});
           end
         end else begin
-          seq_settle_q <= seq_tau_next_q;
+          seq_settle_q <= seq_tau_next;
         end
       end
 
