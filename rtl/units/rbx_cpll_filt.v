@@ -480,7 +480,7 @@ module rbx_cpll_filt (
           ST_WAIT_PROD: begin
             // Aligned products are registered first. K1 e starts the word, whose high half
             // follows in the K2 e clock together with the low half of f, and the K3 e clock
-            // ends f and starts r.
+            // sends the word, ends f and starts r.
             if (filt_prod_valid) begin
               filt_term_q       <= filt_term;
               filt_term_index_q <= filt_out_index_q;
@@ -501,8 +501,10 @@ module rbx_cpll_filt (
                   filt_fcy_hi_q  <= filt_fcy[F_SUM_W-1:F_LO_W];
                 end
                 default: begin
+                  filt_req_q       <= 1'b1;
+                  filt_word_q      <= filt_word_new;
                   filt_f_q         <= filt_f_new;
-                  filt_sat_q       <= ~filt_f_fits;
+                  filt_sat_q       <= ~filt_f_fits | ~filt_word_fits;
                   filt_r_lo_q      <= filt_r_lo_sum[R_LO_W-1:0];
                   filt_r_carry_q   <= filt_r_lo_sum[R_LO_W];
                   filt_rb_hi_q     <= filt_rb[R_SUM_W-1:R_LO_W];
@@ -513,15 +515,16 @@ module rbx_cpll_filt (
             end
           end
           ST_WORD: begin
-            // The word leaves here, and r of a loop update is completed. A step comes here with
-            // r untouched.
-            filt_req_q   <= 1'b1;
-            filt_word_q  <= filt_word_new;
-            filt_sat_q   <= ~filt_word_fits;
+            // r of a loop update is completed here. A step sends its word from here and
+            // leaves r untouched.
             filt_state_q <= ST_SCALE_R;
             if (filt_loop_word_q) begin
               filt_r_q   <= filt_r_new;
-              filt_sat_q <= ~filt_word_fits | ~filt_r_fits;
+              filt_sat_q <= ~filt_r_fits;
+            end else begin
+              filt_req_q  <= 1'b1;
+              filt_word_q <= filt_word_new;
+              filt_sat_q  <= ~filt_word_fits;
             end
           end
           ST_SCALE_R, ST_SCALE_A: begin

@@ -2,8 +2,9 @@
 //
 // Each AGC sample is rotated by the conjugate NCO phasor, sampled on the strobe, using one shared
 // multiplier over four clocks (I cos, Q sin, Q cos, I sin). The 8 Msps result leaves on wo_* and is
-// summed over 2^d samples. Every dump is scaled by 2^(8-d), so its gain does not depend on d. The dump
-// length is registered, which is safe because d changes only on a boundary clock and the next
+// summed over 2^d samples. Every dump is scaled by 2^(8-d), so its gain does not depend on d. The sum
+// is held for one clock and scaled in the next, so a dump leaves two clocks after its boundary. The
+// dump length is registered, which is safe because d changes only on a boundary clock and the next
 // sample comes several clocks later.
 module rbx_cpll_wipe (
     input  wire        clk,
@@ -225,6 +226,7 @@ module rbx_cpll_wipe (
   reg signed [DUMP_W-1:0] dump_i_q;
   reg signed [DUMP_W-1:0] dump_q_q;
   reg dump_valid_q;
+  reg dump_end_q;
   reg [3:0] dump_log2_q;
 
   wire [3:0] dump_d = (wipe_dump_log2 < 4'd3) ? 4'd3 : (wipe_dump_log2 > 4'd13) ? 4'd13 :
@@ -282,20 +284,30 @@ module rbx_cpll_wipe (
       dump_i_q     <= {DUMP_W{1'b0}};
       dump_q_q     <= {DUMP_W{1'b0}};
       dump_valid_q <= 1'b0;
+      dump_end_q   <= 1'b0;
       dump_log2_q  <= 4'd3;
     end else begin
-      dump_valid_q <= dump_end & wipe_enable;
+      dump_end_q   <= dump_end & wipe_enable;
+      dump_valid_q <= dump_end_q;
+      // dump_shift_q and dump_d_q still hold the length of the dump that has ended
+      if (dump_end_q) begin
+        dump_i_q    <= dump_scale(dump_acc_i_q, dump_shift_q);
+        dump_q_q    <= dump_scale(dump_acc_q_q, dump_shift_q);
+        dump_log2_q <= dump_d_q;
+      end
       if (!wipe_enable) begin
         dump_acc_i_q <= {ACC_W{1'b0}};
         dump_acc_q_q <= {ACC_W{1'b0}};
         dump_count_q <= {COUNT_W{1'b0}};
       end else if (dump_end) begin
-        dump_acc_i_q <= {ACC_W{1'b0}};
-        dump_acc_q_q <= {ACC_W{1'b0}};
+        // the sum of the dump is held for one clock and scaled from there
+        dump_acc_i_q <= dump_sum_i;
+        dump_acc_q_q <= dump_sum_q;
         dump_count_q <= {COUNT_W{1'b0}};
-        dump_i_q     <= dump_scale(dump_sum_i, dump_shift_q);
-        dump_q_q     <= dump_scale(dump_sum_q, dump_shift_q);
-        dump_log2_q  <= dump_d_q;
+      end else if (dump_end_q) begin
+        dump_acc_i_q <= wo_valid_q ? {{(ACC_W - RBX_IQ_W) {wo_i_q[RBX_IQ_W-1]}}, wo_i_q} : {ACC_W{1'b0}};
+        dump_acc_q_q <= wo_valid_q ? {{(ACC_W - RBX_IQ_W) {wo_q_q[RBX_IQ_W-1]}}, wo_q_q} : {ACC_W{1'b0}};
+        dump_count_q <= {{(COUNT_W - 1) {1'b0}}, wo_valid_q};
       end else if (wo_valid_q) begin
         dump_acc_i_q <= dump_sum_i;
         dump_acc_q_q <= dump_sum_q;
