@@ -70,6 +70,9 @@ module rbx_cpll_filt (
   localparam [3:0] ST_ROUND_A = 4'd11;
   localparam [3:0] ST_AVG_DIFF = 4'd12;
   localparam [3:0] ST_AVG_STEP = 4'd13;
+  localparam [3:0] ST_AVG_HI = 4'd14;
+  localparam [3:0] ST_RATE_LO = 4'd15;
+  localparam integer AVG_LO_W = R_W / 2;
   localparam [4:0] RATE_AVG_LOG2 = 5'd16;
   localparam integer AVG_AGE_W = 20;
   localparam [AVG_AGE_W-1:0] AVG_FULL = 20'h80000;
@@ -351,6 +354,8 @@ module rbx_cpll_filt (
   reg filt_scaled_sat_q;
   reg signed [R_W-1:0] filt_avg_base_q;
   reg signed [R_W:0] filt_avg_diff_q;
+  reg [AVG_LO_W-1:0] filt_avg_lo_q;
+  reg filt_avg_half_carry_q;
   reg signed [R_W:0] filt_avg_step_q;
   reg filt_avg_carry_q;
   wire signed [R_W-1:0] filt_scaled_sum = filt_scaled_q + {{(R_W - 1) {1'b0}}, filt_scaled_carry_q};
@@ -364,9 +369,23 @@ module rbx_cpll_filt (
   // verilator lint_off UNUSEDSIGNAL
   // an average of rates stays within the rate width
   wire signed [T_W-1:0] filt_avg_shifted = filt_avg_diff_wide >>> filt_avg_shift;
-  wire signed [R_W:0] filt_avg_new = {filt_avg_base_q[R_W-1], filt_avg_base_q} + filt_avg_step_q +
-      {{R_W{1'b0}}, filt_avg_carry_q};
   // verilator lint_on UNUSEDSIGNAL
+
+  // The difference and the new average are formed in halves, the low half first with its carry.
+  wire signed [R_W:0] filt_avg_base_wide = {filt_avg_base_q[R_W-1], filt_avg_base_q};
+  wire signed [R_W:0] filt_avg_r_wide = {filt_r_q[R_W-1], filt_r_q};
+  wire [AVG_LO_W:0] filt_avg_diff_lo = {1'b0, filt_avg_r_wide[AVG_LO_W-1:0]} +
+      {1'b0, ~filt_avg_base_wide[AVG_LO_W-1:0]} + {{AVG_LO_W{1'b0}}, 1'b1};
+  wire [R_W-AVG_LO_W:0] filt_avg_diff_hi = filt_avg_r_wide[R_W:AVG_LO_W] +
+      ~filt_avg_base_wide[R_W:AVG_LO_W] + {{(R_W - AVG_LO_W) {1'b0}}, filt_avg_half_carry_q};
+  wire [AVG_LO_W:0] filt_avg_new_lo = {1'b0, filt_avg_base_wide[AVG_LO_W-1:0]} +
+      {1'b0, filt_avg_step_q[AVG_LO_W-1:0]} + {{AVG_LO_W{1'b0}}, filt_avg_carry_q};
+  // verilator lint_off UNUSEDSIGNAL
+  // an average of rates stays within the rate width
+  wire [R_W-AVG_LO_W:0] filt_avg_new_hi = filt_avg_base_wide[R_W:AVG_LO_W] +
+      filt_avg_step_q[R_W:AVG_LO_W] + {{(R_W - AVG_LO_W) {1'b0}}, filt_avg_half_carry_q};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [R_W-1:0] filt_avg_new = {filt_avg_new_hi[R_W-AVG_LO_W-1:0], filt_avg_lo_q};
 
   // Samples averaged since the last preset, step or set change, held at the full averaging time
   // of eight average time constants. A younger average still leans on where it started.
@@ -384,44 +403,46 @@ module rbx_cpll_filt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      filt_state_q        <= ST_IDLE;
-      filt_out_index_q    <= 2'd0;
-      filt_f_q            <= {F_W{1'b0}};
-      filt_r_q            <= {R_W{1'b0}};
-      filt_err_q          <= {ERR_W{1'b0}};
-      filt_norm_q         <= 5'd0;
-      filt_dump_log2_q    <= 4'd3;
-      filt_step_pending_q <= 1'b0;
-      filt_step_q         <= {WORD_W{1'b0}};
-      filt_r_avg_q        <= {R_W{1'b0}};
-      filt_avg_age_q      <= {AVG_AGE_W{1'b0}};
-      filt_term_q         <= {T_W{1'b0}};
-      filt_term_index_q   <= 2'd0;
-      filt_term_valid_q   <= 1'b0;
-      filt_coef_q         <= 66'd0;
-      filt_coef_change_q  <= 1'b0;
-      filt_req_q          <= 1'b0;
-      filt_word_q         <= {WORD_W{1'b0}};
-      filt_sat_q          <= 1'b0;
-      filt_word_lo_q      <= {FRAC_W{1'b0}};
-      filt_word_carry_q   <= 1'b0;
-      filt_word_term_q    <= {WORD_HI_W{1'b0}};
-      filt_word_hi_q      <= {WORD_HI_W{1'b0}};
-      filt_f_lo_q         <= {F_LO_W{1'b0}};
-      filt_f_carry_q      <= 1'b0;
-      filt_fs_hi_q        <= {(F_SUM_W - F_LO_W) {1'b0}};
-      filt_fcy_hi_q       <= {(F_SUM_W - F_LO_W) {1'b0}};
-      filt_r_lo_q         <= {R_LO_W{1'b0}};
-      filt_r_carry_q      <= 1'b0;
-      filt_rb_hi_q        <= {(R_SUM_W - R_LO_W) {1'b0}};
-      filt_scaled_q       <= {R_W{1'b0}};
-      filt_scaled_carry_q <= 1'b0;
-      filt_scaled_sat_q   <= 1'b0;
-      filt_avg_base_q     <= {R_W{1'b0}};
-      filt_avg_diff_q     <= {(R_W + 1) {1'b0}};
-      filt_avg_step_q     <= {(R_W + 1) {1'b0}};
-      filt_avg_carry_q    <= 1'b0;
-      filt_loop_word_q    <= 1'b0;
+      filt_state_q          <= ST_IDLE;
+      filt_out_index_q      <= 2'd0;
+      filt_f_q              <= {F_W{1'b0}};
+      filt_r_q              <= {R_W{1'b0}};
+      filt_err_q            <= {ERR_W{1'b0}};
+      filt_norm_q           <= 5'd0;
+      filt_dump_log2_q      <= 4'd3;
+      filt_step_pending_q   <= 1'b0;
+      filt_step_q           <= {WORD_W{1'b0}};
+      filt_r_avg_q          <= {R_W{1'b0}};
+      filt_avg_age_q        <= {AVG_AGE_W{1'b0}};
+      filt_term_q           <= {T_W{1'b0}};
+      filt_term_index_q     <= 2'd0;
+      filt_term_valid_q     <= 1'b0;
+      filt_coef_q           <= 66'd0;
+      filt_coef_change_q    <= 1'b0;
+      filt_req_q            <= 1'b0;
+      filt_word_q           <= {WORD_W{1'b0}};
+      filt_sat_q            <= 1'b0;
+      filt_word_lo_q        <= {FRAC_W{1'b0}};
+      filt_word_carry_q     <= 1'b0;
+      filt_word_term_q      <= {WORD_HI_W{1'b0}};
+      filt_word_hi_q        <= {WORD_HI_W{1'b0}};
+      filt_f_lo_q           <= {F_LO_W{1'b0}};
+      filt_f_carry_q        <= 1'b0;
+      filt_fs_hi_q          <= {(F_SUM_W - F_LO_W) {1'b0}};
+      filt_fcy_hi_q         <= {(F_SUM_W - F_LO_W) {1'b0}};
+      filt_r_lo_q           <= {R_LO_W{1'b0}};
+      filt_r_carry_q        <= 1'b0;
+      filt_rb_hi_q          <= {(R_SUM_W - R_LO_W) {1'b0}};
+      filt_scaled_q         <= {R_W{1'b0}};
+      filt_scaled_carry_q   <= 1'b0;
+      filt_scaled_sat_q     <= 1'b0;
+      filt_avg_base_q       <= {R_W{1'b0}};
+      filt_avg_diff_q       <= {(R_W + 1) {1'b0}};
+      filt_avg_lo_q         <= {AVG_LO_W{1'b0}};
+      filt_avg_half_carry_q <= 1'b0;
+      filt_avg_step_q       <= {(R_W + 1) {1'b0}};
+      filt_avg_carry_q      <= 1'b0;
+      filt_loop_word_q      <= 1'b0;
     end else begin
       filt_req_q <= 1'b0;
       filt_sat_q <= 1'b0;
@@ -545,13 +566,23 @@ module rbx_cpll_filt (
             filt_state_q    <= ST_AVG_DIFF;
           end
           ST_AVG_DIFF: begin
-            filt_avg_diff_q <= {filt_r_q[R_W-1], filt_r_q} - {filt_avg_base_q[R_W-1], filt_avg_base_q};
+            filt_avg_diff_q[AVG_LO_W-1:0] <= filt_avg_diff_lo[AVG_LO_W-1:0];
+            filt_avg_half_carry_q <= filt_avg_diff_lo[AVG_LO_W];
+            filt_state_q <= ST_AVG_HI;
+          end
+          ST_AVG_HI: begin
+            filt_avg_diff_q[R_W:AVG_LO_W] <= filt_avg_diff_hi;
             filt_state_q <= ST_AVG_STEP;
           end
           ST_AVG_STEP: begin
             filt_avg_step_q  <= filt_avg_shifted[R_W:0];
             filt_avg_carry_q <= round_carry(filt_avg_diff_wide, filt_avg_shift);
-            filt_state_q     <= ST_RATE;
+            filt_state_q     <= ST_RATE_LO;
+          end
+          ST_RATE_LO: begin
+            filt_avg_lo_q         <= filt_avg_new_lo[AVG_LO_W-1:0];
+            filt_avg_half_carry_q <= filt_avg_new_lo[AVG_LO_W];
+            filt_state_q          <= ST_RATE;
           end
           ST_RATE: begin
             filt_r_avg_q   <= filt_avg_new[R_W-1:0];
