@@ -523,7 +523,9 @@ order of the two. It assumes one configuration for the whole run, because a comm
 software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
 a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
 2^14 samples is longer than the longest dump of 2^13. The checker takes K1 of the set in use as the sequencer's outputs
-define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The shift clamp to 0 and 63 and the
+define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The level search tests one level every
+two clocks from a registered test, and one more invariant says that this test belongs to the level held whenever the
+sequencer marks it current. The shift clamp to 0 and 63 and the
 coefficient register in ``rbx_cpll`` are outside the harness. Without the range assumption, a bounded run finds a first
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
 step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.

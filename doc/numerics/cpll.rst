@@ -47,8 +47,15 @@ After each dump the filter computes, in this order,
 where K1, K2 and K3 are in frequency-word LSB per radian of phase error and the word is taken with
 the values of f and r from before the update. The word leaves as cpll_freq_new 15 clocks after the
 clock of the last sample of the dump and is loaded by cpll_apply 48 clocks after that, so the NCO
-runs on it from the 64th clock after the dump boundary until the next word. The integrators hold physical quantities, so a new set of coefficients
-takes effect without a step in frequency or rate.
+runs on it from the 64th clock after the dump boundary until the next word. The integrators hold
+physical quantities, so a new set of coefficients takes effect without a step in frequency or rate.
+
+Inside those 15 clocks the dump leaves the wipe-off 2 clocks after the boundary, and the word is
+sent in the clock in which the K3 product is registered, together with the new f. Every wide sum
+of the filter is split into a low half and a high half on consecutive clocks, so r is complete
+one clock after the word. The rescale of r and of the rate average and the average step take
+nine more clocks, well before the next dump. A false-lock step that arrives during an update
+waits until the update has ended.
 
 We take the loop shape of the usual third-order tracking loop, with an open-loop gain of
 (b w0 s^2 + a w0^2 s + w0^3) / s^3, a = 1.1, b = 2.4 and w0 = B_L / 0.7845, where B_L is the
@@ -171,6 +178,12 @@ loses less than one count per dump, which is below 1e-3 of the increment of any 
 more (a 1 Hz loop at d = 3 adds about 2000 counts per dump), so a wait ends at most one dump
 late.
 
+The increment, the sum and the comparison with the limit are registered one after the other, so
+a boundary is counted only once three clocks have passed since the previous boundary, the lock
+flag or the level search. The search tests one level every two clocks, so a boundary within
+about 19 clocks of the lock flag is not counted. A dump lasts at least 64 clocks, so this can
+only leave out the first dump after the lock flag.
+
 Examples at the reset SETTLE of 16:
 
 .. list-table::
@@ -245,14 +258,17 @@ The detector output is e = Q / A, with A the amplitude estimate clamped from bel
 (and at 1). We get it without a divide on the sample path. A is normalized by its leading zero
 count n so that A 2^n lies in [2^23, 2^24), and a sequential divider forms the reciprocal
 R = floor(2^47 / (A 2^n)), limited to 2^24 - 1. The divider restarts as soon as it finishes, so R
-follows A within one divide (49 clocks). A new AMP_FLOOR abandons the division in flight, and the
+follows A within one divide (49 clocks), and A itself follows the filter by two registers (the
+rounding, then the clamp). A new AMP_FLOOR abandons the division in flight, and the
 loop skips any dump that comes before the reciprocal of the new floor is ready. Without this the
 first update after enabling used the reciprocal of the reset floor (A = 1), and its phase error
 saturated at 128 rad. A saturated phase error raises evt_sat. The loop multiplier then gives e = round(Q R 2^(n-31)),
 saturated to 24 bits. The relative error of R is below 2^-23.
 
 The amplitude filter runs once per dump on I of the dump with 16 extra fraction bits,
-A16 = A16 + round((I 2^16 - A16) / 2^a), and A is A16 rounded to the dump LSB. A carrier of
+A16 = A16 + round((I 2^16 - A16) / 2^a), and A is A16 rounded to the dump LSB. The step takes
+three clocks (the difference, the shift with its rounding carry, the sum), which dumps at least
+64 clocks apart leave plenty of room for. A carrier of
 amplitude c wipe-off LSB gives A = 256 c in lock. Before lock A is near zero and the floor sets
 the detector gain, so the floor should be about half the expected carrier amplitude. Then the
 gain before lock is at most twice the gain in lock, which a third-order loop tolerates, whereas
@@ -262,9 +278,10 @@ Multipliers
 -----------
 
 The loop filter owns exactly one multiplier (25 x 26 bits, three stages) and uses it four times
-per dump: Q R, K1 e, K2 e and K3 e. The lock detector owns one slow multiplier (17 x 34 bits)
-used four times per window and one 16 x 16 multiplier that squares i and q of every sample, and the false-lock detector owns one (18 x 18 bits) on a fixed
-64-clock schedule per 1 Msps sample. The wipe-off uses one 16 x 16 multiplier four times per
+per dump: Q R, K1 e, K2 e and K3 e. The lock detector owns one slow multiplier (17 x 34 bits,
+four stages) used four times per window and one 16 x 16 multiplier that squares i and q of every
+sample, and the false-lock detector owns one (18 x 18 bits) on a fixed 64-clock schedule per
+1 Msps sample. The wipe-off uses one 16 x 16 multiplier four times per
 8 Msps sample.
 
 There is one sin/cos unit. The wipe-off needs it only in the clock after each AGC strobe, and the
