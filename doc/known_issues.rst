@@ -112,9 +112,14 @@ Targets
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
-       clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
-       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
+       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
+       average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
+       fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
+       remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
+       half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
+       rescale (56 levels) and the wipe-off dump scaling (58 levels). Paths of up to 2.5 to 3 ns over the
+       clock period remain before repair in rbx_xnco (ratio divider, phase sum), rbx_tcd
        (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
        and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
@@ -175,12 +180,23 @@ Weaknesses
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
    * - rbx_cpll
-     - About 46,400 cells (``make synth-regen``). Before repair, paths of up to 2.5 ns over the clock period remain in the
-       amplitude filter (one step of shift and add per dump), the rate rescale and rate average, the hand-over time-constant
-       count and level search from the configuration, the dump scaling of the wipe-off, the false-lock power sums and the
-       lock detector's multiplier. The lock detector still squares on its own multiplier rather than the loop filter's, and
-       the rate rescale keeps its two shifters, because one rounding shifter ahead of the clamp lengthened that path by
-       about 2 ns. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
+     - 47,719 cells and 5,802 registers (``make synth-regen``), up from 46,583 and 4,831 before the depth pipelining.
+       Before repair, 10 groups still fail by their logic depth, by up to 2.8 ns: the loop filter's product shift and
+       phase error saturation, which take one clock for an 84-bit rounding add, the high half of the NCO word and its
+       rounding, the high half of f with its clamp, the rounding carry of the rate rescale, and the wipe-off dump
+       scaling. The phase error, the word and the dump scaling lie on the path from the dump to the word, whose 15
+       clocks the numerics section states, so a further clock there needs one taken out elsewhere on that path. The
+       high half of f and the rescale carry are off that path and could take another clock, which was not done. The
+       slack of an unchanged path moved by up to 0.8 ns between synthesis runs (rbx_tcd's worst from -2.71 ns to
+       -3.53 ns with that unit unchanged), so the levels are the steadier figure. The lock detector still squares on
+       its own 16 x 16 multiplier rather than the loop filter's. That multiplier is 880 cells in a synthesis of its
+       own (1.9% of the unit). Sharing would need the loop filter's multiplier in two of every eight clocks, so the K3
+       product of each dump would meet the next sample's first square and one of them would have to move, and the
+       input multiplexers and a product tag would take back part of the 880 cells. The shared version was not built,
+       so its saving is not measured. The rate rescale keeps its two shifters, because one rounding
+       shifter ahead of the clamp lengthened that path by about 2 ns. The hand-over counts a boundary only three clocks
+       after the previous boundary, the lock flag or the level search, so the first dump after the lock flag may go
+       uncounted. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
        and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
