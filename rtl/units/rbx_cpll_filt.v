@@ -3,9 +3,9 @@
 // After each dump one shared multiplier forms the phase error e = Q R 2^(n-31) and then K1 e, K2 e
 // and K3 e. The word f + K1 e is taken before f and r move. The frequency integrator f (words, 32
 // fraction bits) and the rate integrator r (words per dump) hold physical quantities, so a
-// coefficient change is bumpless, and r is rescaled by a shift when the dump length changes. Every
-// wide sum is split into a low half and a high half on consecutive clocks. Presets and false-lock
-// steps write f directly and also leave as a new NCO word.
+// coefficient change is bumpless, and r is rescaled by a shift when the dump length changes. The
+// sums of the word, f, r and the rate average are split into a low half and a high half on
+// consecutive clocks. Presets and false-lock steps write f directly and also leave as a new NCO word.
 module rbx_cpll_filt (
     input  wire        clk,
     input  wire        rst_n,
