@@ -76,11 +76,13 @@ module rbx_tcd_lock (
       lock_abs_i_q <= lock_abs_i;
       lock_abs_q_q <= lock_abs_q;
     end else if (lock_step_q != 4'd0) begin
-      lock_step_q <= (lock_step_q == 4'd11) ? 4'd0 : lock_step_q + 4'd1;
+      lock_step_q <= (lock_step_q == 4'd12) ? 4'd0 : lock_step_q + 4'd1;
     end
   end
 
-  // window sums, updated when D^2 leaves the multiplier
+  // Window sums at step 4. D^2 leaves the multiplier at step 5 and is added to S2 in two halves, at
+  // steps 5 and 6, with the carry registered between them.
+  localparam integer S2H = S2W / 2;
   reg [12:0] lock_count_q;
   reg [12:0] ebn0_count_q;
   reg signed [LW-1:0] lock_diff_q;
@@ -105,7 +107,12 @@ module rbx_tcd_lock (
   wire [LW-1:0] lock_total_next = lock_total_q + {{(LW - DW) {1'b0}}, lock_abs_i_q} +
       {{(LW - DW) {1'b0}}, lock_abs_q_q};
   wire [S1W-1:0] ebn0_s1_next = ebn0_s1_q + {{(S1W - DW) {1'b0}}, lock_abs_i_q};
-  wire [S2W-1:0] ebn0_s2_next = ebn0_s2_q + lock_mul_p[S2W-1:0];
+  reg [S2H:0] ebn0_s2_lo_q;
+  reg [S2W-S2H-1:0] ebn0_sq_hi_q;
+  wire [S2H:0] ebn0_s2_lo = {1'b0, ebn0_s2_q[S2H-1:0]} + {1'b0, lock_mul_p[S2H-1:0]};
+  wire [S2W-S2H-1:0] ebn0_s2_hi = ebn0_s2_q[S2W-1:S2H] + ebn0_sq_hi_q +
+      {{(S2W - S2H - 1) {1'b0}}, ebn0_s2_lo_q[S2H]};
+  wire [S2W-1:0] ebn0_s2_next = {ebn0_s2_hi, ebn0_s2_lo_q[S2H-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,12 +121,10 @@ module rbx_tcd_lock (
       lock_diff_q       <= {LW{1'b0}};
       lock_total_q      <= {LW{1'b0}};
       ebn0_s1_q         <= {S1W{1'b0}};
-      ebn0_s2_q         <= {S2W{1'b0}};
       lock_diff_done_q  <= {LW{1'b0}};
       lock_total_done_q <= {LW{1'b0}};
       lock_win_done_q   <= 4'd0;
       ebn0_s1_done_q    <= {S1W{1'b0}};
-      ebn0_s2_done_q    <= {S2W{1'b0}};
       ebn0_win_done_q   <= 4'd0;
       lock_end_q        <= 1'b0;
       ebn0_end_q        <= 1'b0;
@@ -129,7 +134,6 @@ module rbx_tcd_lock (
       lock_diff_q  <= {LW{1'b0}};
       lock_total_q <= {LW{1'b0}};
       ebn0_s1_q    <= {S1W{1'b0}};
-      ebn0_s2_q    <= {S2W{1'b0}};
       lock_end_q   <= 1'b0;
       ebn0_end_q   <= 1'b0;
     end else if (lock_step_q == 4'd4) begin
@@ -150,20 +154,38 @@ module rbx_tcd_lock (
       if (ebn0_count_q >= ebn0_win_last) begin
         ebn0_count_q    <= 13'd0;
         ebn0_s1_q       <= {S1W{1'b0}};
-        ebn0_s2_q       <= {S2W{1'b0}};
         ebn0_s1_done_q  <= ebn0_s1_next;
-        ebn0_s2_done_q  <= ebn0_s2_next;
         ebn0_win_done_q <= ebn0_win_used;
       end else begin
         ebn0_count_q <= ebn0_count_q + 13'd1;
         ebn0_s1_q    <= ebn0_s1_next;
-        ebn0_s2_q    <= ebn0_s2_next;
       end
     end
   end
 
-  // Symbol timing: sum of min(abs(e), 1) and count of transitions, closed at step 6 after the DTTL
-  // error of the symbol is out, and compared at step 7.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ebn0_s2_q      <= {S2W{1'b0}};
+      ebn0_s2_done_q <= {S2W{1'b0}};
+      ebn0_s2_lo_q   <= {(S2H + 1) {1'b0}};
+      ebn0_sq_hi_q   <= {(S2W - S2H) {1'b0}};
+    end else if (!lock_en) begin
+      ebn0_s2_q <= {S2W{1'b0}};
+    end else if (lock_step_q == 4'd5) begin
+      ebn0_s2_lo_q <= ebn0_s2_lo;
+      ebn0_sq_hi_q <= lock_mul_p[S2W-1:S2H];
+    end else if (lock_step_q == 4'd6) begin
+      if (ebn0_end_q) begin
+        ebn0_s2_q      <= {S2W{1'b0}};
+        ebn0_s2_done_q <= ebn0_s2_next;
+      end else begin
+        ebn0_s2_q <= ebn0_s2_next;
+      end
+    end
+  end
+
+  // Symbol timing: sum of min(abs(e), 1) and count of transitions, closed at step 7 after the DTTL
+  // error of the symbol is out, and compared at step 8.
   localparam integer TW = RBX_TCD_SYM_SUM_W;
   localparam [TW-1:0] ERR_ONE = 1 << RBX_TCD_ERR_FRAC;
   wire [23:0] sym_abs = sym_error[23] ? -sym_error : sym_error;
@@ -197,7 +219,7 @@ module rbx_tcd_lock (
       sym_lock_q       <= 1'b0;
     end else begin
       if (!cpll_lock) sym_lock_q <= 1'b0;
-      if (lock_step_q == 4'd6) begin
+      if (lock_step_q == 4'd7) begin
         if (lock_end_q) begin
           sym_sum_q        <= {TW{1'b0}};
           sym_count_q      <= 9'd0;
@@ -208,7 +230,7 @@ module rbx_tcd_lock (
           sym_count_q <= sym_count_q + {8'd0, sym_count_one};
         end
       end
-      if (lock_step_q == 4'd7 && lock_end_q && cpll_lock && sym_count_done_q != 9'd0) begin
+      if (lock_step_q == 4'd8 && lock_end_q && cpll_lock && sym_count_done_q != 9'd0) begin
         sym_lock_q <= (sym_sum_done_q <= (lock_q ? sym_keep_limit : sym_gain_limit));
       end
     end
@@ -240,7 +262,7 @@ module rbx_tcd_lock (
   rbx_mul #(
       .A_W(MUL_W),
       .B_W(MUL_W),
-      .STAGES(3)
+      .STAGES(4)
   ) u_mul (
       .clk(clk),
       .rst_n(rst_n),
@@ -253,7 +275,7 @@ module rbx_tcd_lock (
       .p(lock_mul_p)
   );
 
-  // lock decision at step 8
+  // lock decision at step 9
   reg [7:0] pass_run_q;
   reg [7:0] fail_run_q;
   reg lock_evt_lock_q;
@@ -262,7 +284,7 @@ module rbx_tcd_lock (
   wire signed [MUL_P-1:0] lock_lhs = {
     {(MUL_P - LW - 16) {lock_diff_done_q[LW-1]}}, lock_diff_done_q, 16'd0
   };
-  wire lock_decide = (lock_step_q == 4'd8) && lock_end_q;
+  wire lock_decide = (lock_step_q == 4'd9) && lock_end_q;
   wire lock_sc_pass = (lock_lhs >= lock_mul_p) && cpll_lock;
   wire lock_pass = lock_sc_pass && sym_lock_q;
   reg lock_sc_pass_q;
@@ -324,8 +346,8 @@ module rbx_tcd_lock (
   end
 
   // Eb/N0: S1^2 and 2^w S2 - S1^2, normalized one bit per clock. S1^2 goes to the normalizer at
-  // step 9, the difference is taken in two halves at steps 9 and 10, and the normalizer starts at
-  // step 11.
+  // step 10, the difference is taken in two halves at steps 10 and 11, and the normalizer starts at
+  // step 12.
   localparam integer XH = XW / 2;
   reg [XW-1:0] ebn0_sig_q;
   reg [XW-1:0] ebn0_var_q;
@@ -351,7 +373,7 @@ module rbx_tcd_lock (
       ebn0_borrow_q    <= 1'b0;
     end else begin
       ebn0_s2_scaled_q <= ebn0_s2_scaled;
-      if (lock_step_q == 4'd9) begin
+      if (lock_step_q == 4'd10) begin
         ebn0_var_lo_q <= ebn0_var_lo[XH-1:0];
         ebn0_borrow_q <= ebn0_var_lo[XH];
       end
@@ -368,11 +390,11 @@ module rbx_tcd_lock (
       ebn0_zero_q    <= 1'b0;
     end else if (!lock_en) begin
       ebn0_norm_q <= 1'b0;
-    end else if (lock_step_q == 4'd9 && ebn0_end_q) begin
-      ebn0_sig_q <= lock_mul_p[XW-1:0];
     end else if (lock_step_q == 4'd10 && ebn0_end_q) begin
-      ebn0_var_q <= {ebn0_var_hi, ebn0_var_lo_q};
+      ebn0_sig_q <= lock_mul_p[XW-1:0];
     end else if (lock_step_q == 4'd11 && ebn0_end_q) begin
+      ebn0_var_q <= {ebn0_var_hi, ebn0_var_lo_q};
+    end else if (lock_step_q == 4'd12 && ebn0_end_q) begin
       ebn0_sig_exp_q <= ebn0_top;
       ebn0_var_exp_q <= ebn0_top;
       ebn0_norm_q    <= 1'b1;

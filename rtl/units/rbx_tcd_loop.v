@@ -259,7 +259,7 @@ module rbx_tcd_loop #(
   end
 
   // product schedule after each dump
-  localparam integer LAST_STEP = 18;
+  localparam integer LAST_STEP = 20;
   reg [4:0] loop_step_q;
   reg loop_use_q;
   reg [1:0] loop_rounds_q;
@@ -284,7 +284,7 @@ module rbx_tcd_loop #(
     end else if (!loop_en || !loop_ready_q) begin
       loop_rounds_q <= PRESETS[1:0];
       loop_gather_q <= 3'd0;
-    end else if (loop_step_q == 5'd6 && loop_preset_q) begin
+    end else if (loop_step_q == 5'd7 && loop_preset_q) begin
       loop_gather_q <= loop_gather_q + 3'd1;
       if (loop_gather_q == 3'd7) loop_rounds_q <= loop_rounds_q - 2'd1;
     end
@@ -341,15 +341,15 @@ module rbx_tcd_loop #(
         loop_mul_a = {{(MUL_A - DW) {loop_scale_q[DW-1]}}, loop_scale_q};
         loop_mul_b = loop_recip_signed[MUL_B-1:0];
       end
-      5'd6: begin
+      5'd7: begin
         loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k1[15:0]};
         loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
       end
-      5'd7: begin
+      5'd8: begin
         loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k2[15:0]};
         loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
       end
-      5'd8: begin
+      5'd9: begin
         loop_mul_a = PRESET_WORD;
         loop_mul_b = loop_gather_mean;
       end
@@ -360,7 +360,7 @@ module rbx_tcd_loop #(
   rbx_mul #(
       .A_W(MUL_A),
       .B_W(MUL_B),
-      .STAGES(3)
+      .STAGES(4)
   ) u_loop_mul (
       .clk(clk),
       .rst_n(rst_n),
@@ -373,10 +373,10 @@ module rbx_tcd_loop #(
       .p(loop_mul_p)
   );
 
-  // Products leave the multiplier three clocks after they enter it. Each is shifted with its round-up
+  // Products leave the multiplier four clocks after they enter it. Each is shifted with its round-up
   // bit kept apart in the clock it leaves, and the bit is added in the next one: the error (E - L) / |A|
-  // with 16 fraction bits at step 4, the aid at step 5, the soft value at step 6 and the two loop terms
-  // at steps 9 and 10.
+  // with 16 fraction bits at step 5, the aid at step 6, the soft value at step 7 and the two loop terms
+  // at steps 11 and 12. The aid and the loop terms carry their bit on into the sums that take them.
   wire signed [TW-1:0] loop_p_wide = widen(loop_mul_p);
   reg signed [TW-1:0] loop_quo_q;
   reg loop_up_q;
@@ -386,18 +386,18 @@ module rbx_tcd_loop #(
 
   always @(*) begin
     case (loop_step_q)
-      5'd4: loop_shift = 6'd13;
-      5'd5: loop_shift = RBX_TCD_AID_FRAC[5:0];
-      5'd6: loop_shift = RBX_TCD_RECIP_NUM_W[5:0] - 6'd4;
-      5'd9: loop_shift = loop_k1[21:16];
-      5'd10: loop_shift = loop_k2[21:16];
+      5'd5: loop_shift = 6'd13;
+      5'd6: loop_shift = RBX_TCD_AID_FRAC[5:0];
+      5'd7: loop_shift = RBX_TCD_RECIP_NUM_W[5:0] - 6'd4;
+      5'd11: loop_shift = loop_k1[21:16];
+      5'd12: loop_shift = loop_k2[21:16];
       default: loop_shift = 6'd13;
     endcase
   end
 
   // A loop term is the mantissa product times 2^(IF - shift): a left shift up to IF, a rounded right
   // shift beyond it. The product is below 2^39 in magnitude, so TW bits hold every left shift.
-  wire loop_term_step = (loop_step_q == 5'd9) || (loop_step_q == 5'd10);
+  wire loop_term_step = (loop_step_q == 5'd11) || (loop_step_q == 5'd12);
   wire loop_left = loop_term_step && (loop_shift <= IF[5:0]);
   wire [5:0] loop_left_by = IF[5:0] - loop_shift;
   wire [5:0] loop_right_by = loop_term_step ? loop_shift - IF[5:0] : loop_shift;
@@ -418,7 +418,7 @@ module rbx_tcd_loop #(
   localparam signed [EW-1:0] ERR_MAX = {1'b0, {(EW - 1) {1'b1}}};
   localparam signed [TW-1:0] ERR_TOP = {{(TW - EW) {1'b0}}, ERR_MAX};
   localparam signed [TW-1:0] SOFT_TOP = {{(TW - SW) {1'b0}}, SOFT_MAX};
-  wire signed [TW-1:0] loop_top = (loop_step_q == 5'd5) ? ERR_TOP : SOFT_TOP;
+  wire signed [TW-1:0] loop_top = (loop_step_q == 5'd6) ? ERR_TOP : SOFT_TOP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,7 +432,7 @@ module rbx_tcd_loop #(
 
   // The rounded value and its bounds, taken from the quotient and the round-up bit: above the top,
   // or below minus the top.
-  wire signed [TW-1:0] loop_rounded = loop_quo_q + {{(TW - 1) {1'b0}}, loop_up_q};
+  wire signed [EW-1:0] loop_rounded = loop_quo_q[EW-1:0] + {{(EW - 1) {1'b0}}, loop_up_q};
   wire loop_above = (loop_quo_q > loop_top) | ((loop_quo_q == loop_top) & loop_up_q);
   wire loop_below = (loop_quo_q < -loop_top - 1) | ((loop_quo_q == -loop_top - 1) & ~loop_up_q);
 
@@ -453,10 +453,10 @@ module rbx_tcd_loop #(
       loop_soft_q       <= {SW{1'b0}};
       loop_soft_valid_q <= 1'b0;
     end else begin
-      loop_soft_valid_q <= loop_en && (loop_step_q == 5'd7);
+      loop_soft_valid_q <= loop_en && (loop_step_q == 5'd8);
       // A soft value that rounds to zero keeps the sign of the dump, so the hard decision is always the
       // sign of the dump itself.
-      if (loop_step_q == 5'd7) begin
+      if (loop_step_q == 5'd8) begin
         if (loop_above) loop_soft_q <= SOFT_MAX;
         else if (loop_below) loop_soft_q <= -SOFT_MAX;
         else if (loop_rounded[SW-1:0] == {SW{1'b0}})
@@ -466,11 +466,15 @@ module rbx_tcd_loop #(
     end
   end
 
+  localparam integer BH = 22;
   reg loop_err_live_q;
   reg signed [IW-1:0] loop_prop_q;
+  reg loop_prop_up_q;
   reg signed [IW-1:0] loop_int_q;
   reg signed [41:0] loop_aid_q;
+  reg loop_aid_up_q;
   reg signed [43:0] loop_base_q;
+  reg [BH:0] loop_base_lo_q;
   reg [39:0] loop_freq_q;
   reg loop_update_q;
   reg loop_sat_q;
@@ -491,47 +495,68 @@ module rbx_tcd_loop #(
   endfunction
 
   // The wide sums are split in two halves of HW bits, each in a clock of its own, with the carry
-  // registered between them: the integrator plus the k2 term at steps 12 and 13, and the new
-  // integrator plus the proportional term at steps 15 and 16.
+  // registered between them: the integrator plus the k2 term at steps 14 and 15, and the new
+  // integrator plus the proportional term at steps 17 and 18. The addend register holds the k2 term
+  // first and the proportional term from step 16, and its round-up bit goes in as the carry of the
+  // low half.
   // The terms are below 2^63 (a 16-bit mantissa times an error below 2^23, times at most 2^24), and
   // the output word is below 2^41.
   localparam integer HW = TW / 2;
   reg signed [TW-1:0] loop_sum_b_q;
+  reg loop_sum_up_q;
   reg [HW-1:0] loop_sum_lo_q;
   reg loop_sum_carry_q;
   reg signed [TW-1:0] loop_sum_q;
-  reg signed [41:0] loop_ctrl_q;
   wire signed [TW-1:0] loop_int_ext = {{(TW - IW) {loop_int_q[IW-1]}}, loop_int_q};
   wire signed [TW-1:0] loop_prop_ext = {{(TW - IW) {loop_prop_q[IW-1]}}, loop_prop_q};
-  wire signed [TW-1:0] loop_add_b = (loop_step_q >= 5'd14) ? loop_prop_ext : loop_sum_b_q;
-  wire [HW:0] loop_sum_lo = {1'b0, loop_int_ext[HW-1:0]} + {1'b0, loop_add_b[HW-1:0]};
-  wire [TW-HW-1:0] loop_sum_hi = loop_int_ext[TW-1:HW] + loop_add_b[TW-1:HW] +
+  wire [HW:0] loop_sum_lo = {1'b0, loop_int_ext[HW-1:0]} + {1'b0, loop_sum_b_q[HW-1:0]} +
+      {{HW{1'b0}}, loop_sum_up_q};
+  wire [TW-HW-1:0] loop_sum_hi = loop_int_ext[TW-1:HW] + loop_sum_b_q[TW-1:HW] +
       {{(TW - HW - 1) {1'b0}}, loop_sum_carry_q};
   wire signed [TW-1:0] loop_sum_full = {loop_sum_hi, loop_sum_lo_q};
   wire signed [IW-1:0] loop_int_next = sat_int(loop_sum_q);
+
+  // The NCO word F0 + aid + round((I + P) 2^-24) is also summed in halves, the base word F0 + aid at
+  // steps 8 and 9 and the word at steps 19 and 20. The round-up bits of the aid and of the control
+  // term go in as the carries of the low halves.
   // verilator lint_off UNUSEDSIGNAL
-  // (I + P) 2^-24 fits 41 bits, and the round-up bit is added with the base word
+  // (I + P) 2^-24 fits 42 bits
   wire signed [TW-1:0] loop_ctrl_quo = loop_sum_q >>> IF;
   // verilator lint_on UNUSEDSIGNAL
   wire loop_ctrl_up = round_up(loop_sum_q, IF);
-  reg loop_ctrl_up_q;
-  wire signed [43:0] loop_aid_ext = {{2{loop_aid_q[41]}}, loop_aid_q};
-  wire signed [43:0] loop_ctrl_ext = {{2{loop_ctrl_q[41]}}, loop_ctrl_q};
-  wire signed [43:0] loop_freq_sum = loop_ctrl_ext + loop_base_q + {43'd0, loop_ctrl_up_q};
+  reg [41-BH:0] loop_ctrl_hi_q;
+  reg [BH:0] loop_freq_lo_q;
+  wire [43:0] loop_nominal_ext = {4'd0, loop_nominal};
+  wire [43:0] loop_aid_ext = {{2{loop_aid_q[41]}}, loop_aid_q};
+  wire [BH:0] loop_base_lo = {1'b0, loop_aid_ext[BH-1:0]} + {1'b0, loop_nominal_ext[BH-1:0]} +
+      {{BH{1'b0}}, loop_aid_up_q};
+  wire [43-BH:0] loop_base_hi = loop_aid_ext[43:BH] + loop_nominal_ext[43:BH] +
+      {{(43 - BH) {1'b0}}, loop_base_lo_q[BH]};
+  wire [BH:0] loop_freq_lo = {1'b0, loop_ctrl_quo[BH-1:0]} + {1'b0, loop_base_q[BH-1:0]} +
+      {{BH{1'b0}}, loop_ctrl_up};
+  wire [43-BH:0] loop_ctrl_hi_ext = {{2{loop_ctrl_hi_q[41-BH]}}, loop_ctrl_hi_q};
+  wire [43-BH:0] loop_freq_hi = loop_ctrl_hi_ext + loop_base_q[43:BH] +
+      {{(43 - BH) {1'b0}}, loop_freq_lo_q[BH]};
+  wire loop_freq_neg = loop_freq_hi[43-BH];
+  wire loop_freq_over = ~loop_freq_neg & (|loop_freq_hi[42-BH:40-BH]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_err_q       <= {EW{1'b0}};
       loop_err_live_q  <= 1'b0;
       loop_sum_b_q     <= {TW{1'b0}};
+      loop_sum_up_q    <= 1'b0;
       loop_sum_lo_q    <= {HW{1'b0}};
       loop_sum_carry_q <= 1'b0;
       loop_sum_q       <= {TW{1'b0}};
-      loop_ctrl_q      <= 42'd0;
-      loop_ctrl_up_q   <= 1'b0;
+      loop_ctrl_hi_q   <= {(42 - BH) {1'b0}};
+      loop_freq_lo_q   <= {(BH + 1) {1'b0}};
       loop_prop_q      <= {IW{1'b0}};
+      loop_prop_up_q   <= 1'b0;
       loop_int_q       <= {IW{1'b0}};
       loop_aid_q       <= 42'd0;
+      loop_aid_up_q    <= 1'b0;
+      loop_base_lo_q   <= {(BH + 1) {1'b0}};
       loop_base_q      <= 44'd0;
       loop_freq_q      <= 40'd0;
       loop_update_q    <= 1'b0;
@@ -540,25 +565,29 @@ module rbx_tcd_loop #(
       loop_err_q       <= {EW{1'b0}};
       loop_err_live_q  <= 1'b0;
       loop_sum_b_q     <= {TW{1'b0}};
+      loop_sum_up_q    <= 1'b0;
       loop_sum_lo_q    <= {HW{1'b0}};
       loop_sum_carry_q <= 1'b0;
       loop_sum_q       <= {TW{1'b0}};
-      loop_ctrl_q      <= 42'd0;
-      loop_ctrl_up_q   <= 1'b0;
+      loop_ctrl_hi_q   <= {(42 - BH) {1'b0}};
+      loop_freq_lo_q   <= {(BH + 1) {1'b0}};
       loop_prop_q      <= {IW{1'b0}};
+      loop_prop_up_q   <= 1'b0;
       loop_int_q       <= {IW{1'b0}};
       loop_aid_q       <= 42'd0;
+      loop_aid_up_q    <= 1'b0;
+      loop_base_lo_q   <= {(BH + 1) {1'b0}};
       loop_base_q      <= 44'd0;
       loop_freq_q      <= loop_nominal;
       loop_update_q    <= 1'b0;
       loop_sat_q       <= 1'b0;
     end else begin
-      loop_update_q <= 1'b0;
-      loop_sat_q    <= 1'b0;
-      loop_sum_lo_q <= loop_sum_lo[HW-1:0];
+      loop_update_q    <= 1'b0;
+      loop_sat_q       <= 1'b0;
+      loop_sum_lo_q    <= loop_sum_lo[HW-1:0];
       loop_sum_carry_q <= loop_sum_lo[HW];
       case (loop_step_q)
-        5'd5: begin
+        5'd6: begin
           loop_err_live_q <= loop_use_q & ~loop_preset_q;
           if (!loop_use_q) begin
             loop_err_q <= {EW{1'b0}};
@@ -572,44 +601,52 @@ module rbx_tcd_loop #(
             loop_err_q <= loop_rounded[EW-1:0];
           end
         end
-        5'd6: begin
-          // |cpll_freq * ratio| < 2^62, so the aid is below 2^30 words
-          loop_aid_q <= loop_aid_en ? loop_rounded[41:0] : 42'd0;
-        end
         5'd7: begin
-          loop_base_q <= loop_aid_ext + {4'd0, loop_nominal};
+          // |cpll_freq * ratio| < 2^62, so the aid is below 2^30 words
+          loop_aid_q    <= loop_aid_en ? loop_quo_q[41:0] : 42'd0;
+          loop_aid_up_q <= loop_aid_en & loop_up_q;
         end
-        5'd10: begin
-          loop_prop_q <= loop_prop_over ? loop_prop_limit : loop_rounded[IW-1:0];
-          loop_sat_q  <= loop_prop_over;
+        5'd8: begin
+          loop_base_lo_q <= loop_base_lo;
         end
-        5'd11: begin
-          loop_sum_b_q <= loop_rounded;
+        5'd9: begin
+          loop_base_q <= {loop_base_hi, loop_base_lo_q[BH-1:0]};
+        end
+        5'd12: begin
+          loop_prop_q    <= loop_prop_over ? loop_prop_limit : loop_quo_q[IW-1:0];
+          loop_prop_up_q <= ~loop_prop_over & loop_up_q;
+          loop_sat_q     <= loop_prop_over;
         end
         5'd13: begin
-          loop_sum_q <= loop_sum_full;
+          loop_sum_b_q  <= loop_quo_q;
+          loop_sum_up_q <= loop_up_q;
         end
-        5'd14: begin
-          loop_int_q <= loop_int_next;
-          loop_sat_q <= over_int(loop_sum_q);
+        5'd15: begin
+          loop_sum_q <= loop_sum_full;
         end
         5'd16: begin
-          loop_sum_q <= loop_sum_full;
-        end
-        5'd17: begin
-          loop_ctrl_q    <= loop_ctrl_quo[41:0];
-          loop_ctrl_up_q <= loop_ctrl_up;
+          loop_int_q    <= loop_int_next;
+          loop_sat_q    <= over_int(loop_sum_q);
+          loop_sum_b_q  <= loop_prop_ext;
+          loop_sum_up_q <= loop_prop_up_q;
         end
         5'd18: begin
+          loop_sum_q <= loop_sum_full;
+        end
+        5'd19: begin
+          loop_ctrl_hi_q <= loop_ctrl_quo[41:BH];
+          loop_freq_lo_q <= loop_freq_lo;
+        end
+        5'd20: begin
           loop_update_q <= 1'b1;
-          if (loop_freq_sum < 0) begin
+          if (loop_freq_neg) begin
             loop_freq_q <= 40'd0;
             loop_sat_q  <= 1'b1;
-          end else if (loop_freq_sum > $signed({4'd0, {40{1'b1}}})) begin
+          end else if (loop_freq_over) begin
             loop_freq_q <= {40{1'b1}};
             loop_sat_q  <= 1'b1;
           end else begin
-            loop_freq_q <= loop_freq_sum[39:0];
+            loop_freq_q <= {loop_freq_hi[39-BH:0], loop_freq_lo_q[BH-1:0]};
           end
         end
         default: ;
@@ -635,7 +672,7 @@ module rbx_tcd_loop #(
       loop_phase_step_q       <= 40'd0;
       loop_phase_step_valid_q <= 1'b0;
     end else begin
-      if (loop_step_q == 5'd6 && loop_preset_q) begin
+      if (loop_step_q == 5'd7 && loop_preset_q) begin
         if (loop_gather_q == 3'd0) begin
           loop_gather_sum_q <= {{3{loop_err_q[EW-1]}}, loop_err_q};
           loop_gather_min_q <= loop_err_q;
@@ -646,12 +683,12 @@ module rbx_tcd_loop #(
           if (loop_err_q > loop_gather_max_q) loop_gather_max_q <= loop_err_q;
         end
       end
-      if (loop_step_q == 5'd7) begin
+      if (loop_step_q == 5'd8) begin
         loop_preset_go_q <= loop_preset_q && (loop_gather_q == 3'd0) &&
             (loop_gather_spread <= SPREAD_MAX);
       end
-      loop_phase_step_valid_q <= loop_en && loop_preset_go_q && (loop_step_q == 5'd11);
-      if (loop_step_q == 5'd11) loop_phase_step_q <= loop_mul_p[39:0];
+      loop_phase_step_valid_q <= loop_en && loop_preset_go_q && (loop_step_q == 5'd13);
+      if (loop_step_q == 5'd13) loop_phase_step_q <= loop_mul_p[39:0];
     end
   end
 
