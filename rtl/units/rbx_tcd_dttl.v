@@ -44,29 +44,34 @@ module rbx_tcd_dttl (
   localparam signed [SW-1:0] DUMP_MAX = (1 <<< (DW - 1)) - 1;
   localparam signed [SW-1:0] DUMP_MIN = -(1 <<< (DW - 1));
 
-  // convergent right shift by 3 to 9
-  function automatic signed [SW-1:0] dump_round(input signed [SW-1:0] value,
-                                                input [3:0] shift_code);
-    reg signed [SW-1:0] quo;
+  // Convergent right shift by 3 to 9, with the round-up bit apart so that the shift and the
+  // increment fall in different clocks.
+  function automatic dump_up(input signed [SW-1:0] value, input [3:0] shift_code);
     reg [SW-1:0] rem;
     reg [SW-1:0] half;
     integer shift;
     begin
-      shift = {28'd0, shift_code};
-      quo   = value >>> shift;
-      rem   = value & ((({{(SW - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
-      half  = {{(SW - 1) {1'b0}}, 1'b1} << (shift - 1);
-      if (rem > half || (rem == half && quo[0])) quo = quo + 1'b1;
-      dump_round = quo;
+      shift   = {28'd0, shift_code};
+      rem     = value & ((({{(SW - 1) {1'b0}}, 1'b1}) << shift) - 1'b1);
+      half    = {{(SW - 1) {1'b0}}, 1'b1} << (shift - 1);
+      dump_up = (rem > half) || (rem == half && value[shift]);
     end
   endfunction
 
-  // Symbol NCO. The wrap and the mid-symbol crossing are registered before they close a dump, because
-  // the phase sum and the wide accumulators do not fit one clock together, so a symbol starts with the
-  // first arm sample from the clock after the wrap.
+  // Symbol NCO. The phase is summed in two halves with the carry registered between them, so the
+  // upper half, and with it the wrap and the mid-symbol crossing, is one clock behind the lower half.
+  // The wrap and the crossing are registered again before they close a dump, because the phase sum
+  // and the wide accumulators do not fit one clock together, so a symbol starts with the first arm
+  // sample from the second clock after the wrap.
+  localparam integer PH = 20;
   wire [39:0] dttl_freq_now;
-  reg [39:0] dttl_phase_q;
-  wire [40:0] dttl_phase_sum = {1'b0, dttl_phase_q} + {1'b0, dttl_freq_now};
+  reg [PH-1:0] dttl_phase_lo_q;
+  reg [39-PH:0] dttl_phase_hi_q;
+  reg [39-PH:0] dttl_freq_hi_q;
+  reg dttl_phase_carry_q;
+  wire [PH:0] dttl_phase_lo = {1'b0, dttl_phase_lo_q} + {1'b0, dttl_freq_now[PH-1:0]};
+  wire [40-PH:0] dttl_phase_hi = {1'b0, dttl_phase_hi_q} + {1'b0, dttl_freq_hi_q} +
+      {{(40 - PH) {1'b0}}, dttl_phase_carry_q};
   reg dttl_wrap_q;
   reg dttl_mid_q;
   reg dttl_wrap_pend_q;
@@ -74,23 +79,32 @@ module rbx_tcd_dttl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dttl_phase_q     <= 40'd0;
-      dttl_wrap_q      <= 1'b0;
-      dttl_mid_q       <= 1'b0;
-      dttl_wrap_pend_q <= 1'b0;
-      dttl_mid_pend_q  <= 1'b0;
+      dttl_phase_lo_q    <= {PH{1'b0}};
+      dttl_phase_hi_q    <= {(40 - PH) {1'b0}};
+      dttl_freq_hi_q     <= {(40 - PH) {1'b0}};
+      dttl_phase_carry_q <= 1'b0;
+      dttl_wrap_q        <= 1'b0;
+      dttl_mid_q         <= 1'b0;
+      dttl_wrap_pend_q   <= 1'b0;
+      dttl_mid_pend_q    <= 1'b0;
     end else if (!dttl_en) begin
-      dttl_phase_q     <= 40'd0;
-      dttl_wrap_q      <= 1'b0;
-      dttl_mid_q       <= 1'b0;
-      dttl_wrap_pend_q <= 1'b0;
-      dttl_mid_pend_q  <= 1'b0;
+      dttl_phase_lo_q    <= {PH{1'b0}};
+      dttl_phase_hi_q    <= {(40 - PH) {1'b0}};
+      dttl_freq_hi_q     <= {(40 - PH) {1'b0}};
+      dttl_phase_carry_q <= 1'b0;
+      dttl_wrap_q        <= 1'b0;
+      dttl_mid_q         <= 1'b0;
+      dttl_wrap_pend_q   <= 1'b0;
+      dttl_mid_pend_q    <= 1'b0;
     end else begin
-      dttl_phase_q     <= dttl_phase_sum[39:0];
-      dttl_wrap_q      <= dttl_phase_sum[40];
-      dttl_mid_q       <= ~dttl_phase_q[39] & dttl_phase_sum[39];
-      dttl_wrap_pend_q <= ~arm_valid & (dttl_wrap_pend_q | dttl_wrap_q);
-      dttl_mid_pend_q  <= ~arm_valid & (dttl_mid_pend_q | dttl_mid_q);
+      dttl_phase_lo_q    <= dttl_phase_lo[PH-1:0];
+      dttl_phase_carry_q <= dttl_phase_lo[PH];
+      dttl_freq_hi_q     <= dttl_freq_now[39:PH];
+      dttl_phase_hi_q    <= dttl_phase_hi[39-PH:0];
+      dttl_wrap_q        <= dttl_phase_hi[40-PH];
+      dttl_mid_q         <= ~dttl_phase_hi_q[39-PH] & dttl_phase_hi[39-PH];
+      dttl_wrap_pend_q   <= ~arm_valid & (dttl_wrap_pend_q | dttl_wrap_q);
+      dttl_mid_pend_q    <= ~arm_valid & (dttl_mid_pend_q | dttl_mid_q);
     end
   end
 
@@ -145,10 +159,41 @@ module rbx_tcd_dttl (
     end
   end
 
-  // scaled dumps
-  wire signed [SW-1:0] dttl_round_i = dump_round(dttl_sum_i_q, dttl_shift);
-  wire signed [SW-1:0] dttl_round_q = dump_round(dttl_sum_q_q, dttl_shift);
-  wire signed [SW-1:0] dttl_round_m = dump_round(dttl_sum_m_q, dttl_shift);
+  // Scaled dumps. The shift and the round-up bits are registered in the clock after the start, and
+  // the rounded and limited dumps in the next one.
+  reg signed [SW-1:0] dttl_quo_i_q;
+  reg signed [SW-1:0] dttl_quo_q_q;
+  reg signed [SW-1:0] dttl_quo_m_q;
+  reg dttl_up_i_q;
+  reg dttl_up_q_q;
+  reg dttl_up_m_q;
+  reg dttl_shift_go_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_quo_i_q    <= {SW{1'b0}};
+      dttl_quo_q_q    <= {SW{1'b0}};
+      dttl_quo_m_q    <= {SW{1'b0}};
+      dttl_up_i_q     <= 1'b0;
+      dttl_up_q_q     <= 1'b0;
+      dttl_up_m_q     <= 1'b0;
+      dttl_shift_go_q <= 1'b0;
+    end else begin
+      dttl_shift_go_q <= dttl_dump_q & dttl_en;
+      if (dttl_dump_q) begin
+        dttl_quo_i_q <= dttl_sum_i_q >>> dttl_shift;
+        dttl_quo_q_q <= dttl_sum_q_q >>> dttl_shift;
+        dttl_quo_m_q <= dttl_sum_m_q >>> dttl_shift;
+        dttl_up_i_q  <= dump_up(dttl_sum_i_q, dttl_shift);
+        dttl_up_q_q  <= dump_up(dttl_sum_q_q, dttl_shift);
+        dttl_up_m_q  <= dump_up(dttl_sum_m_q, dttl_shift);
+      end
+    end
+  end
+
+  wire signed [SW-1:0] dttl_round_i = dttl_quo_i_q + {{(SW - 1) {1'b0}}, dttl_up_i_q};
+  wire signed [SW-1:0] dttl_round_q = dttl_quo_q_q + {{(SW - 1) {1'b0}}, dttl_up_q_q};
+  wire signed [SW-1:0] dttl_round_m = dttl_quo_m_q + {{(SW - 1) {1'b0}}, dttl_up_m_q};
 
   function automatic signed [DW-1:0] dump_limit(input signed [SW-1:0] value);
     begin
@@ -178,9 +223,9 @@ module rbx_tcd_dttl (
       dttl_scaled_q   <= 1'b0;
       dttl_dump_sat_q <= 1'b0;
     end else begin
-      dttl_scaled_q   <= dttl_dump_q & dttl_en;
+      dttl_scaled_q   <= dttl_shift_go_q & dttl_en;
       dttl_dump_sat_q <= 1'b0;
-      if (dttl_dump_q) begin
+      if (dttl_shift_go_q) begin
         dttl_i_q <= dump_limit(dttl_round_i);
         dttl_q_q <= dump_limit(dttl_round_q);
         dttl_m_q <= dump_limit(dttl_round_m);
@@ -280,7 +325,7 @@ module rbx_tcd_dttl (
   );
 
   assign sym_start       = dttl_start;
-  assign sym_half        = dttl_phase_q[39];
+  assign sym_half        = dttl_phase_hi_q[39-PH];
   assign dump_valid      = dttl_scaled_q;
   assign dump_i          = dttl_i_q;
   assign dump_q          = dttl_q_q;

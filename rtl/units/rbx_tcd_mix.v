@@ -27,24 +27,48 @@ module rbx_tcd_mix (
   localparam integer AW = RBX_TCD_ARM_W;
   localparam integer LAT = RBX_SINCOS_LAT;
 
-  // Subcarrier NCO. A phase step from the loop is added to the word of the next clock.
-  reg [39:0] mix_phase_q;
-  reg [39:0] mix_stepped_q;
+  // Subcarrier NCO. The phase is summed in two halves with the carry registered between them, so the
+  // upper half, which addresses the sine table, is one clock behind the lower half. A phase step
+  // from the loop is added with the word of the next clock, in the same two halves.
+  localparam integer PH = 20;
+  reg [PH-1:0] mix_phase_lo_q;
+  reg [39-PH:0] mix_phase_hi_q;
+  reg [39-PH:0] mix_freq_hi_q;
+  reg [39-PH:0] mix_step_hi_q;
+  reg [1:0] mix_phase_carry_q;
+  reg [39:0] mix_step_q;
   reg mix_apply_q;
+  wire [39:0] mix_step_now = mix_apply_q ? mix_step_q : 40'd0;
+  wire [PH+1:0] mix_phase_lo = {2'b00, mix_phase_lo_q} + {2'b00, mix_freq[PH-1:0]} +
+      {2'b00, mix_step_now[PH-1:0]};
+  wire [39-PH:0] mix_phase_hi = mix_phase_hi_q + mix_freq_hi_q + mix_step_hi_q +
+      {{(38 - PH) {1'b0}}, mix_phase_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mix_phase_q   <= 40'd0;
-      mix_stepped_q <= 40'd0;
-      mix_apply_q   <= 1'b0;
+      mix_phase_lo_q    <= {PH{1'b0}};
+      mix_phase_hi_q    <= {(40 - PH) {1'b0}};
+      mix_freq_hi_q     <= {(40 - PH) {1'b0}};
+      mix_step_hi_q     <= {(40 - PH) {1'b0}};
+      mix_phase_carry_q <= 2'b00;
+      mix_step_q        <= 40'd0;
+      mix_apply_q       <= 1'b0;
     end else if (!mix_en) begin
-      mix_phase_q   <= 40'd0;
-      mix_stepped_q <= 40'd0;
-      mix_apply_q   <= 1'b0;
+      mix_phase_lo_q    <= {PH{1'b0}};
+      mix_phase_hi_q    <= {(40 - PH) {1'b0}};
+      mix_freq_hi_q     <= {(40 - PH) {1'b0}};
+      mix_step_hi_q     <= {(40 - PH) {1'b0}};
+      mix_phase_carry_q <= 2'b00;
+      mix_step_q        <= 40'd0;
+      mix_apply_q       <= 1'b0;
     end else begin
-      mix_stepped_q <= mix_freq + mix_step;
-      mix_apply_q   <= mix_step_valid;
-      mix_phase_q   <= mix_phase_q + (mix_apply_q ? mix_stepped_q : mix_freq);
+      mix_apply_q       <= mix_step_valid;
+      if (mix_step_valid) mix_step_q <= mix_step;
+      mix_phase_lo_q    <= mix_phase_lo[PH-1:0];
+      mix_phase_carry_q <= mix_phase_lo[PH+1:PH];
+      mix_freq_hi_q     <= mix_freq[39:PH];
+      mix_step_hi_q     <= mix_step_now[39:PH];
+      mix_phase_hi_q    <= mix_phase_hi;
     end
   end
 
@@ -58,7 +82,7 @@ module rbx_tcd_mix (
   ) u_sincos (
       .clk  (clk),
       .rst_n(rst_n),
-      .phase(mix_phase_q[39:20]),
+      .phase(mix_phase_hi_q),
       .sin  (mix_sin),
       .cos  (mix_cos)
   );
@@ -79,8 +103,9 @@ module rbx_tcd_mix (
     end
   end
 
-  // two products on one multiplier: sine in the clock of the sample, cosine in the next
-  wire mix_first = mix_valid_q[LAT-1];
+  // Two products on one multiplier, sine in the clock of the sample and cosine in the next. The
+  // sample waits one clock more than the table, because the upper phase half is a clock late.
+  wire mix_first = mix_valid_q[LAT];
   reg mix_second_q;
   reg signed [15:0] mix_cos_q;
   reg signed [15:0] mix_hold_q;
@@ -94,12 +119,12 @@ module rbx_tcd_mix (
       mix_second_q <= mix_first;
       if (mix_first) begin
         mix_cos_q  <= mix_cos;
-        mix_hold_q <= mix_data_q[LAT-1];
+        mix_hold_q <= mix_data_q[LAT];
       end
     end
   end
 
-  wire signed [15:0] mix_mul_a = mix_first ? mix_data_q[LAT-1] : mix_hold_q;
+  wire signed [15:0] mix_mul_a = mix_first ? mix_data_q[LAT] : mix_hold_q;
   wire signed [15:0] mix_mul_b = mix_first ? mix_sin : mix_cos_q;
   wire signed [31:0] mix_mul_p;
   wire mix_mul_valid;
@@ -158,6 +183,6 @@ module rbx_tcd_mix (
   assign arm_valid = mix_out_valid_q;
   assign arm_i     = mix_i_q;
   assign arm_q     = mix_q_q;
-  assign mix_phase = mix_phase_q;
+  assign mix_phase = {mix_phase_hi_q, {PH{1'b0}}};
 
 endmodule

@@ -403,7 +403,7 @@ module tb_tcd;
                $signed(dut.u_dttl.dttl_err), $signed(stat(RBX_TCD_S_EBN0)[15:0]));
       if (trace) $display("   dttl integ %0d  costas integ %0d  tau %0.3f", $signed(dut.u_dttl.dttl_integ) / 16777216,
                           $signed(dut.u_costas.costas_integ) / 16777216,
-                          real'(dut.u_dttl.dttl_phase_q) / 1099511627776.0 - sig_bit_phase);
+                          real'({dut.u_dttl.dttl_phase_hi_q, 20'd0}) / 1099511627776.0 - sig_bit_phase);
     end
   end
 
@@ -418,7 +418,7 @@ module tb_tcd;
   int c_n = 0;
   always @(posedge clk) begin
     if (trace && dut.u_dttl.dttl_update) begin
-      t_now = real'(dut.u_dttl.dttl_phase_q) / 1099511627776.0 - sig_bit_phase;
+      t_now = real'({dut.u_dttl.dttl_phase_hi_q, 20'd0}) / 1099511627776.0 - sig_bit_phase;
       t_now = t_now - $floor(t_now + 0.5);
       t_sum += t_now;
       t_sq += t_now * t_now;

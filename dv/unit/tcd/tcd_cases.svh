@@ -601,7 +601,7 @@ always @(posedge clk) begin
     jit_c_amp += real'($signed(dut.tcd_costas_amp));
   end
   if (jit_on && dut.u_dttl.dttl_update && dut.u_dttl.dttl_err_live) begin
-    value = real'(dut.u_dttl.dttl_phase_q) / 1099511627776.0 - sig_bit_phase;
+    value = real'({dut.u_dttl.dttl_phase_hi_q, 20'd0}) / 1099511627776.0 - sig_bit_phase;
     value = value - $floor(value + 0.5);
     // The dump just closed is that of the generator's last bit but one, unless the generator is
     // still in that bit (the symbol NCO ahead of it).
