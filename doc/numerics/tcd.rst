@@ -196,7 +196,7 @@ amplitude, and the loop starts at its designed gain.
 The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
 eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each
 other steps the subcarrier NCO phase by their mean (the mean times 2670177 words, round(2^24 /
-(2 pi)), on the loop's multiplier, added to the NCO two clocks after the schedule's step 12).
+(2 pi)), on the loop's multiplier, added to the NCO two clocks after the schedule's step 14).
 For a start at a phase error d the error is sin(d), so two rounds take d from 1.5 rad to 0.5 rad
 and then to 0.02 rad at high SNR, and the filter starts near zero phase error with only the
 frequency offset left to pull in. Without them a 20 Hz loop that starts about a radian off swings
@@ -220,9 +220,11 @@ Loop schedule
 -------------
 
 The loop runs on its shared multiplier in a fixed schedule after each dump, in clocks after the
-dump strobe. Wide sums are split in two halves of 33 bits over two clocks, and every shifted
-product has its round-up bit added in the clock after the shift, so that no clock carries more
-than one wide operation.
+dump strobe. The multiplier has four stages, so a product leaves it four clocks after it enters.
+The integrator sums are split in two halves of 33 bits and the base and NCO words in two halves of
+22 bits, each half in a clock of its own. Every shifted product has its round-up bit added in the
+clock after the shift, or carried into the low half of the sum that takes it, so that no clock
+carries more than one wide operation.
 
 .. list-table::
    :header-rows: 1
@@ -232,28 +234,43 @@ than one wide operation.
      - step
    * - 1, 2, 3
      - error times reciprocal, carrier word times aid ratio, dump times reciprocal enter the multiplier
-   * - 5
-     - normalized error (steps 4 and 5: shift, then round and limit)
-   * - 6, 7
+   * - 6
+     - normalized error (steps 5 and 6: shift, then round and limit)
+   * - 7, 8
      - aid term, and the gains times the error enter the multiplier
-   * - 8
+   * - 8, 9
+     - nominal word plus aid
+   * - 9
      - soft bit out (the AXI4-Stream and serial outputs take it in this clock); the mean error of a
        preset round times 2670177 enters the multiplier
    * - 12
-     - phase step of a preset round to the subcarrier NCO, in its phase from clock 14
-   * - 10
      - proportional term
-   * - 12 to 14
+   * - 14
+     - phase step of a preset round to the subcarrier NCO, in its phase from clock 16
+   * - 14 to 16
      - integrator plus the integral term, saturated
-   * - 15 to 18
+   * - 17 to 20
      - integrator plus proportional term, rounded to the word, plus nominal word and aid
-   * - 19
+   * - 21
      - new NCO word in use
 
-The lock detector takes its window decision 8 clocks after the dump, the symbol-timing sums
-close at clock 6 and 7, and the Eb/N0 normalizer starts at clock 11 and the EBN0 word follows 3
-clocks after it ends. A symbol starts with the first 1 Msps sample from the clock after the
-symbol NCO wraps, and the demodulator starts and stops one clock after its settings.
+The lock detector has a four-stage multiplier too. It adds D^2 to S2 at clocks 5 and 6, closes
+the symbol-timing sums at clock 7 and compares them at clock 8, and takes its window decision 9
+clocks after the dump. The Eb/N0 normalizer starts at clock 12, and the EBN0 word follows 3 clocks
+after it ends.
+
+Both NCOs add their words in two halves of 20 bits, with the carry registered between them, so
+the upper half of the phase is one clock behind the lower half. The subcarrier phase goes to the
+sine table from the upper half, and the CIC sample waits one clock more to meet it, so each arm
+sample is formed with the same phase as before the split and the arms come one clock later. A
+symbol starts with the first 1 Msps sample from the second clock after the symbol phase wraps.
+The three symbol dumps are shifted in the clock after the start and rounded and limited in the
+next, and the dump strobe follows. The demodulator starts and stops one clock after its settings.
+
+The loops update once per dump, at least 2000 clocks apart, so a delay of 21 clocks from the
+dump to the new word (19 before the multipliers took their fourth stage) is about 1 percent of an
+update interval at 32 kbit/s and far less at lower rates. The loop model above leaves this delay
+out, and the loop gains are unchanged.
 
 Measured
 --------

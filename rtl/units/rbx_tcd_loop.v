@@ -111,7 +111,8 @@ module rbx_tcd_loop #(
 
   // Amplitude filter, 8 fraction bits below the dump LSB. The difference, the shifted step with its
   // round-up bit, and the sum each take a clock. The first full dump loads the filter with its start
-  // value, big + small / 4, formed in the clock after the dump.
+  // value, big + small / 4. Its inputs are taken in the clock after the dump, because the caller forms
+  // them from the dumps of the strobe clock, and the sum is formed in the clock after that.
   reg signed [A_W-1:0] loop_amp_q;
   reg signed [A_W:0] loop_amp_diff_q;
   reg signed [A_W:0] loop_amp_step_q;
@@ -123,7 +124,7 @@ module rbx_tcd_loop #(
   wire [DW-1:0] loop_start_max = {1'b0, {(DW - 1) {1'b1}}};
   wire [DW-1:0] loop_start = (loop_start_sum > {1'b0, loop_start_max}) ? loop_start_max :
       loop_start_sum[DW-1:0];
-  reg [1:0] loop_amp_go_q;
+  reg [2:0] loop_amp_go_q;
   reg loop_amp_loaded_q;
   wire signed [A_W:0] loop_amp_diff = {dump_amp[DW-1], dump_amp, {AF{1'b0}}} - {loop_amp_q[A_W-1], loop_amp_q};
   wire [3:0] loop_amp_shift_used = loop_amp_shift;
@@ -151,7 +152,7 @@ module rbx_tcd_loop #(
       loop_amp_start_q     <= {DW{1'b0}};
       loop_start_big_q     <= {DW{1'b0}};
       loop_start_quarter_q <= {(DW - 2) {1'b0}};
-      loop_amp_go_q        <= 2'b00;
+      loop_amp_go_q        <= 3'b000;
       loop_amp_loaded_q    <= 1'b0;
       loop_el_q            <= {(DW + 1) {1'b0}};
     end else if (!loop_en) begin
@@ -162,26 +163,29 @@ module rbx_tcd_loop #(
       loop_amp_start_q     <= {DW{1'b0}};
       loop_start_big_q     <= {DW{1'b0}};
       loop_start_quarter_q <= {(DW - 2) {1'b0}};
-      loop_amp_go_q        <= 2'b00;
+      loop_amp_go_q        <= 3'b000;
       loop_amp_loaded_q    <= 1'b0;
       loop_el_q            <= {(DW + 1) {1'b0}};
     end else begin
-      loop_amp_go_q   <= loop_hold ? 2'b00 : {loop_amp_go_q[0], loop_take & dump_amp_update};
+      loop_amp_go_q   <= loop_hold ? 3'b000 : {loop_amp_go_q[1:0], loop_take & dump_amp_update};
       loop_amp_step_q <= loop_amp_quo;
       loop_amp_up_q   <= loop_amp_up;
       if (dump_valid) begin
-        loop_amp_diff_q      <= loop_amp_diff;
+        loop_amp_diff_q <= loop_amp_diff;
+        loop_el_q       <= dump_error;
+      end
+      if (loop_amp_go_q[0]) begin
         loop_start_big_q     <= dump_start_big;
         loop_start_quarter_q <= dump_start_small[DW-1:2];
-        loop_el_q            <= dump_error;
       end
-      if (loop_amp_go_q[0]) loop_amp_start_q <= loop_start;
+      if (loop_amp_go_q[1]) loop_amp_start_q <= loop_start;
       if (loop_hold) begin
         loop_amp_loaded_q <= 1'b0;
-      end else if (loop_amp_go_q[1]) begin
+      end else if (loop_amp_go_q[1] && loop_amp_loaded_q) begin
+        loop_amp_q <= loop_amp_next[A_W-1:0];
+      end else if (loop_amp_go_q[2] && !loop_amp_loaded_q) begin
         loop_amp_loaded_q <= 1'b1;
-        if (loop_amp_loaded_q) loop_amp_q <= loop_amp_next[A_W-1:0];
-        else loop_amp_q <= {loop_amp_start_q, {AF{1'b0}}};
+        loop_amp_q        <= {loop_amp_start_q, {AF{1'b0}}};
       end
     end
   end
