@@ -263,8 +263,24 @@ module rbx_tcd_dttl (
   wire [DW-1:0] dttl_abs_m = dttl_m_q[DW-1] ? -dttl_m_q : dttl_m_q;
   wire [DW-1:0] dttl_abs_q = dttl_q_q[DW-1] ? -dttl_q_q : dttl_q_q;
   wire [DW-1:0] dttl_in_phase = (dttl_abs_i > dttl_abs_m) ? dttl_abs_i : dttl_abs_m;
-  wire [DW-1:0] dttl_big = (dttl_in_phase > dttl_abs_q) ? dttl_in_phase : dttl_abs_q;
-  wire [DW-1:0] dttl_small = (dttl_in_phase > dttl_abs_q) ? dttl_abs_q : dttl_in_phase;
+
+  // The in-phase part and abs(DQ) are registered in the strobe clock, and the loop takes the larger
+  // and the smaller of them in the next one.
+  reg [DW-1:0] dttl_in_phase_q;
+  reg [DW-1:0] dttl_abs_q_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dttl_in_phase_q <= {DW{1'b0}};
+      dttl_abs_q_q    <= {DW{1'b0}};
+    end else if (dttl_scaled_q) begin
+      dttl_in_phase_q <= dttl_in_phase;
+      dttl_abs_q_q    <= dttl_abs_q;
+    end
+  end
+
+  wire [DW-1:0] dttl_big = (dttl_in_phase_q > dttl_abs_q_q) ? dttl_in_phase_q : dttl_abs_q_q;
+  wire [DW-1:0] dttl_small = (dttl_in_phase_q > dttl_abs_q_q) ? dttl_abs_q_q : dttl_in_phase_q;
 
   // transition flag of the last dump, for the timing lock test
   reg dttl_trans_q;

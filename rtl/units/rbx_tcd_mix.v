@@ -63,12 +63,12 @@ module rbx_tcd_mix (
       mix_apply_q       <= 1'b0;
     end else begin
       mix_apply_q       <= mix_step_valid;
-      if (mix_step_valid) mix_step_q <= mix_step;
       mix_phase_lo_q    <= mix_phase_lo[PH-1:0];
       mix_phase_carry_q <= mix_phase_lo[PH+1:PH];
       mix_freq_hi_q     <= mix_freq[39:PH];
       mix_step_hi_q     <= mix_step_now[39:PH];
       mix_phase_hi_q    <= mix_phase_hi;
+      if (mix_step_valid) mix_step_q <= mix_step;
     end
   end
 
