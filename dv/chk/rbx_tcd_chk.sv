@@ -1,4 +1,5 @@
-// Bound assertions for rbx_tcd: stream hold rules, FIFO accounting, lock gating and commit boundary
+// Bound assertions for rbx_tcd: stream hold rules, FIFO accounting, lock gating, commit boundary and
+// the shared loop multiplier
 module rbx_tcd_chk (
     input logic       clk,
     input logic       rst_n,
@@ -22,7 +23,10 @@ module rbx_tcd_chk (
     input logic       evt_lock,
     input logic       evt_loss,
     input logic       evt_fifo_ovf,
-    input logic       evt_sat
+    input logic       evt_sat,
+    input logic       sc_feeding,
+    input logic       sym_feeding,
+    input logic       sym_waits
 );
 
   // Properties wait for the first reset, because a random start state has no defined past before it.
@@ -38,6 +42,16 @@ module rbx_tcd_chk (
   wire chk_pop = tc_tvalid && tc_tready;
   wire chk_take = run && bit_lock && soft_valid;
   wire chk_push = chk_take && (fifo_count != 5'd16 || chk_pop);
+
+  // Shared loop multiplier. The lock detector reads the DTTL error at a fixed clock after the dump,
+  // so the DTTL must never wait for the Costas loop.
+  one_loop_feeds :
+  assert property (!(sc_feeding && sym_feeding))
+  else $error("rbx_tcd_chk: both loops feed the shared multiplier");
+
+  dttl_never_waits :
+  assert property (!sym_waits)
+  else $error("rbx_tcd_chk: a DTTL dump waits for the shared multiplier");
 
   // AXI4-Stream
   valid_holds :

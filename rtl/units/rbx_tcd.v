@@ -185,6 +185,13 @@ module rbx_tcd #(
 
   // Costas loop
   wire [23:0] tcd_costas_amp;
+  wire tcd_costas_mul_busy;
+  wire tcd_dttl_mul_claim;
+  wire [39:0] tcd_costas_mul_a;
+  wire [23:0] tcd_costas_mul_b;
+  wire [39:0] tcd_dttl_mul_a;
+  wire [23:0] tcd_dttl_mul_b;
+  wire [63:0] tcd_loop_mul_p;
   wire tcd_costas_sat;
 
   rbx_tcd_costas u_costas (
@@ -209,7 +216,15 @@ module rbx_tcd #(
       .costas_phase_step      (tcd_sc_step),
       .costas_phase_step_valid(tcd_sc_step_valid),
       .costas_amplitude       (tcd_costas_amp),
-      .costas_sat             (tcd_costas_sat)
+      .costas_sat             (tcd_costas_sat),
+      .costas_mul_blocked     (tcd_dttl_mul_claim),
+      .costas_mul_busy        (tcd_costas_mul_busy),
+      // verilator lint_off PINCONNECTEMPTY
+      .costas_mul_claim       (),
+      // verilator lint_on PINCONNECTEMPTY
+      .costas_mul_a           (tcd_costas_mul_a),
+      .costas_mul_b           (tcd_costas_mul_b),
+      .costas_mul_p           (tcd_loop_mul_p)
   );
 
   // DTTL and integrate-and-dump
@@ -227,32 +242,58 @@ module rbx_tcd #(
   wire tcd_sym_trans;
 
   rbx_tcd_dttl u_dttl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dttl_en        (tcd_run),
-      .dttl_hold      (tcd_hold),
-      .arm_valid      (tcd_arm_valid),
-      .arm_i          (tcd_arm_i),
-      .arm_q          (tcd_arm_q),
-      .dttl_nominal   (tcd_sym_nominal),
-      .dttl_shift     (tcd_sym_shift),
-      .dttl_k1        (cfg_active[32*RBX_TCD_W_DTTL_K1+:22]),
-      .dttl_k2        (cfg_active[32*RBX_TCD_W_DTTL_K2+:22]),
-      .dttl_amp_shift (tcd_amp_shift),
-      .dttl_amp_floor (tcd_amp_floor),
-      .sym_start      (tcd_sym_start),
-      .sym_half       (tcd_sym_half),
-      .dump_valid     (tcd_dump_valid),
-      .dump_i         (tcd_dump_i),
-      .dump_q         (tcd_dump_q),
-      .soft_bit       (tcd_soft),
-      .soft_valid     (tcd_soft_valid),
-      .dttl_freq      (tcd_sym_freq),
-      .dttl_amplitude (tcd_sym_amp),
-      .dttl_error     (tcd_sym_err),
-      .dttl_error_live(tcd_sym_err_live),
-      .dttl_transition(tcd_sym_trans),
-      .dttl_sat       (tcd_dttl_sat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dttl_en         (tcd_run),
+      .dttl_hold       (tcd_hold),
+      .arm_valid       (tcd_arm_valid),
+      .arm_i           (tcd_arm_i),
+      .arm_q           (tcd_arm_q),
+      .dttl_nominal    (tcd_sym_nominal),
+      .dttl_shift      (tcd_sym_shift),
+      .dttl_k1         (cfg_active[32*RBX_TCD_W_DTTL_K1+:22]),
+      .dttl_k2         (cfg_active[32*RBX_TCD_W_DTTL_K2+:22]),
+      .dttl_amp_shift  (tcd_amp_shift),
+      .dttl_amp_floor  (tcd_amp_floor),
+      .sym_start       (tcd_sym_start),
+      .sym_half        (tcd_sym_half),
+      .dump_valid      (tcd_dump_valid),
+      .dump_i          (tcd_dump_i),
+      .dump_q          (tcd_dump_q),
+      .soft_bit        (tcd_soft),
+      .soft_valid      (tcd_soft_valid),
+      .dttl_freq       (tcd_sym_freq),
+      .dttl_amplitude  (tcd_sym_amp),
+      .dttl_error      (tcd_sym_err),
+      .dttl_error_live (tcd_sym_err_live),
+      .dttl_transition (tcd_sym_trans),
+      .dttl_sat        (tcd_dttl_sat),
+      .dttl_mul_blocked(tcd_costas_mul_busy),
+      // verilator lint_off PINCONNECTEMPTY
+      .dttl_mul_busy   (),
+      // verilator lint_on PINCONNECTEMPTY
+      .dttl_mul_claim  (tcd_dttl_mul_claim),
+      .dttl_mul_a      (tcd_dttl_mul_a),
+      .dttl_mul_b      (tcd_dttl_mul_b),
+      .dttl_mul_p      (tcd_loop_mul_p)
+  );
+
+  // Loop multiplier, shared by the Costas loop and the DTTL. Each loop feeds it only in its own
+  // steps and holds its operands at zero otherwise, so the operands are ORed.
+  rbx_mul #(
+      .A_W   (40),
+      .B_W   (24),
+      .STAGES(4)
+  ) u_loop_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b0),
+      .a        (tcd_costas_mul_a | tcd_dttl_mul_a),
+      .b        (tcd_costas_mul_b | tcd_dttl_mul_b),
+      // verilator lint_off PINCONNECTEMPTY
+      .out_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .p        (tcd_loop_mul_p)
   );
 
   // bit lock and Eb/N0

@@ -28,7 +28,13 @@ module rbx_tcd_costas (
     output wire [39:0] costas_phase_step,
     output wire        costas_phase_step_valid,
     output wire [23:0] costas_amplitude,
-    output wire        costas_sat
+    output wire        costas_sat,
+    input  wire        costas_mul_blocked,
+    output wire        costas_mul_busy,
+    output wire        costas_mul_claim,
+    output wire [39:0] costas_mul_a,
+    output wire [23:0] costas_mul_b,
+    input  wire [63:0] costas_mul_p
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -167,10 +173,12 @@ module rbx_tcd_costas (
   // verilator lint_on UNUSEDSIGNAL
 
   // Two rounds of eight errors after a start step the subcarrier phase, by 2^40 / (2 pi) words per
-  // radian.
+  // radian. A segment that ends at a symbol start is dumped a clock before the symbol, so the loop
+  // waits two clocks for the DTTL to take the shared multiplier first.
   rbx_tcd_loop #(
       .PRESETS    (2),
-      .PRESET_GAIN(2670177)
+      .PRESET_GAIN(2670177),
+      .MUL_WAIT   (2)
   ) u_loop (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -202,7 +210,13 @@ module rbx_tcd_costas (
       .loop_integ           (costas_integ),
       .loop_soft            (costas_soft),
       .loop_soft_valid      (costas_soft_valid),
-      .loop_sat             (costas_sat)
+      .loop_sat             (costas_sat),
+      .loop_mul_blocked     (costas_mul_blocked),
+      .loop_mul_busy        (costas_mul_busy),
+      .loop_mul_claim       (costas_mul_claim),
+      .loop_mul_a           (costas_mul_a),
+      .loop_mul_b           (costas_mul_b),
+      .loop_mul_p           (costas_mul_p)
   );
 
 endmodule

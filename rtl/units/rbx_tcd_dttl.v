@@ -30,7 +30,13 @@ module rbx_tcd_dttl (
     output wire [23:0] dttl_error,
     output wire        dttl_error_live,
     output wire        dttl_transition,
-    output wire        dttl_sat
+    output wire        dttl_sat,
+    input  wire        dttl_mul_blocked,
+    output wire        dttl_mul_busy,
+    output wire        dttl_mul_claim,
+    output wire [39:0] dttl_mul_a,
+    output wire [23:0] dttl_mul_b,
+    input  wire [63:0] dttl_mul_p
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -337,7 +343,13 @@ module rbx_tcd_dttl (
       .loop_integ           (dttl_integ),
       .loop_soft            (soft_bit),
       .loop_soft_valid      (soft_valid),
-      .loop_sat             (dttl_loop_sat)
+      .loop_sat             (dttl_loop_sat),
+      .loop_mul_blocked     (dttl_mul_blocked),
+      .loop_mul_busy        (dttl_mul_busy),
+      .loop_mul_claim       (dttl_mul_claim),
+      .loop_mul_a           (dttl_mul_a),
+      .loop_mul_b           (dttl_mul_b),
+      .loop_mul_p           (dttl_mul_p)
   );
 
   assign sym_start       = dttl_start;

@@ -8,11 +8,13 @@
 // error) instead of driving the loop, each only if the eight agree within 0.75, so noise does not.
 // While loop_hold is high the error is zero, so the integrator holds. The integrator and the
 // proportional term are frequency words with 24 fraction bits, so coefficient commits are bumpless.
-// All products (error, aid, the scaled soft value, both gains and a preset) share one multiplier on
-// consecutive clocks after the dump.
+// All products (error, aid, the scaled soft value, both gains and a preset) go to one multiplier on
+// consecutive clocks after the dump. The multiplier sits outside and serves both loops, so a dump waits
+// while the other loop feeds it.
 module rbx_tcd_loop #(
     parameter integer PRESETS = 0,
-    parameter integer PRESET_GAIN = 0
+    parameter integer PRESET_GAIN = 0,
+    parameter integer MUL_WAIT = 0
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -47,7 +49,13 @@ module rbx_tcd_loop #(
     output wire        loop_phase_step_valid,
     output wire [ 5:0] loop_soft,
     output wire        loop_soft_valid,
-    output wire        loop_sat
+    output wire        loop_sat,
+    input  wire        loop_mul_blocked,
+    output wire        loop_mul_busy,
+    output wire        loop_mul_claim,
+    output wire [39:0] loop_mul_a,
+    output wire [23:0] loop_mul_b,
+    input  wire [63:0] loop_mul_p
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -294,15 +302,37 @@ module rbx_tcd_loop #(
     end
   end
 
+  // The operands go in at steps 1 to 9. A dump waits MUL_WAIT clocks, and then as long as the
+  // other loop is in those steps. The two loops must not both wait for each other, so one of them
+  // is blocked only by the other's steps, and the other also by its start.
+  reg loop_pend_q;
+  reg [1:0] loop_wait_q;
+  wire loop_due = (MUL_WAIT == 0) ? (dump_valid | loop_pend_q) : (loop_pend_q && loop_wait_q == 2'd0);
+  wire loop_go = loop_en & loop_due & ~loop_mul_blocked;
+  wire loop_feeding = (loop_step_q != 5'd0) && (loop_step_q < 5'd9);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_step_q <= 5'd0;
+      loop_pend_q <= 1'b0;
+      loop_wait_q <= 2'd0;
     end else if (!loop_en) begin
       loop_step_q <= 5'd0;
-    end else if (dump_valid) begin
+      loop_pend_q <= 1'b0;
+      loop_wait_q <= 2'd0;
+    end else if (loop_go) begin
       loop_step_q <= 5'd1;
-    end else if (loop_step_q != 5'd0) begin
-      loop_step_q <= (loop_step_q == LAST_STEP[4:0]) ? 5'd0 : loop_step_q + 5'd1;
+      loop_pend_q <= 1'b0;
+    end else begin
+      if (dump_valid) begin
+        loop_pend_q <= 1'b1;
+        loop_wait_q <= MUL_WAIT[1:0];
+      end else if (loop_wait_q != 2'd0) begin
+        loop_wait_q <= loop_wait_q - 2'd1;
+      end
+      if (loop_step_q != 5'd0) begin
+        loop_step_q <= (loop_step_q == LAST_STEP[4:0]) ? 5'd0 : loop_step_q + 5'd1;
+      end
     end
   end
 
@@ -315,10 +345,9 @@ module rbx_tcd_loop #(
   wire signed [EW-1:0] loop_gather_mean = loop_gather_sum_q[EW+2:3];
   // verilator lint_on UNUSEDSIGNAL
 
-  // shared multiplier
-  reg signed [MUL_A-1:0] loop_mul_a;
-  reg signed [MUL_B-1:0] loop_mul_b;
-  wire signed [MUL_P-1:0] loop_mul_p;
+  // multiplier operands, zero outside the steps that feed it
+  reg signed [MUL_A-1:0] loop_op_a;
+  reg signed [MUL_B-1:0] loop_op_b;
   reg signed [EW-1:0] loop_err_q;
   // verilator lint_off UNUSEDSIGNAL
   // the reciprocal is below 2^23, so its negation fits the 24-bit operand
@@ -330,54 +359,38 @@ module rbx_tcd_loop #(
   // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
-    loop_mul_a = {MUL_A{1'b0}};
-    loop_mul_b = {MUL_B{1'b0}};
+    loop_op_a = {MUL_A{1'b0}};
+    loop_op_b = {MUL_B{1'b0}};
     case (loop_step_q)
       5'd1: begin
-        loop_mul_a = {{(MUL_A - DW - 1) {loop_el_q[DW]}}, loop_el_q};
-        loop_mul_b = loop_recip_signed[MUL_B-1:0];
+        loop_op_a = {{(MUL_A - DW - 1) {loop_el_q[DW]}}, loop_el_q};
+        loop_op_b = loop_recip_signed[MUL_B-1:0];
       end
       5'd2: begin
-        loop_mul_a = cpll_freq;
-        loop_mul_b = loop_aid_ratio;
+        loop_op_a = cpll_freq;
+        loop_op_b = loop_aid_ratio;
       end
       5'd3: begin
-        loop_mul_a = {{(MUL_A - DW) {loop_scale_q[DW-1]}}, loop_scale_q};
-        loop_mul_b = loop_recip_signed[MUL_B-1:0];
+        loop_op_a = {{(MUL_A - DW) {loop_scale_q[DW-1]}}, loop_scale_q};
+        loop_op_b = loop_recip_signed[MUL_B-1:0];
       end
       5'd7: begin
-        loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k1[15:0]};
-        loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
+        loop_op_a = {{(MUL_A - 16) {1'b0}}, loop_k1[15:0]};
+        loop_op_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
       end
       5'd8: begin
-        loop_mul_a = {{(MUL_A - 16) {1'b0}}, loop_k2[15:0]};
-        loop_mul_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
+        loop_op_a = {{(MUL_A - 16) {1'b0}}, loop_k2[15:0]};
+        loop_op_b = loop_preset_q ? {EW{1'b0}} : loop_err_q;
       end
       5'd9: begin
-        loop_mul_a = PRESET_WORD;
-        loop_mul_b = loop_gather_mean;
+        loop_op_a = PRESET_WORD;
+        loop_op_b = loop_gather_mean;
       end
       default: ;
     endcase
   end
 
-  rbx_mul #(
-      .A_W(MUL_A),
-      .B_W(MUL_B),
-      .STAGES(4)
-  ) u_loop_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(1'b0),
-      .a(loop_mul_a),
-      .b(loop_mul_b),
-      // verilator lint_off PINCONNECTEMPTY
-      .out_valid(),
-      // verilator lint_on PINCONNECTEMPTY
-      .p(loop_mul_p)
-  );
-
-  // Products leave the multiplier four clocks after they enter it. Each is shifted with its round-up
+  // Products leave the four-stage multiplier four clocks after they enter it. Each is shifted with its round-up
   // bit kept apart in the clock it leaves, and the bit is added in the next one: the error (E - L) / |A|
   // with 16 fraction bits at step 5, the aid at step 6, the soft value at step 7 and the two loop terms
   // at steps 11 and 12. The aid and the loop terms carry their bit on into the sums that take them.
@@ -722,5 +735,9 @@ module rbx_tcd_loop #(
   assign loop_phase_step       = loop_phase_step_q;
   assign loop_phase_step_valid = loop_phase_step_valid_q;
   assign loop_soft_valid       = loop_soft_valid_q;
+  assign loop_mul_busy         = loop_feeding;
+  assign loop_mul_claim        = loop_go | loop_feeding;
+  assign loop_mul_a            = loop_op_a;
+  assign loop_mul_b            = loop_op_b;
 
 endmodule

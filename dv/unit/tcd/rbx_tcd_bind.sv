@@ -22,5 +22,8 @@ bind rbx_tcd rbx_tcd_chk u_tcd_chk (
     .evt_lock    (evt_lock),
     .evt_loss    (evt_loss),
     .evt_fifo_ovf(evt_fifo_ovf),
-    .evt_sat     (evt_sat)
+    .evt_sat     (evt_sat),
+    .sc_feeding  (u_costas.u_loop.loop_feeding),
+    .sym_feeding (u_dttl.u_loop.loop_feeding),
+    .sym_waits   (u_dttl.u_loop.loop_pend_q)
 );

@@ -65,7 +65,32 @@ module tb_tcd_loop;
       .loop_integ(loop_integ),
       .loop_soft(loop_soft),
       .loop_soft_valid(loop_soft_valid),
-      .loop_sat(loop_sat)
+      .loop_sat(loop_sat),
+      .loop_mul_blocked(1'b0),
+      .loop_mul_busy(),
+      .loop_mul_claim(),
+      .loop_mul_a(loop_mul_a),
+      .loop_mul_b(loop_mul_b),
+      .loop_mul_p(loop_mul_p)
+  );
+
+  // the multiplier that rbx_tcd shares between its two loops
+  wire [39:0] loop_mul_a;
+  wire [23:0] loop_mul_b;
+  wire [63:0] loop_mul_p;
+
+  rbx_mul #(
+      .A_W(40),
+      .B_W(24),
+      .STAGES(4)
+  ) u_loop_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b0),
+      .a(loop_mul_a),
+      .b(loop_mul_b),
+      .out_valid(),
+      .p(loop_mul_p)
   );
 
   int errors = 0;
