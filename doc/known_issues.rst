@@ -111,11 +111,12 @@ Targets
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
-       amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
+       amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
+       rounding of rbx_tcd, and the turnaround divider's deepest step were pipelined or restructured, and none of these
+       fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
        clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
        wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
-       (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
+       (the final sum of the lock detector's multiplier, 0.38 ns), the DDC halfband accumulators
        and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
@@ -185,15 +186,22 @@ Weaknesses
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
        and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
    * - rbx_tcd
-     - About 44,500 cells before the loop filters were pipelined, which added about 900 registers. The symbol NCO is not
-       carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
+     - 45,844 cells and 5,631 registers (``make synth-cmdrx``). Before the depth paths were pipelined and the two loops
+       came to share their multiplier it was 48,324 cells and 5,214 registers, with 270 endpoints failing before repair
+       by up to 3.00 ns. The pipelining alone took it to 50,247 cells and 5,926 registers, and the shared multiplier
+       saves about 4,400 cells. Only the final sum of the lock detector's four-stage multiplier still fails before
+       repair, by 0.38 ns on 4 endpoints, because rbx_mul adds its two half products in one clock and other units use
+       that stage count as it is. The loops share only the multiplier. The rest of each loop (amplitude filter,
+       reciprocal, integrator, words, presets) is state of its own, and sharing the shifter, the rounding and the split
+       sums too was not tried. The DLL's loop filter (rbx_rdll_loop) stays a module of its own: it runs in the
+       regenerative build at the same time as both telecommand loops, so one module would still be instanced twice and
+       save no cells, and its 20-bit dumps, 24 x 21 multiplier and signed amplitude would only widen a common module.
+       This is reasoned, not measured. Mutants M81 to M84 of this unit survive ``tcd_cic``, the test their rows name.
+       The symbol NCO is not carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
        wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
        few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
        bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
-       estimate reads 1.4 dB high at 0 dB, as the specification states. In a synthesis of the unit alone the paths
-       that still fail before repair are single wide operations that the synthesis builds small: the partial products of
-       the loop multipliers (rbx_mul), the halves of the loop sums, the Eb/N0 sum of squares (60 bits) and the NCO word
-       sums.
+       estimate reads 1.4 dB high at 0 dB, as the specification states.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by

@@ -6,8 +6,8 @@ it by 8 to 1 Msps. The 40-bit subcarrier NCO and the 40-bit symbol NCO advance e
 and each 1 Msps sample is multiplied by the sine (I arm) and the cosine (Q arm) of the subcarrier
 phase on one shared multiplier. The arms are summed over Costas segments (one symbol or 1024
 samples, whichever is shorter, never across a symbol start), over symbols and from mid-symbol to
-mid-symbol. The Costas loop and the DTTL are copies of one normalized second-order loop with its
-own 40 x 24 multiplier, and the lock detector and the Eb/N0 estimate share a third multiplier.
+mid-symbol. The Costas loop and the DTTL are copies of one normalized second-order loop, and the
+two share one 40 x 24 multiplier. The lock detector and the Eb/N0 estimate share a second multiplier.
 Every rounding below is half to even unless it says otherwise.
 
 Units
@@ -219,8 +219,9 @@ carrier returns, each loop starts as after EN, from its held integrator.
 Loop schedule
 -------------
 
-The loop runs on its shared multiplier in a fixed schedule after each dump, in clocks after the
-dump strobe. The multiplier has four stages, so a product leaves it four clocks after it enters.
+Each loop runs on the shared multiplier in a fixed schedule after each dump, in clocks after the
+start of its schedule. The multiplier has four stages, so a product leaves it four clocks after it
+enters.
 The integrator sums are split in two halves of 33 bits and the base and NCO words in two halves of
 22 bits, each half in a clock of its own. Every shifted product has its round-up bit added in the
 clock after the shift, or carried into the low half of the sum that takes it, so that no clock
@@ -254,6 +255,14 @@ carries more than one wide operation.
    * - 21
      - new NCO word in use
 
+A loop feeds the multiplier at clocks 1 to 9 only, and a schedule does not start while the other
+loop is in those clocks. The DTTL schedule starts with its dump strobe. A Costas segment that ends
+at a symbol start is dumped one clock before the DTTL's symbol dumps, so the Costas schedule waits
+two clocks after its strobe and then for the DTTL to reach clock 9, which delays it by up to 10
+clocks. A segment that ends anywhere else is at least one 1 Msps sample away from a symbol start,
+and its schedule starts two clocks after its strobe. The DTTL therefore never waits, and the lock
+detector can read the DTTL error at a fixed clock. The unit checker asserts both rules.
+
 The lock detector has a four-stage multiplier too. It adds D^2 to S2 at clocks 5 and 6, closes
 the symbol-timing sums at clock 7 and compares them at clock 8, and takes its window decision 9
 clocks after the dump. The Eb/N0 normalizer starts at clock 12, and the EBN0 word follows 3 clocks
@@ -268,9 +277,9 @@ The three symbol dumps are shifted in the clock after the start and rounded and 
 next, and the dump strobe follows. The demodulator starts and stops one clock after its settings.
 
 The loops update once per dump, at least 2000 clocks apart, so a delay of 21 clocks from the
-dump to the new word (19 before the multipliers took their fourth stage) is about 1 percent of an
-update interval at 32 kbit/s and far less at lower rates. The loop model above leaves this delay
-out, and the loop gains are unchanged.
+dump to the new word (up to 31 for the Costas loop, and 19 before the multipliers took their
+fourth stage and were shared) is below 2 percent of an update interval at 32 kbit/s and far less
+at lower rates. The loop model above leaves this delay out, and the loop gains are unchanged.
 
 Measured
 --------
@@ -300,11 +309,11 @@ Measured
        at a BER of 1e-3 of 0.20 and 0.22 dB
      - make bench-tcd-4bps
    * - symbol-timing test, 100 windows of 16 symbols at 32 kbit/s
-     - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 76 at 6.8 dB
+     - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 72 at 6.8 dB
      - tcd_sym_lock
    * - carrier drop at 32 kbit/s, 300 symbols without carrier
      - integrators and subcarrier word held; largest Costas error of the first 8 updates after the
-       return 0.41 rad; bit lock 15 symbols after the return; 200 bits right from the first
+       return 0.41 rad; bit lock 14 symbols after the return; 200 bits right from the first
      - tcd_hold
 
 The loss target with the carrier loop closed is measured by the telecommand bench, and estimated
