@@ -295,8 +295,8 @@ Measured
      - bit exact
      - tcd_cic
    * - BER at 6.79 dB, 32 kbit/s on 64 kHz, Costas 320 Hz, DTTL 32 Hz, carrier ideal
-     - 1.3e-3 (26 errors in 20,000 bits), a loss of 0.24 dB with a 95 percent interval of
-       -0.1 to 0.55 dB from the error count
+     - 1.25e-3 (25 errors in 20,000 bits), a loss of 0.20 dB with a 95 percent interval of
+       -0.16 to 0.55 dB from the error count (26 errors before the loops were pipelined)
      - tcd_ber_32k
    * - Eb/N0 readout at 12 dB after settling, 256 symbols
      - 11.17 dB at 32 kbit/s and 12.02 dB at 16 kbit/s (11.96 and 11.64 dB before the start-up
