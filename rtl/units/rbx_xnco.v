@@ -3,8 +3,9 @@
 // In coherent mode each new uplink word F is turned into M*F = N*q + r while rbx_cpll waits out its apply
 // latency, and q and r are loaded on the same apply edge as the uplink NCO loads F. Each clock the phase
 // advances by q plus a carry from the remainder accumulator R, so N*dPhase + dR equals M times the uplink
-// phase step exactly. A coherent or M/N commit reruns the divider, holds a due apply until the result is
-// there, and loads it at once if no word is waiting. In non-coherent mode the increment is the register
+// phase step exactly. A coherent or M/N commit reruns the divider for the waiting word and holds its apply
+// until the result is there, or, with no word waiting, for the word in use and loads it at once. A new
+// word that arrives during such a run waits for it. In non-coherent mode the increment is the register
 // word. Commits only ever change increments, never the phase, so every switch is phase continuous.
 module rbx_xnco #(
     parameter integer NCFG  = 5,
@@ -39,9 +40,18 @@ module rbx_xnco #(
   localparam integer MW = RBX_MN_W;
   localparam [MW-1:0] MN_ONE = {{(MW - 1) {1'b0}}, 1'b1};
 
-  // Active configuration. Every clock but an apply is a boundary, so that a commit never lands on
-  // the edge that loads q and r.
+  // A commit that reruns the divider for the waiting word must have its result before the carrier
+  // loop gives up holding the apply. Later commits wait for that apply.
+  localparam integer RATIO_CLOCKS = 24;
+  localparam integer TAKE_LAST = RBX_APPLY_LATENCY - 1 + RBX_APPLY_HOLD_MAX - RATIO_CLOCKS;
+  localparam integer WAIT_W = 7;
+  localparam [WAIT_W-1:0] WAIT_LAST = TAKE_LAST[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] WAIT_TOP = {WAIT_W{1'b1}};
+
+  // Active configuration. An apply is no boundary, so that a commit never lands on the edge that
+  // loads q and r, and neither is a clock late in a held apply.
   wire cfg_load;
+  wire xnco_commit_late;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits and the frequency words are read from the source at the load
   wire [32*NCFG-1:0] xnco_cfg;
@@ -58,7 +68,7 @@ module rbx_xnco #(
       .cfg_committed(cfg_committed),
       .cfg_reload   (cfg_reload),
       .cfg_pending  (cfg_pending),
-      .boundary     (~cpll_apply),
+      .boundary     (~cpll_apply & ~xnco_commit_late),
       .idle         (1'b0),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cfg_load),
@@ -106,18 +116,26 @@ module rbx_xnco #(
   reg [NW-1:0] xnco_up_word_q;
   reg [NW-1:0] xnco_req_word_q;
   reg xnco_req_pending_q;
+  reg [WAIT_W-1:0] xnco_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xnco_up_word_q     <= {NW{1'b0}};
       xnco_req_word_q    <= {NW{1'b0}};
       xnco_req_pending_q <= 1'b0;
+      xnco_wait_q        <= {WAIT_W{1'b0}};
     end else begin
       if (cpll_freq_new) begin
         xnco_req_word_q    <= cpll_freq_next;
         xnco_req_pending_q <= 1'b1;
-      end else if (cpll_apply) begin
-        xnco_req_pending_q <= 1'b0;
+        xnco_wait_q        <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        if (cpll_apply) begin
+          xnco_req_pending_q <= 1'b0;
+        end
+        if (xnco_wait_q != WAIT_TOP) begin
+          xnco_wait_q <= xnco_wait_q + 1'b1;
+        end
       end
       if (cpll_apply) begin
         xnco_up_word_q <= cpll_freq_next;
@@ -125,13 +143,41 @@ module rbx_xnco #(
     end
   end
 
-  // q and r for the newest uplink word, rerun on entering coherent mode or a new ratio
-  wire xnco_ratio_start = cpll_freq_new | xnco_enter_coherent;
+  assign xnco_commit_late = xnco_req_pending_q & (xnco_wait_q > WAIT_LAST);
+
+  // Ratio runs. A run is for the waiting word, or for the word in use when a commit finds none
+  // waiting. A new word during a run for the word in use is queued, so that the result in flight is
+  // still loaded. Its own run then starts at most 23 clocks late and is ready before its apply.
+  reg xnco_run_current_q;
+  reg xnco_queued_q;
+  wire xnco_ratio_busy;
+  wire xnco_ratio_ready;
+  wire xnco_current_busy = xnco_run_current_q & ~xnco_ratio_ready;
+  wire xnco_queue_start = xnco_queued_q & xnco_run_current_q & xnco_ratio_ready;
+  wire xnco_ratio_start = (cpll_freq_new & ~xnco_current_busy) | xnco_enter_coherent | xnco_queue_start;
+  wire xnco_ratio_waiting = cpll_freq_new | xnco_req_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_run_current_q <= 1'b0;
+      xnco_queued_q      <= 1'b0;
+    end else begin
+      if (xnco_ratio_start) begin
+        xnco_run_current_q <= ~xnco_ratio_waiting;
+      end else if (cpll_apply) begin
+        xnco_run_current_q <= 1'b1;
+      end
+      if (xnco_ratio_start) begin
+        xnco_queued_q <= 1'b0;
+      end else if (cpll_freq_new) begin
+        xnco_queued_q <= 1'b1;
+      end
+    end
+  end
+
   wire [NW-1:0] xnco_ratio_word = cpll_freq_new ? cpll_freq_next : xnco_req_pending_q ? xnco_req_word_q : xnco_up_word_q;
   wire [MW-1:0] xnco_ratio_m = cfg_load ? xnco_src_m : xnco_m_q;
   wire [MW-1:0] xnco_ratio_n = cfg_load ? xnco_src_n : xnco_n_q;
-  wire xnco_ratio_busy;
-  wire xnco_ratio_ready;
   wire [NW-1:0] xnco_ratio_q;
   wire [MW-1:0] xnco_ratio_r;
 
@@ -156,10 +202,11 @@ module rbx_xnco #(
 
   // Load on the apply, or at once when the result is for the word in use. A due apply is held while
   // the result for the waiting word is not there yet, which only a commit can cause.
-  wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_ratio_ready;
-  wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & ~xnco_req_pending_q & ~cpll_apply;
+  wire xnco_waiting_ready = xnco_ratio_ready & ~xnco_run_current_q;
+  wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_waiting_ready;
+  wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & xnco_run_current_q & ~cpll_apply;
   assign apply_hold = xnco_req_pending_q & (xnco_coherent_q | cfg_load) &
-      (~xnco_ratio_ready | xnco_ratio_start);
+      (~xnco_waiting_ready | xnco_ratio_start);
 
   // remainder accumulator
   // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a

@@ -2,7 +2,9 @@
 rtl/common/rbx_mul.v
 rtl/common/rbx_cfg_active.v
 rtl/common/rbx_divu.v
+rtl/units/rbx_cpll_nco.v
 rtl/units/rbx_xnco_ratio.v
 rtl/units/rbx_xnco.v
 dv/chk/rbx_turnaround_chk.sv
 dv/unit/xnco/tb_xnco_exact.sv
+dv/unit/xnco/tb_xnco_commits.sv
