@@ -59,14 +59,6 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
-   * - ``xnco_exact``
-     - Fails for some start states: in Verilator with its own seed and seeds 2, 4 and 5, in the simulator with seeds 4 and
-       5 (it passes with its own seed there). After a coherent or M/N commit the turnaround unit either loads q and r that
-       belong to another uplink word (with F = 0, M = 1 and N = 4095 it loaded q = 0xfff7ff7ff7 and r = 4087, where
-       q = 0 and r = 0 are right) or is not exact within the load time after a commit on an apply clock. The cause is not
-       found. It lies in the apply hold and the immediate load that make the relation hold from the first apply after a
-       commit (design review row 26), whose unit test ran with one seed only before the change was merged. The top-level
-       turnaround tests (``review_xnco_sweep``, ``review_xnco_held`` and the bound checker in every coherent test) pass.
    * - mutant M17
      - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
        which the test no longer tells apart. No stronger test has been written yet.

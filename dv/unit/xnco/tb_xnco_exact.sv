@@ -16,6 +16,9 @@ module tb_xnco_exact;
   // a coherent commit this many clocks phase_before an apply must be exact after it
   localparam integer EXACT_BY = 30;
 
+  // seeded copies of this test run under their own names
+  string test_name = "xnco_exact";
+
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -24,7 +27,7 @@ module tb_xnco_exact;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
-      $display("TEST FAILED: xnco_exact: watchdog after %0d clocks", WATCHDOG);
+      $display("TEST FAILED: %s: watchdog after %0d clocks", test_name, WATCHDOG);
       $fatal(1, "watchdog");
     end
   end
@@ -140,8 +143,9 @@ module tb_xnco_exact;
       cpll_apply_in <= cpll_apply_in - 1;
     end
 
+    // As in the carrier loop, a new word is issued only once the previous one is applied.
     if (cpll_run && rst_n) begin
-      if (cpll_wait == 0) begin
+      if (cpll_wait == 0 && cpll_apply_in < 0 && !cpll_apply) begin
         if (!cpll_constant) begin
           cpll_freq_next <= random_word(word_kind + ($urandom % 3 == 0 ? $urandom % 4 : 4));
         end
@@ -150,7 +154,7 @@ module tb_xnco_exact;
         cpll_apply_in <= RBX_APPLY_LATENCY - 1;
         cpll_requests <= cpll_requests + 1;
         cpll_wait <= 63 + ($urandom % 140);
-      end else begin
+      end else if (cpll_wait != 0) begin
         cpll_wait <= cpll_wait - 1;
       end
     end
@@ -175,7 +179,7 @@ module tb_xnco_exact;
 
   task automatic fail(input string what);
     begin
-      $display("TEST FAILED: xnco_exact: %s at clock %0d", what, cycles);
+      $display("TEST FAILED: %s: %s at clock %0d", test_name, what, cycles);
       $fatal(1, "xnco");
     end
   endtask
@@ -376,6 +380,7 @@ module tb_xnco_exact;
     mm[5] = 1;
     nn[5] = 4095;
 
+    if (!$value$plusargs("name=%s", test_name)) test_name = "xnco_exact";
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -494,7 +499,7 @@ module tb_xnco_exact;
              exact_clocks, applies_checked, switches, cpll_requests, cycles);
     $display("xnco: %0d commits 1 to 27 clocks before an apply, longest apply hold %0d clocks",
              late_commits, longest_hold);
-    $display("TEST PASSED: xnco_exact");
+    $display("TEST PASSED: %s", test_name);
     $finish;
   end
 
