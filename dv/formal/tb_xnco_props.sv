@@ -75,7 +75,8 @@ module tb_xnco_props;
         rst_n = 1'b1;
         @(negedge clk);
         cfg_reload = 1'b1;
-      end else if (rst_n && $urandom_range(0, 59999) == 0) begin
+      // random resets, and one every 100,000 clocks so that no seed goes without
+      end else if (rst_n && ($urandom_range(0, 59999) == 0 || n % 100000 == 99999)) begin
         rst_n = 1'b0;
         resets++;
       end
