@@ -98,6 +98,8 @@ module fv_xnco (
   wire [39:0] req_word = u_xnco.xnco_req_word_q;
   wire        req_pending = u_xnco.xnco_req_pending_q;
   wire        coherent = u_xnco.xnco_coherent_q;
+  wire        run_current = u_xnco.xnco_run_current_q;
+  wire        queued = u_xnco.xnco_queued_q;
 
   wire        model_busy = u_xnco.u_ratio.model_run_q | u_xnco.u_ratio.model_ready_q;
 
@@ -118,7 +120,12 @@ module fv_xnco (
       assert (u_props.start_n == u_xnco.u_ratio.model_n_q);
       assert (!u_xnco.u_ratio.model_ready_q || u_xnco.u_ratio.model_r_q < u_xnco.u_ratio.model_n_q);
       assert (!(u_xnco.u_ratio.model_run_q && u_xnco.u_ratio.model_ready_q));
-      assert (!model_busy || u_props.start_word == (req_pending ? req_word : up_word));
+      assert (!(nco_outstanding && nco_count >= 7'd1) || u_xnco.xnco_wait_q == nco_count);
+      assert (!model_busy ||
+              u_props.start_word == ((req_pending && !run_current) ? req_word : up_word));
+      assert (!(model_busy && !run_current) || req_pending);
+      assert (queued == (req_pending && run_current));
+      assert (!(run_current || req_pending) || model_busy);
       assert (!(coherent && model_busy) ||
               (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
 
@@ -127,8 +134,8 @@ module fv_xnco (
       assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
                               up_word == u_props.hand_word));
       assert (!xnco_exact || coherent);
-      assert (!(xnco_exact && u_xnco.u_ratio.model_run_q && !req_pending));
-      assert (!(xnco_exact && u_xnco.u_ratio.model_ready_q && !req_pending) ||
+      assert (!(xnco_exact && u_xnco.u_ratio.model_run_q && run_current));
+      assert (!(xnco_exact && u_xnco.u_ratio.model_ready_q && run_current) ||
               (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
     end
   end
@@ -162,13 +169,18 @@ module fv_xnco (
 
   always @(*) begin
     if (rst_n && !first) begin
-      assert (!(cpll_apply && coherent) || ratio_ready);
+      assert (!(cpll_apply && coherent) || (ratio_ready && !run_current));
       assert (!applied || xnco_exact);
+
+      // a word that came during a run for the word in use waits at most 24 clocks for its own run
+      assert (!(run_current && ratio_run) || {1'b0, ratio_age} == rerun_age);
+      assert (!queued || ({1'b0, nco_count} <= {1'b0, rerun_age} && rerun_age <= 6'd23 &&
+                          (ratio_run ? {1'b0, ratio_age} == rerun_age : ratio_ready)));
 
       assert (!ratio_run || ratio_age <= 5'd22);
       assert (!(nco_outstanding && nco_count >= 7'd1) || ratio_run || ratio_ready);
-      assert (!(nco_outstanding && nco_count >= 7'd1 && ratio_run) ||
-              nco_count == {2'b00, ratio_age} + 7'd1 ||
+      assert (!(nco_outstanding && nco_count >= 7'd1 && ratio_run && !run_current) ||
+              nco_count <= {2'b00, ratio_age} + 7'd24 ||
               {1'b0, ratio_age} == rerun_age);
       assert (!(nco_outstanding && ratio_run && !cpll_apply) ||
               nco_count <= {2'b00, ratio_age} + 7'd56);

@@ -153,7 +153,7 @@ module rbx_xnco #(
   wire xnco_ratio_busy;
   wire xnco_ratio_ready;
   wire xnco_current_busy = xnco_run_current_q & ~xnco_ratio_ready;
-  wire xnco_queue_start = xnco_queued_q & xnco_run_current_q & xnco_ratio_ready;
+  wire xnco_queue_start = xnco_queued_q & ((xnco_run_current_q & xnco_ratio_ready) | cpll_apply);
   wire xnco_ratio_start = (cpll_freq_new & ~xnco_current_busy) | xnco_enter_coherent | xnco_queue_start;
   wire xnco_ratio_waiting = cpll_freq_new | xnco_req_pending_q;
 
@@ -163,7 +163,7 @@ module rbx_xnco #(
       xnco_queued_q      <= 1'b0;
     end else begin
       if (xnco_ratio_start) begin
-        xnco_run_current_q <= ~xnco_ratio_waiting;
+        xnco_run_current_q <= ~xnco_ratio_waiting | cpll_apply;
       end else if (cpll_apply) begin
         xnco_run_current_q <= 1'b1;
       end
