@@ -1,4 +1,4 @@
-// Proof harness of rbx_divu at the ratio unit's 3 bits a clock, with an 11-bit numerator and a 4-bit divisor
+// Proof harness of rbx_divu as the ratio unit uses it (3 bits a clock from side-by-side compares), with an 11-bit numerator and a 4-bit divisor
 module fv_divu (
     input logic        clk,
     input logic        rst_n,
@@ -19,7 +19,8 @@ module fv_divu (
   rbx_divu #(
       .NUM_W       (11),
       .DEN_W       (4),
-      .BITS_PER_CLK(3)
+      .BITS_PER_CLK(3),
+      .PARALLEL(1)
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),

@@ -3,10 +3,13 @@
 // A start pulse loads the operands and the quotient is formed BITS_PER_CLK bits per clock, MSB first.
 // done pulses ceil(NUM_W/BITS_PER_CLK)+1 clocks after start, and quo and rem hold until the next start.
 // A start while busy abandons the running division. A zero divisor gives an all-ones quotient.
+// With PARALLEL set (and two or more bits a clock), the divisor's multiples are registered at the start
+// and each clock's bits come from side-by-side compares instead of a chain of restoring steps.
 module rbx_divu #(
     parameter integer NUM_W = 32,
     parameter integer DEN_W = 16,
-    parameter integer BITS_PER_CLK = 1
+    parameter integer BITS_PER_CLK = 1,
+    parameter integer PARALLEL = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -23,31 +26,92 @@ module rbx_divu #(
   localparam integer PAD_W = STEPS * BITS_PER_CLK;
   localparam integer CNT_W = $clog2(STEPS + 1);
 
-  reg     [PAD_W-1:0] div_quo_q;
-  reg     [DEN_W-1:0] div_rem_q;
-  reg     [DEN_W-1:0] div_den_q;
-  reg     [CNT_W-1:0] div_count_q;
-  reg                 div_busy_q;
-  reg                 div_done_q;
+  reg [PAD_W-1:0] div_quo_q;
+  reg [DEN_W-1:0] div_rem_q;
+  reg [DEN_W-1:0] div_den_q;
+  reg [CNT_W-1:0] div_count_q;
+  reg             div_busy_q;
+  reg             div_done_q;
 
-  // Unrolled restoring steps. Each step subtracts once and takes the borrow as the quotient bit,
-  // so the compare and the subtraction share one carry chain.
-  reg     [PAD_W-1:0] div_quo_step;
-  reg     [  DEN_W:0] div_trial;
-  reg     [DEN_W+1:0] div_diff;
-  reg     [DEN_W-1:0] div_rem_step;
-  integer             k;
+  reg [PAD_W-1:0] div_quo_step;
+  reg [DEN_W-1:0] div_rem_step;
 
-  always @(*) begin
-    div_quo_step = div_quo_q;
-    div_rem_step = div_rem_q;
-    for (k = 0; k < BITS_PER_CLK; k = k + 1) begin
-      div_trial = {div_rem_step, div_quo_step[PAD_W-1]};
-      div_diff = {1'b0, div_trial} - {2'b00, div_den_q};
-      div_quo_step = {div_quo_step[PAD_W-2:0], ~div_diff[DEN_W+1]};
-      div_rem_step = div_diff[DEN_W+1] ? div_trial[DEN_W-1:0] : div_diff[DEN_W-1:0];
+  generate
+    if (PARALLEL == 0) begin : g_restoring
+      // Unrolled restoring steps. Each step subtracts once and takes the borrow as the quotient bit,
+      // so the compare and the subtraction share one carry chain.
+      reg     [  DEN_W:0] div_trial;
+      reg     [DEN_W+1:0] div_diff;
+      integer             k;
+
+      always @(*) begin
+        div_quo_step = div_quo_q;
+        div_rem_step = div_rem_q;
+        for (k = 0; k < BITS_PER_CLK; k = k + 1) begin
+          div_trial = {div_rem_step, div_quo_step[PAD_W-1]};
+          div_diff = {1'b0, div_trial} - {2'b00, div_den_q};
+          div_quo_step = {div_quo_step[PAD_W-2:0], ~div_diff[DEN_W+1]};
+          div_rem_step = div_diff[DEN_W+1] ? div_trial[DEN_W-1:0] : div_diff[DEN_W-1:0];
+        end
+      end
+    end else begin : g_parallel
+      localparam integer MULTS = (1 << BITS_PER_CLK) - 1;
+      localparam integer TRIAL_W = DEN_W + BITS_PER_CLK;
+
+      // k times the divisor for k = 2 .. MULTS, next to the divisor itself
+      reg     [TRIAL_W*(MULTS-1)-1:0] div_mult_q;
+      reg     [TRIAL_W*(MULTS-1)-1:0] div_mult_start;
+      integer                         j;
+
+      always @(*) begin
+        for (j = 2; j <= MULTS; j = j + 1) begin
+          div_mult_start[TRIAL_W*(j-2)+:TRIAL_W] = den * j[BITS_PER_CLK-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          div_mult_q <= {(TRIAL_W * (MULTS - 1)) {1'b0}};
+        end else if (start) begin
+          div_mult_q <= div_mult_start;
+        end
+      end
+
+      wire    [    TRIAL_W*MULTS-1:0] div_mults = {div_mult_q, {BITS_PER_CLK{1'b0}}, div_den_q};
+
+      // Every multiple is tried at once. The fits form a thermometer code, so its top edge picks the
+      // digit and the remainder in one AND-OR level.
+      wire    [          TRIAL_W-1:0] div_trial = {div_rem_q, div_quo_q[PAD_W-1-:BITS_PER_CLK]};
+      reg     [(TRIAL_W+1)*MULTS-1:0] div_diff;
+      reg     [              MULTS:0] div_fits;
+      reg     [     BITS_PER_CLK-1:0] div_digit;
+      reg     [            DEN_W-1:0] div_rem_pick;
+      integer                         k;
+
+      always @(*) begin
+        div_fits = {{MULTS{1'b0}}, 1'b1};
+        for (k = 1; k <= MULTS; k = k + 1) begin
+          div_diff[(TRIAL_W+1)*(k-1)+:TRIAL_W+1] = {1'b0, div_trial} -
+              {1'b0, div_mults[TRIAL_W*(k-1)+:TRIAL_W]};
+          div_fits[k] = ~div_diff[(TRIAL_W+1)*(k-1)+TRIAL_W];
+        end
+        div_digit = {BITS_PER_CLK{1'b0}};
+        div_rem_pick = div_fits[1] ? {DEN_W{1'b0}} : div_trial[DEN_W-1:0];
+        for (k = 1; k <= MULTS; k = k + 1) begin
+          if (k == MULTS) begin
+            div_digit = div_digit | ({BITS_PER_CLK{div_fits[k]}} & k[BITS_PER_CLK-1:0]);
+            div_rem_pick = div_rem_pick | ({DEN_W{div_fits[k]}} & div_diff[(TRIAL_W+1)*(k-1)+:DEN_W]);
+          end else begin
+            div_digit = div_digit | ({BITS_PER_CLK{div_fits[k] & ~div_fits[k+1]}} & k[BITS_PER_CLK-1:0]);
+            div_rem_pick = div_rem_pick |
+                ({DEN_W{div_fits[k] & ~div_fits[k+1]}} & div_diff[(TRIAL_W+1)*(k-1)+:DEN_W]);
+          end
+        end
+        div_quo_step = {div_quo_q[PAD_W-BITS_PER_CLK-1:0], div_digit};
+        div_rem_step = div_rem_pick;
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -99,7 +99,8 @@ module rbx_xnco_ratio (
   rbx_divu #(
       .NUM_W(NUM_W),
       .DEN_W(RBX_MN_W),
-      .BITS_PER_CLK(BITS_PER_CLK)
+      .BITS_PER_CLK(BITS_PER_CLK),
+      .PARALLEL(1)
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),

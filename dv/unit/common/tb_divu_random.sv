@@ -1,8 +1,8 @@
-// rbx_divu against integer division on random operands, three shapes
+// rbx_divu against integer division on random operands, four shapes
 module tb_divu_random;
 
   localparam integer TRIALS = 2000;
-  localparam integer WATCHDOG = 3 * TRIALS * 40 + 1000;
+  localparam integer WATCHDOG = 4 * TRIALS * 40 + 1000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -90,6 +90,32 @@ module tb_divu_random;
       .done (c_done),
       .quo  (c_quo),
       .rem  (c_rem)
+  );
+
+  // shape D: the turnaround divider, 52 / 12 bits, 3 bits a clock from side-by-side compares
+  reg         d_start = 1'b0;
+  reg  [51:0] d_num = '0;
+  reg  [11:0] d_den = '0;
+  wire        d_busy;
+  wire        d_done;
+  wire [51:0] d_quo;
+  wire [11:0] d_rem;
+
+  rbx_divu #(
+      .NUM_W(52),
+      .DEN_W(12),
+      .BITS_PER_CLK(3),
+      .PARALLEL(1)
+  ) dut_d (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(d_start),
+      .num  (d_num),
+      .den  (d_den),
+      .busy (d_busy),
+      .done (d_done),
+      .quo  (d_quo),
+      .rem  (d_rem)
   );
 
   integer errors = 0;
@@ -192,6 +218,36 @@ module tb_divu_random;
         $display("C: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, c_quo, c_rem, quo64,
                  rem64);
         fail("shape C result");
+      end
+
+      // shape D, with a restart on other operands one clock in on some trials
+      num64 = {$urandom, $urandom} & ((64'd1 << 51) - 1);
+      if (trial % 7 == 0) num64 = num64 >> ($urandom % 51);
+      den64 = (trial == 6) ? 0 : ($urandom % 4096);
+      if (trial % 5 == 0) den64 = 1 + ($urandom % 16);
+      if (trial % 11 == 0) den64 = 4095 - ($urandom % 4);
+      d_num   <= (trial % 3 == 0) ? ~num64[51:0] : num64[51:0];
+      d_den   <= (trial % 3 == 0) ? ~den64[11:0] : den64[11:0];
+      d_start <= 1'b1;
+      @(posedge clk) #1;
+      if (trial % 3 == 0) begin
+        d_num <= num64[51:0];
+        d_den <= den64[11:0];
+        @(posedge clk) #1;
+      end
+      d_start <= 1'b0;
+      wait_clocks = 0;
+      while (!d_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 18) fail("shape D done timing");
+      quo64 = ref_quo(num64, den64, 52);
+      rem64 = ref_rem(num64, den64, 12);
+      if (d_quo !== quo64[51:0] || d_rem !== rem64[11:0]) begin
+        $display("D: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, d_quo, d_rem, quo64,
+                 rem64);
+        fail("shape D result");
       end
     end
 
