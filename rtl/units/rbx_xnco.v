@@ -39,6 +39,7 @@ module rbx_xnco #(
   localparam integer NW = RBX_NCO_W;
   localparam integer MW = RBX_MN_W;
   localparam [MW-1:0] MN_ONE = {{(MW - 1) {1'b0}}, 1'b1};
+  localparam [MW-1:0] N_RESET = RBX_XNCO_N_RESET[MW-1:0];
 
   // A commit that reruns the divider for the waiting word must have its result before the carrier
   // loop gives up holding the apply. Later commits wait for that apply.
@@ -208,30 +209,31 @@ module rbx_xnco #(
   assign apply_hold = xnco_req_pending_q & (xnco_coherent_q | cfg_load) &
       (~xnco_waiting_ready | xnco_ratio_start);
 
-  // remainder accumulator
+  // Remainder accumulator. The threshold N - r is kept next to r, so the carry is a single compare
+  // and not a sum and a compare ahead of the phase adder's carry input.
   // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a
   // carry, which is harmless because xnco_exact is low until the next apply anyway.
+  reg [MW-1:0] xnco_threshold_q;
   wire xnco_acc_over = (xnco_rem_q >= xnco_n_q);
-  wire [MW:0] xnco_acc_sum = {1'b0, xnco_rem_q} + {1'b0, xnco_frac_q};
-  wire xnco_carry = ~xnco_acc_over & (xnco_acc_sum >= {1'b0, xnco_n_q});
-  // verilator lint_off UNUSEDSIGNAL
-  // after the wrap the remainder is below N and fits MW bits
-  wire [MW:0] xnco_acc_wrapped = xnco_acc_sum - {1'b0, xnco_n_q};
-  // verilator lint_on UNUSEDSIGNAL
-  wire [MW-1:0] xnco_acc_next = xnco_acc_over ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped[MW-1:0] : xnco_acc_sum[MW-1:0];
+  wire xnco_carry = ~xnco_acc_over & (xnco_rem_q >= xnco_threshold_q);
+  wire [MW-1:0] xnco_acc_step = xnco_rem_q + xnco_frac_q;
+  wire [MW-1:0] xnco_acc_wrapped = xnco_rem_q - xnco_threshold_q;
+  wire [MW-1:0] xnco_acc_next = xnco_acc_over ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped : xnco_acc_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xnco_inc_q   <= {NW{1'b0}};
-      xnco_frac_q  <= {MW{1'b0}};
-      xnco_rem_q   <= {MW{1'b0}};
+      xnco_inc_q <= {NW{1'b0}};
+      xnco_frac_q <= {MW{1'b0}};
+      xnco_threshold_q <= N_RESET;
+      xnco_rem_q <= {MW{1'b0}};
       xnco_exact_q <= 1'b0;
     end else begin
       xnco_rem_q <= xnco_acc_next;
 
       if (xnco_coherent_load || xnco_current_load) begin
-        xnco_inc_q   <= xnco_ratio_q;
-        xnco_frac_q  <= xnco_ratio_r;
+        xnco_inc_q <= xnco_ratio_q;
+        xnco_frac_q <= xnco_ratio_r;
+        xnco_threshold_q <= xnco_n_q - xnco_ratio_r;
         xnco_exact_q <= 1'b1;
       end else if (cpll_apply) begin
         xnco_exact_q <= 1'b0;
@@ -239,18 +241,19 @@ module rbx_xnco #(
 
       // The step on the switching edge still uses the old increments, so the relation holds across it.
       if (xnco_leave_coherent) begin
-        xnco_inc_q   <= xnco_src_en ? xnco_src_freq : {NW{1'b0}};
-        xnco_frac_q  <= {MW{1'b0}};
+        xnco_inc_q <= xnco_src_en ? xnco_src_freq : {NW{1'b0}};
+        xnco_frac_q <= {MW{1'b0}};
+        xnco_threshold_q <= xnco_src_n;
         xnco_exact_q <= 1'b0;
       end else if (xnco_enter_coherent) begin
-        xnco_frac_q  <= {MW{1'b0}};
+        xnco_frac_q <= {MW{1'b0}};
+        xnco_threshold_q <= xnco_src_n;
         xnco_exact_q <= 1'b0;
       end
     end
   end
 
-  // Phase accumulator. Both sums are formed and the carry only selects, so the remainder compare
-  // does not feed the 40-bit adder.
+  // phase accumulator
   reg  [NW-1:0] xnco_phase_q;
   wire [NW-1:0] xnco_phase_step = xnco_phase_q + xnco_inc_q;
   wire [NW-1:0] xnco_phase_carry = xnco_phase_q + xnco_inc_q + {{(NW - 1) {1'b0}}, 1'b1};
