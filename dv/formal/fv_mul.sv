@@ -1,4 +1,4 @@
-// Proof harness of rbx_mul in the ratio unit's three-stage split form, at 8 by 5 bits
+// Proof harness of rbx_mul in the ratio unit's four-stage quarter form, at 8 by 5 bits
 module fv_mul (
     input logic              clk,
     input logic              rst_n,
@@ -17,7 +17,7 @@ module fv_mul (
   rbx_mul #(
       .A_W   (8),
       .B_W   (5),
-      .STAGES(3)
+      .STAGES(4)
   ) u_mul (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -28,15 +28,15 @@ module fv_mul (
       .p        (p)
   );
 
-  // operands three clocks back, and how many clocks since reset
-  logic signed [7:0] a_delay     [3];
-  logic signed [4:0] b_delay     [3];
-  logic        [2:0] valid_delay;
-  logic        [1:0] age;
+  // operands four clocks back, and how many clocks since reset
+  logic signed [7:0] a_delay     [4];
+  logic signed [4:0] b_delay     [4];
+  logic        [3:0] valid_delay;
+  logic        [2:0] age;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < 4; i++) begin
         a_delay[i] <= '0;
         b_delay[i] <= '0;
       end
@@ -45,20 +45,20 @@ module fv_mul (
     end else begin
       a_delay[0] <= a;
       b_delay[0] <= b;
-      for (int i = 1; i < 3; i++) begin
+      for (int i = 1; i < 4; i++) begin
         a_delay[i] <= a_delay[i-1];
         b_delay[i] <= b_delay[i-1];
       end
-      valid_delay <= {valid_delay[1:0], in_valid};
-      if (age != 2'd3) age <= age + 2'd1;
+      valid_delay <= {valid_delay[2:0], in_valid};
+      if (age != 3'd4) age <= age + 3'd1;
     end
   end
 
   logic valid_ok;
   logic product_ok;
 
-  assign valid_ok   = out_valid == valid_delay[2];
-  assign product_ok = (age != 2'd3) || (p == a_delay[2] * b_delay[2]);
+  assign valid_ok   = out_valid == valid_delay[3];
+  assign product_ok = (age != 3'd4) || (p == a_delay[3] * b_delay[3]);
 
 `ifdef FORMAL
   always @(*) begin

@@ -1,4 +1,4 @@
-# Multiplier proof at reduced widths by k-induction over 5 clocks: the split three-stage product
+# Multiplier proof at reduced widths by k-induction over 5 clocks: the four-stage quarter product
 [options]
 mode prove
 depth 5

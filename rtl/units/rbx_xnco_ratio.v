@@ -21,7 +21,7 @@ module rbx_xnco_ratio (
   `include "rbx_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer MUL_STAGES = 3;
+  localparam integer MUL_STAGES = 4;
   localparam integer PROD_W = RBX_NCO_W + RBX_MN_W + 1;
   // The magnitude fits PROD_W - 2 bits. One more keeps the divider's width a multiple of its three
   // bits a clock with a pad bit to spare.
@@ -69,21 +69,13 @@ module rbx_xnco_ratio (
   wire [PROD_W-1:0] ratio_mag = ratio_neg ? ~ratio_prod : ratio_prod;
   // verilator lint_on UNUSEDSIGNAL
 
-  reg ratio_div_start_q;
   reg ratio_div_neg_q;
-  reg [NUM_W-1:0] ratio_num_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ratio_div_start_q <= 1'b0;
       ratio_div_neg_q <= 1'b0;
-      ratio_num_q <= {NUM_W{1'b0}};
-    end else begin
-      ratio_div_start_q <= ratio_prod_valid;
-      if (ratio_prod_valid) begin
-        ratio_div_neg_q <= ratio_neg;
-        ratio_num_q <= ratio_mag[NUM_W-1:0];
-      end
+    end else if (ratio_prod_valid) begin
+      ratio_div_neg_q <= ratio_neg;
     end
   end
 
@@ -104,8 +96,8 @@ module rbx_xnco_ratio (
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),
-      .start(ratio_div_start_q),
-      .num  (ratio_num_q),
+      .start(ratio_prod_valid),
+      .num  (ratio_mag[NUM_W-1:0]),
       .den  (ratio_n_q),
       .busy (ratio_div_busy),
       .done (ratio_div_done),
@@ -113,7 +105,7 @@ module rbx_xnco_ratio (
       .rem  (ratio_rem)
   );
 
-  wire ratio_pending = start | (|ratio_inflight_q) | ratio_div_start_q;
+  wire ratio_pending = start | (|ratio_inflight_q);
 
   // floor result, q modulo 2^40
   reg [RBX_NCO_W-1:0] ratio_q_q;
