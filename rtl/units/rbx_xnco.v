@@ -212,13 +212,14 @@ module rbx_xnco #(
   // Remainder accumulator. The threshold N - r is kept next to r, so the carry is a single compare
   // and not a sum and a compare ahead of the phase adder's carry input.
   // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a
-  // carry, which is harmless because xnco_exact is low until the next apply anyway.
+  // carry, which is harmless because xnco_exact is low until the next apply anyway. Only a commit can
+  // do that, so the flag for it is registered with the commit and N stays out of the carry.
   reg [MW-1:0] xnco_threshold_q;
-  wire xnco_acc_over = (xnco_rem_q >= xnco_n_q);
-  wire xnco_carry = ~xnco_acc_over & (xnco_rem_q >= xnco_threshold_q);
+  reg xnco_acc_over_q;
+  wire xnco_carry = ~xnco_acc_over_q & (xnco_rem_q >= xnco_threshold_q);
   wire [MW-1:0] xnco_acc_step = xnco_rem_q + xnco_frac_q;
   wire [MW-1:0] xnco_acc_wrapped = xnco_rem_q - xnco_threshold_q;
-  wire [MW-1:0] xnco_acc_next = xnco_acc_over ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped : xnco_acc_step;
+  wire [MW-1:0] xnco_acc_next = xnco_acc_over_q ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped : xnco_acc_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +227,11 @@ module rbx_xnco #(
       xnco_frac_q <= {MW{1'b0}};
       xnco_threshold_q <= N_RESET;
       xnco_rem_q <= {MW{1'b0}};
+      xnco_acc_over_q <= 1'b0;
       xnco_exact_q <= 1'b0;
     end else begin
       xnco_rem_q <= xnco_acc_next;
+      xnco_acc_over_q <= cfg_load & (xnco_acc_next >= xnco_src_n);
 
       if (xnco_coherent_load || xnco_current_load) begin
         xnco_inc_q <= xnco_ratio_q;
