@@ -133,6 +133,7 @@ module fv_xnco (
       assert (down_frac < xnco_n);
       assert (u_xnco.xnco_threshold_q == xnco_n - down_frac);
       assert (u_xnco.xnco_acc_over_q == (xnco_rem >= xnco_n));
+      assert (u_xnco.xnco_carry_q == (!u_xnco.xnco_acc_over_q && xnco_rem >= u_xnco.xnco_threshold_q));
       assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
                               up_word == u_props.hand_word));
       assert (!xnco_exact || coherent);

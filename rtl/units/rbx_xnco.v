@@ -209,17 +209,22 @@ module rbx_xnco #(
   assign apply_hold = xnco_req_pending_q & (xnco_coherent_q | cfg_load) &
       (~xnco_waiting_ready | xnco_ratio_start);
 
-  // Remainder accumulator. The threshold N - r is kept next to r, so the carry is a single compare
-  // and not a sum and a compare ahead of the phase adder's carry input.
+  // Remainder accumulator. The carry for the next clock is formed a clock ahead from the next R and
+  // the next threshold N - r, so the phase adder's carry input comes straight from a register.
   // A commit that lowers N can leave R at or above it. R is then cleared on the next clock without a
-  // carry, which is harmless because xnco_exact is low until the next apply anyway. Only a commit can
-  // do that, so the flag for it is registered with the commit and N stays out of the carry.
+  // carry, which is harmless because xnco_exact is low until the next apply anyway.
   reg [MW-1:0] xnco_threshold_q;
   reg xnco_acc_over_q;
-  wire xnco_carry = ~xnco_acc_over_q & (xnco_rem_q >= xnco_threshold_q);
+  reg xnco_carry_q;
+  wire xnco_increment_load = xnco_coherent_load | xnco_current_load;
+  wire xnco_mode_load = xnco_leave_coherent | xnco_enter_coherent;
   wire [MW-1:0] xnco_acc_step = xnco_rem_q + xnco_frac_q;
   wire [MW-1:0] xnco_acc_wrapped = xnco_rem_q - xnco_threshold_q;
-  wire [MW-1:0] xnco_acc_next = xnco_acc_over_q ? {MW{1'b0}} : xnco_carry ? xnco_acc_wrapped : xnco_acc_step;
+  wire [MW-1:0] xnco_acc_next = xnco_acc_over_q ? {MW{1'b0}} : xnco_carry_q ? xnco_acc_wrapped : xnco_acc_step;
+  wire [MW-1:0] xnco_threshold_next = xnco_mode_load ? xnco_src_n :
+      xnco_increment_load ? xnco_n_q - xnco_ratio_r : xnco_threshold_q;
+  wire xnco_over_next = cfg_load & (xnco_acc_next >= xnco_src_n);
+  wire xnco_carry_next = ~xnco_over_next & (xnco_acc_next >= xnco_threshold_next);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,15 +233,17 @@ module rbx_xnco #(
       xnco_threshold_q <= N_RESET;
       xnco_rem_q <= {MW{1'b0}};
       xnco_acc_over_q <= 1'b0;
+      xnco_carry_q <= 1'b0;
       xnco_exact_q <= 1'b0;
     end else begin
       xnco_rem_q <= xnco_acc_next;
-      xnco_acc_over_q <= cfg_load & (xnco_acc_next >= xnco_src_n);
+      xnco_acc_over_q <= xnco_over_next;
+      xnco_carry_q <= xnco_carry_next;
+      xnco_threshold_q <= xnco_threshold_next;
 
-      if (xnco_coherent_load || xnco_current_load) begin
-        xnco_inc_q <= xnco_ratio_q;
-        xnco_frac_q <= xnco_ratio_r;
-        xnco_threshold_q <= xnco_n_q - xnco_ratio_r;
+      if (xnco_increment_load) begin
+        xnco_inc_q   <= xnco_ratio_q;
+        xnco_frac_q  <= xnco_ratio_r;
         xnco_exact_q <= 1'b1;
       end else if (cpll_apply) begin
         xnco_exact_q <= 1'b0;
@@ -244,13 +251,11 @@ module rbx_xnco #(
 
       // The step on the switching edge still uses the old increments, so the relation holds across it.
       if (xnco_leave_coherent) begin
-        xnco_inc_q <= xnco_src_en ? xnco_src_freq : {NW{1'b0}};
-        xnco_frac_q <= {MW{1'b0}};
-        xnco_threshold_q <= xnco_src_n;
+        xnco_inc_q   <= xnco_src_en ? xnco_src_freq : {NW{1'b0}};
+        xnco_frac_q  <= {MW{1'b0}};
         xnco_exact_q <= 1'b0;
       end else if (xnco_enter_coherent) begin
-        xnco_frac_q <= {MW{1'b0}};
-        xnco_threshold_q <= xnco_src_n;
+        xnco_frac_q  <= {MW{1'b0}};
         xnco_exact_q <= 1'b0;
       end
     end
@@ -265,7 +270,7 @@ module rbx_xnco #(
     if (!rst_n) begin
       xnco_phase_q <= {NW{1'b0}};
     end else begin
-      xnco_phase_q <= xnco_carry ? xnco_phase_carry : xnco_phase_step;
+      xnco_phase_q <= xnco_carry_q ? xnco_phase_carry : xnco_phase_step;
     end
   end
 
