@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 42 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 43 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -188,8 +188,7 @@ were designed and verified, and were reviewed the same way.
      - The turnaround unit holds a due apply of the carrier NCO until its divider is done (at most 32 clocks), loads q and
        r for the word in use as soon as they are ready when no word is waiting, and takes no commit on an apply clock.
      - ``xnco_exact`` (commits 0 to 27 clocks before an apply with moving and constant words, and on a held word, with the
-       turnaround checker; it fails for some start states, see the known issues), ``cpll_nco_apply`` (random holds),
-       ``review_xnco_sweep``, ``review_xnco_held``
+       turnaround checker), ``cpll_nco_apply`` (random holds), ``review_xnco_sweep``, ``review_xnco_held``
    * - 27
      - With the false-lock step off, a false lock that lasted raised the false-lock event again at every decision (about every
        4 ms), so the event counter and the interrupt could not tell one false lock from many.
@@ -322,5 +321,18 @@ were designed and verified, and were reviewed the same way.
      - Two commits of M, N or the turnaround mode less than 25 clocks apart can leave the held apply without a ratio
        result, so ``xnco_exact`` returns 25 clocks after the last commit instead of on the first apply.
      - low
-     - None yet. Listed in the known issues.
-     - ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart); the closer case is not covered
+     - The turnaround unit counts the clocks since the waiting word arrived and takes no commit from 56 clocks on, when
+       its result could no longer come within the carrier loop's 32-clock hold. Such a commit is taken on the clock
+       after the apply, which loads the earlier commit's result, and is exact 25 clocks later.
+     - ``xnco_commits`` (pairs of M/N and mode commits 1 to 30 clocks apart, on a waiting, a new and a held word, with
+       the turnaround checker), ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart)
+   * - 43
+     - A new carrier word that arrived while the divider worked on the word in use after a commit (possible 2 clocks after
+       a held apply) restarted it, so the unit was not exact 26 clocks after the commit but only from that word's apply.
+       Seen as failures of ``xnco_exact`` with some seeds, together with a fault of the test itself: its carrier
+       stand-in could issue a word before the previous held apply, which the carrier loop never does.
+     - low
+     - The new word waits for the running result, which is loaded first, and its own run then starts at most 23 clocks
+       late and is ready before its apply. The test's stand-in now waits for the apply before it issues a word.
+     - ``xnco_commits`` (a new word between two commits), ``xnco_exact`` and its seeded runs ``xnco_exact_seed2``,
+       ``xnco_exact_seed4`` and ``xnco_exact_seed5``, ``xnco`` and ``xnco_return`` proofs

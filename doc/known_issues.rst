@@ -103,10 +103,10 @@ Targets
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
-       amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
+       amplitude filters and loop filters of rbx_tcd, and the turnaround unit's divider, ratio multiplier and phase carry were pipelined or
        restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
        clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
-       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
+       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_tcd
        (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
        and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
@@ -202,10 +202,14 @@ Weaknesses
        the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
        harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
-     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
-       exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
-       2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
-       an apply hold longer than the 32 clocks allowed.
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
+       second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
+       passed, so it is exact 25 clocks after it is taken, not from that apply. A disabled unit takes a commit at any
+       clock, so a commit that disables the unit late in a held apply, followed on the next clock by one into coherent
+       mode, can still leave the apply without a result. ``xnco_exact`` then returns 25 clocks after the last commit.
+       This was found by the return proof without its commit spacing and is not covered by a kept test.
+       The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
+       before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
      - The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
        of ``rdll_track`` reads the integrator once at the end while it swings by about 4% of the aid over a code period,
@@ -227,13 +231,13 @@ Weaknesses
        4-entry queue.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
-       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock with a pad bit, the operand split
-       in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
+       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a
+       pad bit, both operands split in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
        from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
-       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
-       a result, after which ``xnco_exact`` returns 25 clocks after the last commit, as one directed simulation showed.
-       That case is neither proved nor covered by a kept test.
+       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits are checked in simulation only
+       (``xnco_commits``, 1 to 30 clocks apart). Without the spacing the proof fails on the case of a disabled unit
+       given in the rbx_xnco row above.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of

@@ -95,7 +95,7 @@ Test plan
    * - bandwidth and dump-length commit at the maximum Doppler rate
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
-     - ``xnco_exact``, ``coh_switch``
+     - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
    * - downlink modulator and SFDR
      - ``dlmod_model``, ``dlmod_sfdr``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
@@ -279,8 +279,8 @@ M66 left the table because its replication count is negative and it does not bui
 still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
 register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
 was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). M51 also ran
-in ``make mutants-full``, where ``xnco_exact`` killed it. Since ``xnco_exact`` is a listed known issue (it fails for
-some start states) and so can kill nothing, M51 now names ``review_xnco_sweep`` and M11 names ``xnco_props``, each
+in ``make mutants-full``, where ``xnco_exact`` killed it. While ``xnco_exact`` was a listed known issue (it failed for
+some start states) and so could kill nothing, M51 was moved to ``review_xnco_sweep`` and M11 names ``xnco_props``, each
 of which kills it (``make mutants MUTANTS='M11 M51'`` on this tree). M46 and M48 survived all
 66 of their tests there (the DLL's unit tests and benches and every regenerative top-level test).
 Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
@@ -455,9 +455,10 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        and 12-bit M and N.
      - complete, combinational. ``xnco_props`` checks the relation itself every clock.
    * - ``divu``, ``mul``
-     - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock: quo den + rem = num and rem < den for the latest start, an
-       all-ones quotient for a zero divisor. ``rbx_mul`` at 8 by 5 bits in its three-stage split form: the product of the
-       operands three clocks back, and ``out_valid`` follows ``in_valid``.
+     - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
+       uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
+       ``rbx_mul`` at 8 by 5 bits in its four-stage quarter form: the product of the operands four clocks back, and
+       ``out_valid`` follows ``in_valid``.
      - complete proofs by induction over 6 and 5 clocks. ``ratio_parts_props`` runs the same checkers, and
        ``divu_random`` and ``mul_random`` check other widths.
    * - ``rgen``
@@ -506,9 +507,9 @@ bounds the ratio unit's latency at 24 clocks, which ``xnco_props`` checks for th
 assumes two such commits (the reload after a reset included) at least 25 clocks apart. The assumption matters, because
 the carrier NCO gives up the hold 32 clocks after the apply is due. In a directed simulation of the harness with the
 real ratio unit (run once, not kept as a test), new M values committed 39, 48 and 57 clocks after a word was issued left
-its apply at 80 clocks without a result, and ``xnco_exact`` came back only when the last rerun was ready, 25 clocks
-after the last commit. Commits that close together are not proved, and the return is not
-checked in simulation, where ``xnco_props`` commits at random clocks.
+its apply at 80 clocks without a result. The unit now takes no commit 56 clocks or more after the word arrived until
+the apply has passed, and ``xnco_commits`` checks commits 1 to 30 clocks apart in simulation, but closer commits are
+still not proved. The proof also covers the queue of a word that arrives during a run for the word in use.
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
 phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the

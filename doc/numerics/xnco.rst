@@ -29,7 +29,10 @@ Over one clock N x dphase + dR = N q + r = M F, so the relation
 
    N x (phase(t+1) - phase(t)) + (R(t+1) - R(t)) = M x (uplink(t+1) - uplink(t))   mod N x 2^40
 
-holds exactly, with the uplink step taken as the signed word F. Nothing is rounded: the
+holds exactly, with the uplink step taken as the signed word F. The unit keeps the threshold
+T = N - r in a register next to r, so the carry is the compare R >= T and R moves to R - T or
+R + r. It forms that compare a clock ahead, from the next R and the next T, so that the 40-bit
+phase adder takes its carry from a register. Nothing is rounded: the
 remainder carries the fraction that q cannot hold, and q is kept modulo 2^40, which changes only
 whole cycles of N x phase.
 
@@ -49,10 +52,12 @@ because then
    r = N - 1 - (U mod N)
 
 gives the floor quotient and a remainder in 0 .. N-1 with no correction step. The divider is
-``rbx_divu`` with 52 / 12 bits (one spare bit) at 3 bits a clock, because four bits a clock
-made the deepest path of the unit. From the start to a ready result takes 24 clocks (3 in the
-multiplier, 1 to form U, 19 in the divider, 1 for the result), which leaves 24 clocks of the
-48-clock apply latency unused.
+``rbx_divu`` with 52 / 12 bits (one spare bit) at 3 bits a clock, with its ``PARALLEL`` option.
+It registers 2N to 7N at the start, and each clock compares the 15-bit partial remainder with N
+to 7N side by side and takes the highest multiple that fits, so its deepest path is one compare
+and a select instead of three chained restoring steps. From the start to a ready result takes 24 clocks (4 in the multiplier, which registers four
+quarter products, 19 in the divider, which takes U on its start edge, and 1 for the result),
+which leaves 24 clocks of the 48-clock apply latency unused.
 
 For example, M/N = 240/221 and F = 2^30 give q = 1,166,054,469 and r = 111, and F = -2^30 gives
 q = -1,166,054,470 and r = 110.
@@ -68,18 +73,24 @@ holds on every clock.
 With a word waiting, the load is on its apply. A commit that lands less than 25 clocks before that
 apply would leave it without a result, so ``rbx_xnco`` raises ``apply_hold`` to the carrier loop
 until the result is ready, and the carrier NCO applies its word (and we load q and r) up to 24
-clocks late. The carrier loop ignores the hold after 32 clocks, so a stream of commits cannot stop
-its NCO. An apply that still finds no result clears ``xnco_exact``.
+clocks late. A second commit during the hold reruns the divider again, which can stretch the hold
+to the 32 clocks after which the carrier loop applies anyway. We count the clocks since the word
+arrived, and a commit that would need the divider beyond that point (one that comes 56 clocks or
+more after the word) is not taken until the clock after the apply. The apply then loads the result
+of the earlier commit, and the late commit is taken as on a word that is not waiting. Its pending
+bit in COMMIT stays set until then. A commit into non-coherent mode ends a hold at once, because
+no q and r are loaded in that mode, so a due apply goes on the next clock. An apply that still
+finds no result (the known issues give the one case left) clears ``xnco_exact``, and q and r are
+loaded as soon as they are ready.
 
 With no word waiting (the carrier loop holds its word, for example, or the word was applied
 before the commit), q and r belong to the word in use, and we load them as soon as they are
-ready, and the flag rises 25 clocks after the commit. If the carrier loop issues a new word within
-those 24 clocks,
-the divider restarts on that word and the load moves to its apply, about 50 to 70 clocks after
-the commit. A commit is not taken on the apply clock itself, because q and
-r are loaded on that edge, and waits one clock. For example, a new M/N committed 5 clocks before
-an apply delays that apply by 15 clocks and is exact from it, and the same commit on a held word
-is exact 25 clocks later.
+ready, so the flag rises 25 clocks after the commit. A new word that arrives during that run waits
+for it. Its own run starts when the first one is done, at most 23 clocks late, and is ready before
+its apply. A commit is not taken on the apply clock itself, because q and r are loaded on that
+edge, and waits one clock. For example, a new M/N committed 5 clocks before an apply delays that
+apply by 15 clocks and is exact from it, and the same commit on a held word is exact 25 clocks
+later.
 
 Switching
 ---------
@@ -146,4 +157,12 @@ increment. It commits into coherent mode and to a new ratio at every distance fr
 before an apply, first with moving and then with constant words, and requires the flag from the
 first apply after each commit. On a held word it requires the flag within 26 clocks of each
 commit. It also checks the flag after a core reset. The ratios are 240/221, 880/749, 3599/3344,
-1/1, 4095/1 and 1/4095, and the test runs about 29,500 clocks.
+1/1, 4095/1 and 1/4095, and the test runs about 29,500 clocks. Like the carrier loop, the
+stand-in issues a word only after the previous one is applied.
+
+The ``xnco_commits`` test drives the unit from the real carrier NCO (``rbx_cpll_nco``). It makes
+pairs of commits 1 to 30 clocks apart, of M/N and of the mode, with both commits on one waiting
+word (the first 1, 9 or 17 clocks before its apply), with a new word between them, and on a held
+word. After the second commit it requires the flag from the first apply if a word was waiting,
+else from 26 clocks on, for 200 clocks, with the turnaround checker, q and r against floor division
+after every apply, and no apply held past the carrier loop's 32 clocks.
