@@ -42,7 +42,7 @@ module rbx_xnco #(
   localparam [MW-1:0] N_RESET = RBX_XNCO_N_RESET[MW-1:0];
 
   // A commit that reruns the divider for the waiting word must have its result before the carrier
-  // loop gives up holding the apply. Later commits wait for that apply.
+  // loop gives up holding the apply. Later such commits wait for that apply.
   localparam integer RATIO_CLOCKS = 24;
   localparam integer TAKE_LAST = RBX_APPLY_LATENCY - 1 + RBX_APPLY_HOLD_MAX - RATIO_CLOCKS;
   localparam integer WAIT_W = 7;
@@ -144,7 +144,9 @@ module rbx_xnco #(
     end
   end
 
-  assign xnco_commit_late = xnco_req_pending_q & (xnco_wait_q > WAIT_LAST);
+  // only a commit that reruns the divider waits
+  assign xnco_commit_late = xnco_req_pending_q & (xnco_wait_q > WAIT_LAST) & xnco_src_coherent &
+      (~xnco_coherent_q | xnco_ratio_changed);
 
   // Ratio runs. A run is for the waiting word, or for the word in use when a commit finds none
   // waiting. A new word during a run for the word in use is queued, so that the result in flight is
