@@ -75,8 +75,9 @@ apply would leave it without a result, so ``rbx_xnco`` raises ``apply_hold`` to 
 until the result is ready, and the carrier NCO applies its word (and we load q and r) up to 24
 clocks late. A second commit during the hold reruns the divider again, which can stretch the hold
 to the 32 clocks after which the carrier loop applies anyway. We count the clocks since the word
-arrived, and a commit that would need the divider beyond that point (one that comes 56 clocks or
-more after the word) is not taken until the clock after the apply. The apply then loads the result
+arrived, and a commit that would need the divider beyond that point (one into coherent mode or
+to a new M/N that comes 56 clocks or more after the word) is not taken until the clock after the
+apply. Other commits are taken at once. The apply then loads the result
 of the earlier commit, and the late commit is taken as on a word that is not waiting. Its pending
 bit in COMMIT stays set until then. A commit into non-coherent mode ends a hold at once, because
 no q and r are loaded in that mode, so a due apply goes on the next clock. An apply that still
