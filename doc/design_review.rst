@@ -321,8 +321,8 @@ were designed and verified, and were reviewed the same way.
      - Two commits of M, N or the turnaround mode less than 25 clocks apart can leave the held apply without a ratio
        result, so ``xnco_exact`` returns 25 clocks after the last commit instead of on the first apply.
      - low
-     - The turnaround unit counts the clocks since the waiting word arrived and takes no commit from 56 clocks on, when
-       its result could no longer come within the carrier loop's 32-clock hold. Such a commit is taken on the clock
+     - The turnaround unit counts the clocks since the waiting word arrived and takes no commit that reruns the divider
+       from 56 clocks on, when its result could no longer come within the carrier loop's 32-clock hold. Such a commit is taken on the clock
        after the apply, which loads the earlier commit's result, and is exact 25 clocks later.
      - ``xnco_commits`` (pairs of M/N and mode commits 1 to 30 clocks apart, on a waiting, a new and a held word, with
        the turnaround checker), ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart)
