@@ -59,14 +59,6 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
-   * - ``xnco_exact``
-     - Fails for some start states: in Verilator with its own seed and seeds 2, 4 and 5, in the simulator with seeds 4 and
-       5 (it passes with its own seed there). After a coherent or M/N commit the turnaround unit either loads q and r that
-       belong to another uplink word (with F = 0, M = 1 and N = 4095 it loaded q = 0xfff7ff7ff7 and r = 4087, where
-       q = 0 and r = 0 are right) or is not exact within the load time after a commit on an apply clock. The cause is not
-       found. It lies in the apply hold and the immediate load that make the relation hold from the first apply after a
-       commit (design review row 26), whose unit test ran with one seed only before the change was merged. The top-level
-       turnaround tests (``review_xnco_sweep``, ``review_xnco_held`` and the bound checker in every coherent test) pass.
    * - mutant M17
      - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
        which the test no longer tells apart. No stronger test has been written yet.
@@ -112,16 +104,15 @@ Targets
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
-       rounding of rbx_tcd, and the turnaround divider's deepest step were pipelined or restructured, and none of these
-       fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       rounding of rbx_tcd, and the turnaround unit's divider, ratio multiplier and phase carry were pipelined or
+       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
        the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
        average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
        fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
        remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
-       rescale (56 levels) and the wipe-off dump scaling (58 levels). Paths of up to 2.5 to 3 ns over the
-       clock period remain before repair in rbx_xnco (ratio divider, phase sum), in rbx_tcd only
-       the final sum of the lock detector's multiplier (0.38 ns), and in the DDC halfband accumulators
+       rescale (56 levels) and the wipe-off dump scaling (58 levels). Paths over the clock period also remain before
+       repair in rbx_tcd (only the final sum of the lock detector's multiplier, 0.38 ns) and in the DDC halfband accumulators
        and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
@@ -234,10 +225,14 @@ Weaknesses
        the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
        harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
-     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
-       exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
-       2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
-       an apply hold longer than the 32 clocks allowed.
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
+       second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
+       passed, so it is exact 25 clocks after it is taken, not from that apply. A disabled unit takes a commit at any
+       clock, so a commit that disables the unit late in a held apply, followed on the next clock by one into coherent
+       mode, can still leave the apply without a result. ``xnco_exact`` then returns 25 clocks after the last commit.
+       This was found by the return proof without its commit spacing and is not covered by a kept test.
+       The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
+       before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
      - The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
        of ``rdll_track`` reads the integrator once at the end while it swings by about 4% of the aid over a code period,
@@ -259,13 +254,13 @@ Weaknesses
        4-entry queue.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
-       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock with a pad bit, the operand split
-       in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
+       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a
+       pad bit, both operands split in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
        from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
-       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
-       a result, after which ``xnco_exact`` returns 25 clocks after the last commit, as one directed simulation showed.
-       That case is neither proved nor covered by a kept test.
+       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits are checked in simulation only
+       (``xnco_commits``, 1 to 30 clocks apart). Without the spacing the proof fails on the case of a disabled unit
+       given in the rbx_xnco row above.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
