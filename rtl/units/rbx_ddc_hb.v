@@ -28,6 +28,8 @@ module rbx_ddc_hb #(
   localparam integer PRE_W = IN_W + 1;
   localparam integer PROD_W = PRE_W + COEF_W;
   localparam integer ACC_W = PROD_W + 2;
+  localparam integer ACC_LO_W = ACC_W / 2;
+  localparam integer ACC_HI_W = ACC_W - ACC_LO_W;
   localparam integer MUL_STAGES = 3;
   localparam integer TAPS_EVEN = 2 * COUNT;
   localparam integer SLOT_W = 4;
@@ -144,46 +146,37 @@ module rbx_ddc_hb #(
     end
   end
 
-  // pre-add and coefficient, read from the slot of the pre-add
-  reg         [SLOT_W-1:0] hb_coef_slot_q;
-  wire signed [COEF_W-1:0] hb_coef_q;
+  // The pre-add and the coefficient go straight into the multiplier's input registers, which
+  // saves the clock that the split accumulator below needs to resolve its last carry.
+  wire signed [ PRE_W-1:0] hb_pre = {hb_near[IN_W-1], hb_near} + {hb_far[IN_W-1], hb_far};
+  wire signed [COEF_W-1:0] hb_coef;
 
   rbx_ddc_hb_rom #(
       .FILTER(FILTER)
   ) u_rom (
-      .index(hb_coef_slot_q),
-      .coef (hb_coef_q)
+      .index(hb_slot_q),
+      .coef (hb_coef)
   );
 
-  reg signed [   PRE_W-1:0] hb_pre_q;
-  reg                       hb_pre_valid_q;
-  reg signed [    IN_W-1:0] hb_center_pre_q;
-  reg        [MUL_STAGES:0] hb_first_q;
-  reg        [MUL_STAGES:0] hb_last_q;
-  reg        [  LANE_W-1:0] hb_lane_tag_q   [0:MUL_STAGES];
-  integer                   t;
+  reg signed [      IN_W-1:0] hb_center_pre_q;
+  reg        [MUL_STAGES-1:0] hb_first_q;
+  reg        [MUL_STAGES-1:0] hb_last_q;
+  reg        [    LANE_W-1:0] hb_lane_tag_q   [0:MUL_STAGES-1];
+  integer                     t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_pre_q        <= {PRE_W{1'b0}};
-      hb_coef_slot_q  <= {SLOT_W{1'b0}};
-      hb_pre_valid_q  <= 1'b0;
       hb_center_pre_q <= {IN_W{1'b0}};
-      hb_first_q      <= {(MUL_STAGES + 1) {1'b0}};
-      hb_last_q       <= {(MUL_STAGES + 1) {1'b0}};
-      for (t = 0; t <= MUL_STAGES; t = t + 1) hb_lane_tag_q[t] <= {LANE_W{1'b0}};
+      hb_first_q      <= {MUL_STAGES{1'b0}};
+      hb_last_q       <= {MUL_STAGES{1'b0}};
+      for (t = 0; t < MUL_STAGES; t = t + 1) hb_lane_tag_q[t] <= {LANE_W{1'b0}};
     end else begin
-      hb_pre_valid_q   <= hb_run_q;
-      hb_first_q       <= {hb_first_q[MUL_STAGES-1:0], hb_run_q && (hb_slot_q == {SLOT_W{1'b0}})};
-      hb_last_q        <= {hb_last_q[MUL_STAGES-1:0], hb_run_q && (hb_slot_q == SLOT_LAST)};
+      hb_first_q       <= {hb_first_q[MUL_STAGES-2:0], hb_run_q && (hb_slot_q == {SLOT_W{1'b0}})};
+      hb_last_q        <= {hb_last_q[MUL_STAGES-2:0], hb_run_q && (hb_slot_q == SLOT_LAST)};
       hb_lane_tag_q[0] <= hb_lane_q;
-      for (t = 1; t <= MUL_STAGES; t = t + 1) hb_lane_tag_q[t] <= hb_lane_tag_q[t-1];
-      if (hb_run_q) begin
-        hb_pre_q       <= {hb_near[IN_W-1], hb_near} + {hb_far[IN_W-1], hb_far};
-        hb_coef_slot_q <= hb_slot_q;
-        if (hb_slot_q == {SLOT_W{1'b0}}) begin
-          hb_center_pre_q <= hb_center;
-        end
+      for (t = 1; t < MUL_STAGES; t = t + 1) hb_lane_tag_q[t] <= hb_lane_tag_q[t-1];
+      if (hb_run_q && (hb_slot_q == {SLOT_W{1'b0}})) begin
+        hb_center_pre_q <= hb_center;
       end
     end
   end
@@ -199,34 +192,64 @@ module rbx_ddc_hb #(
   ) u_mul (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hb_pre_valid_q),
-      .a        (hb_pre_q),
-      .b        (hb_coef_q),
+      .in_valid (hb_run_q),
+      .a        (hb_pre),
+      .b        (hb_coef),
       .out_valid(hb_prod_valid),
       .p        (hb_prod)
   );
 
-  // accumulate, centre tap with the first product
+  // Accumulate in two halves. The carry out of the low half enters the high half one clock later,
+  // so no clock carries the full width. The first product of an output starts from the centre tap
+  // and drops the carry left over from the previous output.
+  wire hb_first = hb_first_q[MUL_STAGES-1];
   wire signed [ACC_W-1:0] hb_prod_ext = {{(ACC_W - PROD_W) {hb_prod[PROD_W-1]}}, hb_prod};
   wire signed [ACC_W-1:0] hb_center_ext = {
     {(ACC_W - IN_W - COEF_FRAC + 1) {hb_center_pre_q[IN_W-1]}},
     hb_center_pre_q,
     {(COEF_FRAC - 1) {1'b0}}
   };
+  reg [ACC_LO_W-1:0] hb_acc_lo_q;
+  reg [ACC_HI_W-1:0] hb_acc_hi_q;
+  reg hb_carry_q;
+  wire [ACC_W-1:0] hb_base = hb_first ? hb_center_ext : {hb_acc_hi_q, hb_acc_lo_q};
+  wire [ACC_LO_W:0] hb_sum_lo = {1'b0, hb_prod_ext[ACC_LO_W-1:0]} + {1'b0, hb_base[ACC_LO_W-1:0]};
+  wire [ACC_HI_W-1:0] hb_sum_hi = hb_prod_ext[ACC_W-1:ACC_LO_W] + hb_base[ACC_W-1:ACC_LO_W] +
+      {{(ACC_HI_W - 1) {1'b0}}, hb_carry_q && !hb_first};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hb_acc_lo_q <= {ACC_LO_W{1'b0}};
+      hb_acc_hi_q <= {ACC_HI_W{1'b0}};
+      hb_carry_q  <= 1'b0;
+    end else if (hb_prod_valid) begin
+      hb_acc_lo_q <= hb_sum_lo[ACC_LO_W-1:0];
+      hb_acc_hi_q <= hb_sum_hi;
+      hb_carry_q  <= hb_sum_lo[ACC_LO_W];
+    end
+  end
+
+  // last carry
   reg signed [ACC_W-1:0] hb_acc_q;
+  reg hb_resolve_q;
+  reg [LANE_W-1:0] hb_resolve_lane_q;
   reg hb_done_q;
   reg [LANE_W-1:0] hb_done_lane_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_acc_q       <= {ACC_W{1'b0}};
-      hb_done_q      <= 1'b0;
-      hb_done_lane_q <= {LANE_W{1'b0}};
+      hb_acc_q          <= {ACC_W{1'b0}};
+      hb_resolve_q      <= 1'b0;
+      hb_resolve_lane_q <= {LANE_W{1'b0}};
+      hb_done_q         <= 1'b0;
+      hb_done_lane_q    <= {LANE_W{1'b0}};
     end else begin
-      hb_done_q      <= hb_prod_valid && hb_last_q[MUL_STAGES];
-      hb_done_lane_q <= hb_lane_tag_q[MUL_STAGES];
-      if (hb_prod_valid) begin
-        hb_acc_q <= hb_prod_ext + (hb_first_q[MUL_STAGES] ? hb_center_ext : hb_acc_q);
+      hb_resolve_q      <= hb_prod_valid && hb_last_q[MUL_STAGES-1];
+      hb_resolve_lane_q <= hb_lane_tag_q[MUL_STAGES-1];
+      hb_done_q         <= hb_resolve_q;
+      hb_done_lane_q    <= hb_resolve_lane_q;
+      if (hb_resolve_q) begin
+        hb_acc_q <= {hb_acc_hi_q + {{(ACC_HI_W - 1) {1'b0}}, hb_carry_q}, hb_acc_lo_q};
       end
     end
   end
