@@ -88,38 +88,22 @@ module rbx_ddc_cic #(
 
       // Combs, one stage per clock on one subtractor. A take comes at most every RATE clocks, and
       // RATE is at least ORDER here, so a word has left the last stage before the next one enters.
+      // The delay registers form a ring that turns by one on every stage, so the delay of the stage
+      // in progress is always in the first register and no select sits before the subtractor.
       reg signed [ACC_W-1:0] cic_comb_q;
       reg signed [ACC_W-1:0] cic_delay_q[0:ORDER-1];
-      reg signed [ACC_W-1:0] cic_comb_in;
-      reg signed [ACC_W-1:0] cic_comb_delay;
-
-      always @(*) begin
-        cic_comb_in    = cic_int_q[ORDER-1];
-        cic_comb_delay = cic_delay_q[0];
-        for (k = 1; k < ORDER; k = k + 1) begin
-          if (cic_comb_valid_q[k-1]) begin
-            cic_comb_in    = cic_comb_q;
-            cic_comb_delay = cic_delay_q[k];
-          end
-        end
-      end
+      wire signed [ACC_W-1:0] cic_comb_in = cic_take_q ? cic_int_q[ORDER-1] : cic_comb_q;
+      wire signed [ACC_W-1:0] cic_comb_delay = cic_delay_q[0];
+      wire cic_comb_step = cic_take_q || (|cic_comb_valid_q[ORDER-2:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cic_comb_q <= {ACC_W{1'b0}};
           for (k = 0; k < ORDER; k = k + 1) cic_delay_q[k] <= {ACC_W{1'b0}};
-        end else begin
-          if (cic_take_q || (|cic_comb_valid_q[ORDER-2:0])) begin
-            cic_comb_q <= cic_comb_in - cic_comb_delay;
-          end
-          if (cic_take_q) begin
-            cic_delay_q[0] <= cic_int_q[ORDER-1];
-          end
-          for (k = 1; k < ORDER; k = k + 1) begin
-            if (cic_comb_valid_q[k-1]) begin
-              cic_delay_q[k] <= cic_comb_q;
-            end
-          end
+        end else if (cic_comb_step) begin
+          cic_comb_q <= cic_comb_in - cic_comb_delay;
+          for (k = 0; k < ORDER - 1; k = k + 1) cic_delay_q[k] <= cic_delay_q[k+1];
+          cic_delay_q[ORDER-1] <= cic_comb_in;
         end
       end
 
