@@ -1,7 +1,7 @@
 // Decimating CIC filter, one real channel
 //
 // ORDER integrators run on every input sample and ORDER combs (differential delay one) on every
-// RATE-th, one comb per clock on a shared subtractor, so RATE must be at least ORDER. The integrators
+// RATE-th, one comb per clock on a shared subtractor, so RATE must exceed ORDER. The integrators
 // wrap on purpose, and with ACC_W = IN_W + ORDER*log2(RATE) the comb output is exact in two's
 // complement. The output drops DROP bits with convergent rounding and saturates. With LIVE_PHASE set
 // (RATE 2, in_valid always high) the input must be zero on every clock whose count since reset differs
@@ -71,6 +71,7 @@ module rbx_ddc_cic #(
   end
 
   wire signed [ACC_W-1:0] cic_full;
+  wire                    cic_full_valid;
 
   generate
     if (LIVE_PHASE < 0) begin : g_recursive
@@ -86,28 +87,64 @@ module rbx_ddc_cic #(
         end
       end
 
-      // Combs, one stage per clock on one subtractor. A take comes at most every RATE clocks, and
-      // RATE is at least ORDER here, so a word has left the last stage before the next one enters.
-      // The delay registers form a ring that turns by one on every stage, so the delay of the stage
-      // in progress is always in the first register and no select sits before the subtractor.
-      reg signed [ACC_W-1:0] cic_comb_q;
-      reg signed [ACC_W-1:0] cic_delay_q[0:ORDER-1];
-      wire signed [ACC_W-1:0] cic_comb_in = cic_take_q ? cic_int_q[ORDER-1] : cic_comb_q;
-      wire signed [ACC_W-1:0] cic_comb_delay = cic_delay_q[0];
-      wire cic_comb_step = cic_take_q || (|cic_comb_valid_q[ORDER-2:0]);
+      // Combs on one subtractor cut in two halves. The low half of stage k runs k clocks after the
+      // take and the high half, with the borrow of the low half, one clock later, so the output
+      // comes one clock later than from a full-width subtractor. The high half of the integrator
+      // word is loaded on the take. The delay registers of each half form a ring that turns by one
+      // on every step of that half, so the delay of the stage in progress is always in the first
+      // register and no select sits before the subtractor.
+      localparam integer LO_W = ACC_W / 2;
+      localparam integer HI_W = ACC_W - LO_W;
+
+      reg [LO_W-1:0] cic_comb_lo_q;
+      reg [HI_W-1:0] cic_comb_hi_q;
+      reg cic_borrow_q;
+      reg [LO_W-1:0] cic_delay_lo_q[0:ORDER-1];
+      reg [HI_W-1:0] cic_delay_hi_q[0:ORDER-1];
+      reg cic_hi_last_q;
+      wire cic_lo_step = cic_take_q || (|cic_comb_valid_q[ORDER-2:0]);
+      wire cic_hi_step = |cic_comb_valid_q;
+      wire [LO_W-1:0] cic_lo_in = cic_take_q ? cic_int_q[ORDER-1][LO_W-1:0] : cic_comb_lo_q;
+      wire [LO_W:0] cic_diff_lo = {1'b0, cic_lo_in} - {1'b0, cic_delay_lo_q[0]};
+      wire [  HI_W-1:0] cic_diff_hi = cic_comb_hi_q - cic_delay_hi_q[0] -
+          {{(HI_W - 1) {1'b0}}, cic_borrow_q};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cic_comb_q <= {ACC_W{1'b0}};
-          for (k = 0; k < ORDER; k = k + 1) cic_delay_q[k] <= {ACC_W{1'b0}};
-        end else if (cic_comb_step) begin
-          cic_comb_q <= cic_comb_in - cic_comb_delay;
-          for (k = 0; k < ORDER - 1; k = k + 1) cic_delay_q[k] <= cic_delay_q[k+1];
-          cic_delay_q[ORDER-1] <= cic_comb_in;
+          cic_comb_lo_q <= {LO_W{1'b0}};
+          cic_borrow_q  <= 1'b0;
+          for (k = 0; k < ORDER; k = k + 1) cic_delay_lo_q[k] <= {LO_W{1'b0}};
+        end else if (cic_lo_step) begin
+          cic_comb_lo_q <= cic_diff_lo[LO_W-1:0];
+          cic_borrow_q  <= cic_diff_lo[LO_W];
+          for (k = 0; k < ORDER - 1; k = k + 1) cic_delay_lo_q[k] <= cic_delay_lo_q[k+1];
+          cic_delay_lo_q[ORDER-1] <= cic_lo_in;
         end
       end
 
-      assign cic_full = cic_comb_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cic_comb_hi_q <= {HI_W{1'b0}};
+          for (k = 0; k < ORDER; k = k + 1) cic_delay_hi_q[k] <= {HI_W{1'b0}};
+        end else if (cic_take_q) begin
+          cic_comb_hi_q <= cic_int_q[ORDER-1][ACC_W-1:LO_W];
+        end else if (cic_hi_step) begin
+          cic_comb_hi_q <= cic_diff_hi;
+          for (k = 0; k < ORDER - 1; k = k + 1) cic_delay_hi_q[k] <= cic_delay_hi_q[k+1];
+          cic_delay_hi_q[ORDER-1] <= cic_comb_hi_q;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cic_hi_last_q <= 1'b0;
+        end else begin
+          cic_hi_last_q <= cic_comb_valid_q[ORDER-1];
+        end
+      end
+
+      assign cic_full = {cic_comb_hi_q, cic_comb_lo_q};
+      assign cic_full_valid = cic_hi_last_q;
     end else begin : g_live
       // The output due at clock n + ORDER + 1 (n even) is the sum of C(ORDER, j) x(n - ORDER - j).
       // Only the taps on live clocks count. They are read from a line of live samples, so the
@@ -150,6 +187,7 @@ module rbx_ddc_cic #(
       end
 
       assign cic_full = cic_partial[ORDER+1];
+      assign cic_full_valid = cic_comb_valid_q[ORDER-1];
     end
   endgenerate
 
@@ -168,9 +206,9 @@ module rbx_ddc_cic #(
       cic_out_valid_q <= 1'b0;
       cic_out_sat_q   <= 1'b0;
     end else begin
-      cic_out_valid_q <= cic_comb_valid_q[ORDER-1];
+      cic_out_valid_q <= cic_full_valid;
       cic_out_sat_q   <= 1'b0;
-      if (cic_comb_valid_q[ORDER-1]) begin
+      if (cic_full_valid) begin
         if (cic_rounded > OUT_MAX) begin
           cic_out_q     <= OUT_MAX[OUT_W-1:0];
           cic_out_sat_q <= 1'b1;
