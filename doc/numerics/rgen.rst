@@ -23,8 +23,8 @@ The mean over the interval keeps the edge time, and the box it applies is the sa
 so it only adds half a clock to the fixed delay. Without edges in the clock the output is the chip
 value.
 
-The reciprocal 2^56 / F comes from rbx_divu (2 bits a clock, 30 clocks a division), which is
-restarted as soon as it finishes, so the loop's small frequency updates reach it within about 60
+The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
+restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
 clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
 until the reciprocal catches up.
 
@@ -67,9 +67,10 @@ Pipeline
    * - t
      - DLL outputs (code phase, chip, chip end, code lock)
    * - t + 1
-     - inputs registered, previous chip kept
+     - inputs registered, previous chip kept, phase and reciprocal in the multiplier's input
+       registers
    * - t + 2 to t + 4
-     - phase times reciprocal in rbx_mul (three stages)
+     - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1)
    * - t + 5
      - rng_data, rng_enable and the chip count registered
 

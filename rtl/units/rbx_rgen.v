@@ -42,7 +42,6 @@ module rbx_rgen #(
   localparam integer RW = RBX_RGEN_RECIP_W;
   localparam integer FW = RBX_RGEN_FRAC_W;
   localparam integer NUM_W = RBX_RGEN_RECIP_SHIFT + 1;
-  localparam integer PH_W = 40 - RBX_RGEN_PHASE_DROP;
   localparam integer MUL_W = RW + 1;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -93,7 +92,7 @@ module rbx_rgen #(
   rbx_divu #(
       .NUM_W(NUM_W),
       .DEN_W(40),
-      .BITS_PER_CLK(2)
+      .BITS_PER_CLK(1)
   ) u_recip (
       .clk  (clk),
       .rst_n(rst_n),
@@ -124,7 +123,6 @@ module rbx_rgen #(
   end
 
   // stage 1: inputs
-  reg [PH_W-1:0] rgen_phase_s1;
   reg rgen_chip_s1;
   reg rgen_prev_s1;
   reg rgen_end_s1;
@@ -132,27 +130,27 @@ module rbx_rgen #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rgen_phase_s1 <= {PH_W{1'b0}};
-      rgen_chip_s1  <= 1'b0;
-      rgen_prev_s1  <= 1'b0;
-      rgen_end_s1   <= 1'b0;
-      rgen_lock_s1  <= 1'b0;
+      rgen_chip_s1 <= 1'b0;
+      rgen_prev_s1 <= 1'b0;
+      rgen_end_s1  <= 1'b0;
+      rgen_lock_s1 <= 1'b0;
     end else begin
-      rgen_phase_s1 <= rdll_code_phase[39:RBX_RGEN_PHASE_DROP];
-      rgen_chip_s1  <= rdll_chip;
-      rgen_prev_s1  <= rgen_chip_s1;
-      rgen_end_s1   <= rdll_chip_end & rgen_en;
-      rgen_lock_s1  <= rdll_code_lock & rgen_en;
+      rgen_chip_s1 <= rdll_chip;
+      rgen_prev_s1 <= rgen_chip_s1;
+      rgen_end_s1  <= rdll_chip_end & rgen_en;
+      rgen_lock_s1 <= rdll_code_lock & rgen_en;
     end
   end
 
-  // stages 2 to 4: fraction of the clock after the edge
+  // stages 1 to 4: fraction of the clock after the edge. The phase goes straight into the
+  // multiplier's own input register, which takes the place of the input stage, so four multiplier
+  // stages fit where three did.
   wire signed [2*MUL_W-1:0] rgen_frac_p;
 
   rbx_mul #(
       .A_W(MUL_W),
       .B_W(MUL_W),
-      .STAGES(3)
+      .STAGES(4)
   ) u_frac_mul (
       .clk(clk),
       .rst_n(rst_n),
@@ -160,7 +158,7 @@ module rbx_rgen #(
       // verilator lint_off PINCONNECTEMPTY
       .out_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .a({1'b0, rgen_phase_s1}),
+      .a({1'b0, rdll_code_phase[39:RBX_RGEN_PHASE_DROP]}),
       .b({1'b0, rgen_recip_q}),
       .p(rgen_frac_p)
   );
