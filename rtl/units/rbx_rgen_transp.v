@@ -170,16 +170,10 @@ module rbx_rgen_transp (
   endgenerate
 
   // accumulate the eight slots; the slot number is delayed along with the products
-  wire signed [ACC_W-1:0] tr_prod_sum = $signed(
-      {{5{tr_prod[PROD_W-1]}}, tr_prod[0+:PROD_W]}
-  ) + $signed(
-      {{5{tr_prod[2*PROD_W-1]}}, tr_prod[PROD_W+:PROD_W]}
-  ) + $signed(
-      {{5{tr_prod[3*PROD_W-1]}}, tr_prod[2*PROD_W+:PROD_W]}
-  );
+  wire [ACC_W-1:0] tr_prod_0 = {{5{tr_prod[PROD_W-1]}}, tr_prod[0+:PROD_W]};
+  wire [ACC_W-1:0] tr_prod_1 = {{5{tr_prod[2*PROD_W-1]}}, tr_prod[PROD_W+:PROD_W]};
+  wire [ACC_W-1:0] tr_prod_2 = {{5{tr_prod[3*PROD_W-1]}}, tr_prod[2*PROD_W+:PROD_W]};
   reg [8:0] tr_slot_d;
-  reg signed [ACC_W-1:0] tr_acc_q;
-  reg tr_acc_done_q;
   wire [2:0] tr_prod_slot = tr_slot_d[8:6];
 
   always @(posedge clk or negedge rst_n) begin
@@ -190,26 +184,58 @@ module rbx_rgen_transp (
     end
   end
 
+  // Accumulate in two halves. The carries out of the low half enter the high half one clock later,
+  // and the last of them is added with the rounding constant below, where it costs no adder.
+  localparam integer ACC_LO_W = ACC_W / 2;
+  localparam integer ACC_HI_W = ACC_W - ACC_LO_W;
+
+  reg [ACC_LO_W-1:0] tr_acc_lo_q;
+  reg [ACC_HI_W-1:0] tr_acc_hi_q;
+  reg [1:0] tr_carry_q;
+  reg tr_acc_done_q;
+  wire tr_acc_keep = tr_prod_slot != 3'd0;
+  wire [ACC_LO_W+1:0] tr_sum_lo = {2'b00, tr_prod_0[ACC_LO_W-1:0]} +
+      {2'b00, tr_prod_1[ACC_LO_W-1:0]} + {2'b00, tr_prod_2[ACC_LO_W-1:0]} +
+      (tr_acc_keep ? {2'b00, tr_acc_lo_q} : {(ACC_LO_W + 2) {1'b0}});
+  wire [ACC_HI_W-1:0] tr_sum_hi = tr_prod_0[ACC_W-1:ACC_LO_W] + tr_prod_1[ACC_W-1:ACC_LO_W] +
+      tr_prod_2[ACC_W-1:ACC_LO_W] + (tr_acc_keep ? tr_acc_hi_q : {ACC_HI_W{1'b0}}) +
+      (tr_acc_keep ? {{(ACC_HI_W - 2) {1'b0}}, tr_carry_q} : {ACC_HI_W{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_acc_q <= {ACC_W{1'b0}};
+      tr_acc_lo_q <= {ACC_LO_W{1'b0}};
+      tr_acc_hi_q <= {ACC_HI_W{1'b0}};
+      tr_carry_q <= 2'b00;
       tr_acc_done_q <= 1'b0;
     end else if (!enable) begin
-      tr_acc_q <= {ACC_W{1'b0}};
+      tr_acc_lo_q <= {ACC_LO_W{1'b0}};
+      tr_acc_hi_q <= {ACC_HI_W{1'b0}};
+      tr_carry_q <= 2'b00;
       tr_acc_done_q <= 1'b0;
     end else begin
       tr_acc_done_q <= tr_prod_valid[0] && tr_prod_slot == 3'd7;
       if (tr_prod_valid[0]) begin
-        tr_acc_q <= (tr_prod_slot == 3'd0) ? tr_prod_sum : tr_acc_q + tr_prod_sum;
+        tr_acc_lo_q <= tr_sum_lo[ACC_LO_W-1:0];
+        tr_acc_hi_q <= tr_sum_hi;
+        tr_carry_q  <= tr_sum_lo[ACC_LO_W+1:ACC_LO_W];
       end
     end
   end
 
-  // FIR output to 2 fraction bits, half to even
+  // FIR output to 2 fraction bits, half to even. The pending carries sit above the rounding
+  // constant, so both go in one operand.
+  wire signed [ACC_W-1:0] tr_acc_q = {tr_acc_hi_q, tr_acc_lo_q};
+  wire [ACC_W-1:0] tr_round_add = {
+    {(ACC_HI_W - 2) {1'b0}},
+    tr_carry_q,
+    {(ACC_LO_W - FIR_DROP) {1'b0}},
+    1'b0,
+    {(FIR_DROP - 1) {1'b1}}
+  };
   // verilator lint_off UNUSEDSIGNAL
   // the bits below the rounding point are dropped
   wire signed [ACC_W-1:0] tr_acc_round = tr_acc_q + $signed(
-      {{(ACC_W - FIR_DROP) {1'b0}}, 1'b0, {(FIR_DROP - 1) {1'b1}}}
+      tr_round_add
   ) + $signed(
       {{(ACC_W - 1) {1'b0}}, tr_acc_q[FIR_DROP]}
   );
