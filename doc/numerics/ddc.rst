@@ -77,7 +77,11 @@ Each halfband computes one output per even input sample on one pipelined multipl
 symmetric pairs are pre-added and multiplied one pair per clock, so the side coefficients of all
 lanes on a multiplier must fit in the clocks between outputs. HB1 and HB2 have one multiplier per
 lane (4 products in 4 clocks and 8 in 8), and HB3 shares one between I and Q (24 products in 128
-clocks). The CIC integrators wrap by design. With ACC_W = input width + N log2(R) the comb output is exact in two's complement,
+clocks). The accumulator of each halfband is built as two halves, and the carry out of the low
+half enters the high half one clock later, so no clock carries the full 39 bits. The last carry of
+an output is added in a clock of its own. That clock is paid for by feeding the pre-add straight
+into the multiplier's input registers, so the halfband latency is the same as with one
+full-width accumulator. The CIC integrators wrap by design. With ACC_W = input width + N log2(R) the comb output is exact in two's complement,
 so no integrator saturates and none needs to.
 
 The mixer leaves every other sample of each channel at zero, so the main-chain CIC5 is built in its
@@ -86,7 +90,10 @@ samples, with weights 1, 10 and 5 for I and 5, 10 and 1 for Q, newest first. The
 same clocks as those of the recursive form and are bit for bit equal to them, with no integrators
 and two adders per channel. The CIC4 of the branch
 keeps the recursive form and runs its four combs one per clock on one subtractor, which fits because
-a comb input comes only every 64 clocks.
+a comb input comes only every 64 clocks. The subtractor is cut into two 14-bit halves. The high half
+of each comb stage runs one clock after its low half and takes the borrow from it, so the branch
+output comes one clock later than from a full-width subtractor. The delay registers of each half
+turn as a ring, so the delay of the stage in progress always sits in the same register.
 
 Acquisition branch
 ------------------
