@@ -114,7 +114,6 @@ module rbx_acq_peak (
   // decision sequence
   reg [2:0] dec_state_q;
   reg [3:0] dec_step_q;
-  reg [TOTAL_W-1:0] dec_noise_q;
   reg [PROD_W-1:0] dec_prod_q;
   reg dec_done_q;
   reg dec_found_q;
@@ -130,17 +129,29 @@ module rbx_acq_peak (
       dec_neigh_ext[TOTAL_W-1:NOISE_LOW_W];
   wire [NOISE_HIGH_W-1:0] dec_noise_high_down = total_q[TOTAL_W-1:NOISE_LOW_W] -
       dec_neigh_ext[TOTAL_W-1:NOISE_LOW_W] - {{(NOISE_HIGH_W - 1) {1'b0}}, 1'b1};
-  wire [TOTAL_W-1:0] dec_noise = {
-    dec_noise_low[NOISE_LOW_W] ? dec_noise_high_down : dec_noise_high,
-    dec_noise_low[NOISE_LOW_W-1:0]
+
+  // The halves and the borrow are registered apart and the upper half is picked after them, so the
+  // borrow does not reach the upper half in the clock that forms it.
+  reg [NOISE_LOW_W-1:0] dec_noise_low_q;
+  reg dec_noise_borrow_q;
+  reg [NOISE_HIGH_W-1:0] dec_noise_high_q;
+  reg [NOISE_HIGH_W-1:0] dec_noise_high_down_q;
+  wire [TOTAL_W-1:0] dec_noise_total = {
+    dec_noise_borrow_q ? dec_noise_high_down_q : dec_noise_high_q, dec_noise_low_q
   };
 
   // Shift and add from the low threshold bit up. Each step adds the noise total to the upper part
   // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide. The
-  // threshold bit of each step is picked a clock ahead, and the adder has a carry select on its
-  // upper half.
+  // addend of each step is registered a clock ahead, and the adder has a carry select on its upper
+  // half. The product is zero before the first step, so that step loads its addend without the
+  // adder, which leaves the clock after the noise total is registered free to form the next addend.
   reg dec_take_q;
-  wire [TOTAL_W-1:0] dec_addend = dec_take_q ? dec_noise_q : {TOTAL_W{1'b0}};
+  reg [TOTAL_W-1:0] dec_addend_q;
+  wire [TOTAL_W-1:0] dec_addend = dec_addend_q;
+  wire [TOTAL_W-1:0] dec_first_addend = dec_take_q ? dec_noise_total : {TOTAL_W{1'b0}};
+  wire [3:0] dec_step_next = dec_step_q + 4'd1;
+  wire [TOTAL_W-1:0] dec_next_addend = threshold[dec_step_next] ? dec_noise_total : {TOTAL_W{1'b0}};
+  wire [PROD_W-1:0] dec_prod_first = {1'b0, dec_first_addend, {(RBX_ACQ_THRESH_W - 1) {1'b0}}};
   wire [TOTAL_W-1:0] dec_upper = dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W];
   wire [NOISE_LOW_W:0] dec_sum_low = {1'b0, dec_upper[NOISE_LOW_W-1:0]} +
       {1'b0, dec_addend[NOISE_LOW_W-1:0]};
@@ -153,18 +164,24 @@ module rbx_acq_peak (
   };
   wire [PROD_W-1:0] dec_prod_next = {dec_sum, dec_prod_q[RBX_ACQ_THRESH_W-1:1]};
 
-  // peak * 820 * 256, with 820 = 3 * 256 + 13 * 4, summed over two clocks
+  // Peak * 820 * 256, with 820 = 3 * 256 + 13 * 4, summed over three clocks. The best peak holds
+  // still from the drain on, and the sum is taken at the second multiply step.
   reg [POWER_W+1:0] dec_peak3_q;
+  reg [POWER_W+3:0] dec_peak12_q;
+  reg [POWER_W-1:0] dec_peak1_q;
   reg [POWER_W+3:0] dec_peak13_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_peak3_q  <= {(POWER_W + 2) {1'b0}};
+      dec_peak12_q <= {(POWER_W + 4) {1'b0}};
+      dec_peak1_q  <= {POWER_W{1'b0}};
       dec_peak13_q <= {(POWER_W + 4) {1'b0}};
     end else begin
-      dec_peak3_q <= {1'b0, best_power_q, 1'b0} + {2'b00, best_power_q};
-      dec_peak13_q <= {1'b0, best_power_q, 3'b000} + {2'b00, best_power_q, 2'b00} +
-          {4'b0000, best_power_q};
+      dec_peak3_q  <= {1'b0, best_power_q, 1'b0} + {2'b00, best_power_q};
+      dec_peak12_q <= {1'b0, best_power_q, 3'b000} + {2'b00, best_power_q, 2'b00};
+      dec_peak1_q  <= best_power_q;
+      dec_peak13_q <= dec_peak12_q + {4'b0000, dec_peak1_q};
     end
   end
 
@@ -174,13 +191,17 @@ module rbx_acq_peak (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_state_q <= ST_COLLECT;
-      dec_step_q  <= 4'd0;
-      dec_noise_q <= {TOTAL_W{1'b0}};
-      dec_prod_q  <= {PROD_W{1'b0}};
-      dec_done_q  <= 1'b0;
+      dec_step_q <= 4'd0;
+      dec_noise_low_q <= {NOISE_LOW_W{1'b0}};
+      dec_noise_borrow_q <= 1'b0;
+      dec_noise_high_q <= {NOISE_HIGH_W{1'b0}};
+      dec_noise_high_down_q <= {NOISE_HIGH_W{1'b0}};
+      dec_addend_q <= {TOTAL_W{1'b0}};
+      dec_prod_q <= {PROD_W{1'b0}};
+      dec_done_q <= 1'b0;
       dec_found_q <= 1'b0;
-      dec_lhs_q   <= {LHS_W{1'b0}};
-      dec_take_q  <= 1'b0;
+      dec_lhs_q <= {LHS_W{1'b0}};
+      dec_take_q <= 1'b0;
     end else begin
       dec_done_q <= 1'b0;
       if (clear) begin
@@ -198,17 +219,20 @@ module rbx_acq_peak (
             dec_state_q <= ST_SETTLE;
           end
           ST_SETTLE: begin
-            dec_noise_q <= dec_noise;
-            dec_take_q  <= threshold[0];
-            dec_prod_q  <= {PROD_W{1'b0}};
-            dec_step_q  <= 4'd0;
+            dec_noise_low_q <= dec_noise_low[NOISE_LOW_W-1:0];
+            dec_noise_borrow_q <= dec_noise_low[NOISE_LOW_W];
+            dec_noise_high_q <= dec_noise_high;
+            dec_noise_high_down_q <= dec_noise_high_down;
+            dec_take_q <= threshold[0];
+            dec_prod_q <= {PROD_W{1'b0}};
+            dec_step_q <= 4'd0;
             dec_state_q <= ST_MULTIPLY;
           end
           ST_MULTIPLY: begin
-            if (dec_step_q == 4'd0) dec_lhs_q <= dec_lhs;
-            dec_prod_q <= dec_prod_next;
-            dec_step_q <= dec_step_q + 4'd1;
-            dec_take_q <= threshold[dec_step_q+4'd1];
+            if (dec_step_q == 4'd1) dec_lhs_q <= dec_lhs;
+            dec_prod_q   <= (dec_step_q == 4'd0) ? dec_prod_first : dec_prod_next;
+            dec_step_q   <= dec_step_next;
+            dec_addend_q <= dec_next_addend;
             if (dec_step_q == 4'd15) begin
               dec_state_q <= ST_COMPARE;
             end
@@ -230,6 +254,6 @@ module rbx_acq_peak (
   assign found = dec_found_q;
   assign peak_bin = best_bin_q;
   assign peak_power = best_power_q;
-  assign noise_total = dec_noise_q;
+  assign noise_total = dec_noise_total;
 
 endmodule
