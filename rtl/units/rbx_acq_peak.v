@@ -142,9 +142,10 @@ module rbx_acq_peak (
 
   // Shift and add from the low threshold bit up. Each step adds the noise total to the upper part
   // and shifts one product bit out into the lower part, so the adder is TOTAL_W bits wide. The
-  // addend of each step is registered a clock ahead, and the adder has a carry select on its upper
-  // half. The product is zero before the first step, so that step loads its addend without the
-  // adder, which leaves the clock after the noise total is registered free to form the next addend.
+  // addend of each step is registered a clock ahead, and the adder is cut in three parts with a
+  // carry select on the upper two. The product is zero before the first step, so that step loads
+  // its addend without the adder, which leaves the clock after the noise total is registered free
+  // to form the next addend.
   reg dec_take_q;
   reg [TOTAL_W-1:0] dec_addend_q;
   wire [TOTAL_W-1:0] dec_addend = dec_addend_q;
@@ -153,14 +154,25 @@ module rbx_acq_peak (
   wire [TOTAL_W-1:0] dec_next_addend = threshold[dec_step_next] ? dec_noise_total : {TOTAL_W{1'b0}};
   wire [PROD_W-1:0] dec_prod_first = {1'b0, dec_first_addend, {(RBX_ACQ_THRESH_W - 1) {1'b0}}};
   wire [TOTAL_W-1:0] dec_upper = dec_prod_q[PROD_W-1:RBX_ACQ_THRESH_W];
-  wire [NOISE_LOW_W:0] dec_sum_low = {1'b0, dec_upper[NOISE_LOW_W-1:0]} +
-      {1'b0, dec_addend[NOISE_LOW_W-1:0]};
-  wire [NOISE_HIGH_W:0] dec_sum_high = {1'b0, dec_upper[TOTAL_W-1:NOISE_LOW_W]} +
-      {1'b0, dec_addend[TOTAL_W-1:NOISE_LOW_W]};
-  wire [NOISE_HIGH_W:0] dec_sum_high_up = {1'b0, dec_upper[TOTAL_W-1:NOISE_LOW_W]} +
-      {1'b0, dec_addend[TOTAL_W-1:NOISE_LOW_W]} + {{NOISE_HIGH_W{1'b0}}, 1'b1};
+  localparam integer SUM_A_W = TOTAL_W / 3;
+  localparam integer SUM_B_W = SUM_A_W;
+  localparam integer SUM_C_W = TOTAL_W - SUM_A_W - SUM_B_W;
+  localparam integer SUM_B_LSB = SUM_A_W;
+  localparam integer SUM_C_LSB = SUM_A_W + SUM_B_W;
+  wire [SUM_A_W:0] dec_sum_a = {1'b0, dec_upper[SUM_A_W-1:0]} + {1'b0, dec_addend[SUM_A_W-1:0]};
+  wire [SUM_B_W:0] dec_sum_b = {1'b0, dec_upper[SUM_B_LSB+:SUM_B_W]} +
+      {1'b0, dec_addend[SUM_B_LSB+:SUM_B_W]};
+  wire [SUM_B_W:0] dec_sum_b_up = {1'b0, dec_upper[SUM_B_LSB+:SUM_B_W]} +
+      {1'b0, dec_addend[SUM_B_LSB+:SUM_B_W]} + {{SUM_B_W{1'b0}}, 1'b1};
+  wire [SUM_C_W:0] dec_sum_c = {1'b0, dec_upper[SUM_C_LSB+:SUM_C_W]} +
+      {1'b0, dec_addend[SUM_C_LSB+:SUM_C_W]};
+  wire [SUM_C_W:0] dec_sum_c_up = {1'b0, dec_upper[SUM_C_LSB+:SUM_C_W]} +
+      {1'b0, dec_addend[SUM_C_LSB+:SUM_C_W]} + {{SUM_C_W{1'b0}}, 1'b1};
+  wire [SUM_B_W:0] dec_sum_b_pick = dec_sum_a[SUM_A_W] ? dec_sum_b_up : dec_sum_b;
   wire [TOTAL_W:0] dec_sum = {
-    dec_sum_low[NOISE_LOW_W] ? dec_sum_high_up : dec_sum_high, dec_sum_low[NOISE_LOW_W-1:0]
+    dec_sum_b_pick[SUM_B_W] ? dec_sum_c_up : dec_sum_c,
+    dec_sum_b_pick[SUM_B_W-1:0],
+    dec_sum_a[SUM_A_W-1:0]
   };
   wire [PROD_W-1:0] dec_prod_next = {dec_sum, dec_prod_q[RBX_ACQ_THRESH_W-1:1]};
 
