@@ -113,6 +113,10 @@ floor(2^K / den).
      - 32 / 16
      - 1
      - 33
+   * - rbx_rgen edge reciprocal
+     - 57 / 40
+     - 1
+     - 58
 
 RAM wrapper
 -----------

@@ -23,9 +23,8 @@ The mean over the interval keeps the edge time, and the box it applies is the sa
 so it only adds half a clock to the fixed delay. Without edges in the clock the output is the chip
 value.
 
-The reciprocal 2^56 / F comes from a restoring divider in rbx_rgen (1 bit a clock, 58 clocks a
-division, with a carry select on the upper half of each trial subtraction), which is restarted as
-soon as it finishes, so the loop's small frequency updates reach it within about 120
+The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
+restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
 clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
 until the reciprocal catches up.
 

@@ -81,69 +81,31 @@ module rbx_rgen #(
       .cfg_active   (cfg_active)
   );
 
-  // Reciprocal 2^56 / F of the frequency word, by restoring division one quotient bit a clock. The
-  // trial subtraction has a carry select on its upper half, so the borrow of the low half picks one
-  // of two upper differences instead of running through all 41 bits.
-  localparam integer DIV_LO_W = 20;
-  localparam integer DIV_HI_W = 41 - DIV_LO_W;
-  localparam [5:0] DIV_STEPS = NUM_W[5:0];
+  // reciprocal of the frequency word
+  reg  [     39:0] rgen_freq_q;
+  reg              rgen_div_start;
+  reg  [   RW-1:0] rgen_recip_q;
+  wire             rgen_div_busy;
+  wire             rgen_div_done;
+  wire [NUM_W-1:0] rgen_div_quo;
 
-  reg [39:0] rgen_freq_q;
-  reg rgen_div_start;
-  reg [RW-1:0] rgen_recip_q;
-  reg [NUM_W-1:0] rgen_div_quo_q;
-  reg [39:0] rgen_div_rem_q;
-  reg [39:0] rgen_div_den_q;
-  reg [5:0] rgen_div_count_q;
-  reg rgen_div_busy_q;
-  reg rgen_div_done_q;
-
-  wire [40:0] rgen_div_trial = {rgen_div_rem_q, rgen_div_quo_q[NUM_W-1]};
-  wire [ DIV_LO_W:0] rgen_div_low = {1'b0, rgen_div_trial[DIV_LO_W-1:0]} -
-      {1'b0, rgen_div_den_q[DIV_LO_W-1:0]};
-  wire [ DIV_HI_W:0] rgen_div_high = {1'b0, rgen_div_trial[40:DIV_LO_W]} -
-      {2'b00, rgen_div_den_q[39:DIV_LO_W]};
-  wire [ DIV_HI_W:0] rgen_div_high_down = {1'b0, rgen_div_trial[40:DIV_LO_W]} -
-      {2'b00, rgen_div_den_q[39:DIV_LO_W]} - {{DIV_HI_W{1'b0}}, 1'b1};
-  wire [ DIV_HI_W:0] rgen_div_high_pick = rgen_div_low[DIV_LO_W] ? rgen_div_high_down : rgen_div_high;
-  wire rgen_div_fits = ~rgen_div_high_pick[DIV_HI_W];
-  wire [39:0] rgen_div_diff = {rgen_div_high_pick[DIV_HI_W-2:0], rgen_div_low[DIV_LO_W-1:0]};
-  // verilator lint_off UNUSEDSIGNAL
-  // bit 40 of the difference is zero whenever the divisor fits
-  wire rgen_div_unused = rgen_div_high_pick[DIV_HI_W-1];
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rgen_div_quo_q   <= {NUM_W{1'b0}};
-      rgen_div_rem_q   <= 40'd0;
-      rgen_div_den_q   <= 40'd0;
-      rgen_div_count_q <= 6'd0;
-      rgen_div_busy_q  <= 1'b0;
-      rgen_div_done_q  <= 1'b0;
-    end else begin
-      rgen_div_done_q <= 1'b0;
-      if (rgen_div_start) begin
-        rgen_div_quo_q   <= {1'b1, {(NUM_W - 1) {1'b0}}};
-        rgen_div_rem_q   <= 40'd0;
-        rgen_div_den_q   <= rgen_freq_q;
-        rgen_div_count_q <= DIV_STEPS;
-        rgen_div_busy_q  <= 1'b1;
-      end else if (rgen_div_busy_q) begin
-        rgen_div_quo_q   <= {rgen_div_quo_q[NUM_W-2:0], rgen_div_fits};
-        rgen_div_rem_q   <= rgen_div_fits ? rgen_div_diff : rgen_div_trial[39:0];
-        rgen_div_count_q <= rgen_div_count_q - 6'd1;
-        if (rgen_div_count_q == 6'd1) begin
-          rgen_div_busy_q <= 1'b0;
-          rgen_div_done_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  wire             rgen_div_busy = rgen_div_busy_q;
-  wire             rgen_div_done = rgen_div_done_q;
-  wire [NUM_W-1:0] rgen_div_quo = rgen_div_quo_q;
+  rbx_divu #(
+      .NUM_W(NUM_W),
+      .DEN_W(40),
+      .BITS_PER_CLK(1)
+  ) u_recip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(rgen_div_start),
+      .num  ({1'b1, {(NUM_W - 1) {1'b0}}}),
+      .den  (rgen_freq_q),
+      .busy (rgen_div_busy),
+      .done (rgen_div_done),
+      .quo  (rgen_div_quo),
+      // verilator lint_off PINCONNECTEMPTY
+      .rem  ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
