@@ -111,12 +111,17 @@ Targets
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
-       amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
+       amplitude filters and loop filters of rbx_tcd, the turnaround divider's deepest step, the down-converter's
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
+       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
+       restructured, and none of these fails before repair any more (``make synth``, where the regenerative build was
+       run before the last change to the acquisition multiply step). Paths of up to 2.5 to 3 ns over the
        clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
-       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
-       (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
-       and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
+       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum) and rbx_tcd
+       (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares). The reciprocal divider of
+       rbx_rgen, now one quotient bit a clock on a 41-bit trial subtraction, still fails by 0.9 ns in
+       ``make synth-regen``. A carry select on its upper half was tried and failed by the same margin. The layout
+       meets timing with them (below), so they cost repair buffers, not the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
        +1.408 ns and +0.789 ns at the slow corner, worst hold slack +0.136 ns, +0.123 ns and +0.117 ns at the fast
