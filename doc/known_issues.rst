@@ -26,7 +26,9 @@ Features not built yet
        file and code acquisition) have not been run yet, and ``make mutants-full`` has been run on three rows only. Of the
        rows M36 to M78, 14 survive their named test and are neither killed nor proved equivalent: ten change a register's
        reset value, M72 and M73 look equivalent but have no proof, and M46 and M48 survived all 66 tests of their unit
-       and build.
+       and build. A probe that turns the low-half subtraction of the CIC4 comb into an addition survived
+       ``ddc_response``, whose branch figures do not resolve errors in the low bits of the CIC4 output, so the comb's
+       mutant row (M106) flips the high half, which the test kills.
    * - Runs outside CI on this tree
      - ``make test-long``, ``make bench-cpll``, ``make bench-tcd``, the full DLL bench and the regenerative delay sweep at
        every Doppler and chip rate have not been run on this tree. The figures of these targets in the README come from
