@@ -26,7 +26,9 @@ Features not built yet
        file and code acquisition) have not been run yet, and ``make mutants-full`` has been run on three rows only. Of the
        rows M36 to M78, 14 survive their named test and are neither killed nor proved equivalent: ten change a register's
        reset value, M72 and M73 look equivalent but have no proof, and M46 and M48 survived all 66 tests of their unit
-       and build.
+       and build. A probe that turns the low-half subtraction of the CIC4 comb into an addition survived
+       ``ddc_response``, whose branch figures do not resolve errors in the low bits of the CIC4 output, so the comb's
+       mutant row (M106) flips the high half, which the test kills.
    * - Runs outside CI on this tree
      - ``make test-long``, ``make bench-cpll``, ``make bench-tcd``, the full DLL bench and the regenerative delay sweep at
        every Doppler and chip rate have not been run on this tree. The figures of these targets in the README come from
@@ -104,16 +106,20 @@ Targets
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
-       rounding of rbx_tcd, and the turnaround unit's divider, ratio multiplier and phase carry were pipelined or
+       rounding of rbx_tcd, the turnaround unit's divider, ratio multiplier and phase carry, the down-converter's
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
+       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
        restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
        the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
        average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
        fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
        remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
-       rescale (56 levels) and the wipe-off dump scaling (58 levels). Paths over the clock period also remain before
-       repair in rbx_tcd (only the final sum of the lock detector's multiplier, 0.38 ns) and in the DDC halfband accumulators
-       and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
+       rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
+       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
+       41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
+       tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
+       the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
        +1.408 ns and +0.789 ns at the slow corner, worst hold slack +0.136 ns, +0.123 ns and +0.117 ns at the fast
