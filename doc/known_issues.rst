@@ -67,6 +67,14 @@ Failing tests
        found. It lies in the apply hold and the immediate load that make the relation hold from the first apply after a
        commit (design review row 26), whose unit test ran with one seed only before the change was merged. The top-level
        turnaround tests (``review_xnco_sweep``, ``review_xnco_held`` and the bound checker in every coherent test) pass.
+   * - ``xnco_apply_limit``
+     - Two commits of M or N, the first d clocks before an apply (d from 1 to 13), which holds it, and the second d + 10
+       to 23 clocks later, while the apply is still held. The second commit needs the result 24 clocks later, after the
+       hold's 32-clock limit, so the apply is made without it and EXACT stays low. With the tracking loop EXACT returns at
+       the next word's apply, 62 to 70 clocks after the last commit, where the turnaround section of the interface asks
+       for the relation from the first apply after the commit. All 91 pairs fail. The numerics of the turnaround unit
+       allow an apply without a result, so the two documents disagree for this case. ``xnco_pairs_track`` and
+       ``xnco_pairs_held`` accept the later return (the result loaded as with no word waiting) and pass.
    * - mutant M17
      - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
        which the test no longer tells apart. No stronger test has been written yet.
@@ -240,8 +248,8 @@ Weaknesses
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
        from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
        the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
-       a result, after which ``xnco_exact`` returns 25 clocks after the last commit, as one directed simulation showed.
-       That case is neither proved nor covered by a kept test.
+       a result, after which ``xnco_exact`` returns 25 clocks after the last commit or at the next word's apply. That
+       case is not proved, and ``xnco_apply_limit`` covers it (see Failing tests).
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of

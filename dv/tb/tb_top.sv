@@ -828,6 +828,12 @@ module tb_top;
   `RBX_TEST("review_xnco_held", test_xnco_commit_held())
   `RBX_TEST("review_false_lock_once", test_cpll_false_lock_once())
   `RBX_TEST("review_sat_preset", test_cpll_sat_preset())
+  // pairs, triples and random streams of turnaround commits
+  `include "xnco_multi.svh"
+  `RBX_TEST_IF(test_name == "xnco_pairs_track" || test_name == "xnco_pairs_track_full", test_xnco_pairs_track(test_name == "xnco_pairs_track_full"))
+  `RBX_TEST_IF(test_name == "xnco_pairs_held" || test_name == "xnco_pairs_held_full", test_xnco_pairs_held(test_name == "xnco_pairs_held_full"))
+  `RBX_TEST("xnco_apply_limit", test_xnco_apply_limit())
+  `RBX_TEST_IF(test_name == "xnco_random" || test_name == "xnco_random_long", test_xnco_random(test_name == "xnco_random_long" ? 10000 : 1000))
 `endif
 
   // The processes above claim their test in the first time step, and a name that none of them
