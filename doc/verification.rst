@@ -151,10 +151,11 @@ Test plan
        held carrier word, against EXACT, the turnaround checker and the DAC monitor; one false-lock event per detection
        with the step off; the saturation event on the first update after a preset
      - ``review_xnco_sweep``, ``review_xnco_held``, ``review_false_lock_once``, ``review_sat_preset``
-   * - pairs and triples of turnaround commits (M/N, mode, both) 6 to 30 clocks apart, the first at every distance to the
-       next apply, with a tracking loop, a loop of zero gains and the loop disabled; after the last commit EXACT by the
-       apply that follows (held up to 32 clocks) or 26 clocks with no word, the downlink phase and remainder against a
-       model of the NCO with the committed M/N on every clock, and the DAC phase against M/N times the uplink phase
+   * - pairs and triples of turnaround commits (M/N, mode, both) 4 to 30 clocks apart (6 with two shadow words, the
+       closest the bus allows), the first at every distance to the next apply, with a tracking loop, a loop of zero
+       gains and the loop disabled; after the last commit EXACT by the apply that follows (held up to 32 clocks) or 26
+       clocks with no word, the downlink phase and remainder against a model of the NCO with the committed M/N on every
+       clock, and the DAC phase against M/N times the uplink phase
      - ``xnco_pairs_track``, ``xnco_pairs_held``, and with every gap at every distance ``xnco_pairs_track_full`` and
        ``xnco_pairs_held_full`` in ``make test-long``
    * - M/N pairs whose second commit finds the first one's apply still held and needs the result after the hold's

@@ -38,7 +38,8 @@ module rbx_apb_bfm #(
   // outputs change on the rising edge and the slave's answer is sampled on
   // the falling edge before the completing edge, so neither side races. A
   // chained request adds a read whose setup phase follows the first access
-  // phase directly.
+  // phase directly. A burst is a list of writes, each setup phase following
+  // the access phase before it or the idle clocks asked for.
   bit req_pending = 1'b0;
   bit req_write;
   bit req_chain = 1'b0;
@@ -50,21 +51,33 @@ module rbx_apb_bfm #(
   bit rsp_err;
   logic [DATA_W-1:0] rsp_chain_rdata;
   bit rsp_chain_err;
+  bit req_burst = 1'b0;
+  logic [ADDR_W-1:0] burst_addr[$];
+  logic [DATA_W-1:0] burst_data[$];
+  int burst_idle[$];
+  bit burst_err[$];
 
   initial begin
     forever begin
       wait (req_pending);
       @(posedge clk);
-      for (int leg = 0; leg < 2; leg++) begin
+      for (int leg = 0; leg < (req_burst ? burst_addr.size() : 2); leg++) begin
         bit leg_write;
         logic [ADDR_W-1:0] leg_addr;
+        logic [DATA_W-1:0] leg_data;
         int waits;
-        if (leg == 1 && !req_chain) break;
-        leg_write = (leg == 0) ? req_write : 1'b0;
-        leg_addr  = (leg == 0) ? req_addr : req_chain_addr;
+        if (leg == 1 && !req_chain && !req_burst) break;
+        leg_write = (leg == 0 || req_burst) ? req_write : 1'b0;
+        leg_addr  = req_burst ? burst_addr[leg] : (leg == 0) ? req_addr : req_chain_addr;
+        leg_data  = req_burst ? burst_data[leg] : req_wdata;
+        if (req_burst && leg > 0 && burst_idle[leg] > 0) begin
+          psel    <= 1'b0;
+          penable <= 1'b0;
+          repeat (burst_idle[leg]) @(posedge clk);
+        end
         paddr   <= leg_addr;
         pwrite  <= leg_write;
-        pwdata  <= leg_write ? req_wdata : '0;
+        pwdata  <= leg_write ? leg_data : '0;
         pstrb   <= leg_write ? req_strb : '0;
         pprot   <= 3'b000;
         psel    <= 1'b1;
@@ -95,7 +108,9 @@ module rbx_apb_bfm #(
           protocol_errors++;
           $error("apb: prdata unknown at 0x%03h", leg_addr);
         end
-        if (leg == 0) begin
+        if (req_burst) begin
+          burst_err.push_back(pslverr === 1'b1);
+        end else if (leg == 0) begin
           rsp_rdata = leg_write ? '0 : prdata;
           rsp_err   = (pslverr === 1'b1);
         end else begin
@@ -108,7 +123,7 @@ module rbx_apb_bfm #(
               "apb: %s 0x%03h data 0x%08h err %0d waits %0d",
               leg_write ? "wr" : "rd",
               leg_addr,
-              leg_write ? req_wdata : prdata,
+              leg_write ? leg_data : prdata,
               pslverr,
               waits
           );
@@ -152,6 +167,25 @@ module rbx_apb_bfm #(
     err = rsp_err;
     read_data = rsp_chain_rdata;
     read_err = rsp_chain_err;
+  endtask
+
+  // Writes back to back, with idle[k] clocks before write k. err is set if any was refused.
+  task automatic write_burst(input logic [ADDR_W-1:0] addr[$], input logic [DATA_W-1:0] data[$],
+                             input int idle[$], output bit err);
+    wait (!req_pending);
+    req_chain = 1'b0;
+    req_burst = 1'b1;
+    req_write = 1'b1;
+    req_strb = '1;
+    burst_addr = addr;
+    burst_data = data;
+    burst_idle = idle;
+    burst_err.delete();
+    req_pending = 1'b1;
+    wait (!req_pending);
+    req_burst = 1'b0;
+    err = 1'b0;
+    foreach (burst_err[k]) err |= burst_err[k];
   endtask
 
   task automatic write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,

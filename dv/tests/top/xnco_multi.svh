@@ -30,9 +30,9 @@ localparam real XM_NONCOHERENT_HZ = 210.0e3;
 localparam int XM_M_LIST[4] = '{240, 880, 1000, 480};
 localparam int XM_N_LIST[4] = '{221, 749, 901, 400};
 
-// Shadow writes of one commit, at three clocks each on this bus master
-localparam int XM_MIN_GAP_ONE = 6;
-localparam int XM_MIN_GAP_TWO = 9;
+// closest commits with one and with two shadow words each
+localparam int XM_MIN_GAP_ONE = 4;
+localparam int XM_MIN_GAP_TWO = 6;
 localparam int XM_MAX_GAP = 30;
 
 // observation between edges
@@ -98,52 +98,157 @@ int xm_dac_checked = 0;
 bit xm_gap_seen[XM_MAX_GAP+1];
 bit xm_distance_seen[XM_DUMP];
 int xm_fail_groups = 0;
+int xm_refused = 0;
 
 // ---------------------------------------------------------------------
 // commits at chosen clocks
 
-// Shadow writes, then COMMIT with its access phase at clock `access_at`, or as soon as the bus
-// allows. A write posted between the edges of clock c has its access phase in c + 2.
-task automatic xm_issue(input xm_op_t op, input longint access_at);
+// An apply at this clock, of a word seen or of one the loop will make a dump after the last
+function automatic bit xm_apply_at(input longint clock);
+  longint w;
+  if (xm_words.size() == 0) return 1'b0;
+  for (int k = xm_words.size() - 1; k >= 0 && xm_words[k] + XM_APPLY + XM_HOLD_MAX >= clock; k--)
+  if (xm_apply_of(xm_words[k], 1'b0) == clock || xm_apply_of(xm_words[k], 1'b1) == clock)
+    return 1'b1;
+  w = xm_words[xm_words.size()-1];
+  if (w + 2 * XM_DUMP < longint'(cycle)) return 1'b0;
+  w = w + XM_DUMP;
+  while (w + XM_APPLY <= clock) begin
+    if (xm_apply_of(w, 1'b0) == clock || xm_apply_of(w, 1'b1) == clock) return 1'b1;
+    w = w + XM_DUMP;
+  end
+  return 1'b0;
+endfunction
+
+// shadow words of one commit after the state m, n, coherent
+function automatic int xm_shadow_count(input xm_op_t op, input int m, input int n,
+                                       input bit coherent);
+  return int'(op.m != m) + int'(op.n != n) + int'(op.coherent != coherent);
+endfunction
+
+// One burst of back-to-back writes on the bus: for each commit its shadow words, then COMMIT.
+// The first COMMIT has its access phase at clock `access_at`, or as soon as the bus allows, and
+// each further one gaps[k] clocks after the one before. A write posted between the edges of clock
+// c has its access phase in c + 2, and each write takes two clocks, so the closest commits are
+// four clocks apart with one shadow word and six with two. Shadow words are refused while the
+// commit before is pending, which is the clock after its access, and one more when that clock is
+// an apply, so we leave an idle clock there. Returns 0 if the bus refused a word all the same.
+task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, input int gaps[$],
+                              output bit done);
+  logic [11:0] addrs[$];
   logic [31:0] words[$];
-  int addrs[$];
+  int idles[$];
+  int first_words;
+  int planned;
+  int m;
+  int n;
+  bit coherent;
+  bit rerun;
   longint post;
-  longint take;
+  longint access;
   bit err;
-  if (op.m != xm_m) begin
-    addrs.push_back(RBX_XNCO_W_M);
-    words.push_back(32'(op.m));
-  end
-  if (op.n != xm_n) begin
-    addrs.push_back(RBX_XNCO_W_N);
-    words.push_back(32'(op.n));
-  end
-  if (op.coherent != xm_coherent) begin
-    addrs.push_back(RBX_XNCO_W_CTRL);
-    words.push_back((32'd1 << RBX_XNCO_CTRL_EN) | (32'(op.coherent) << RBX_XNCO_CTRL_COHERENT));
-  end
-  post = access_at - 2 - 3 * longint'(addrs.size());
+  first_words = xm_shadow_count(ops[0], xm_m, xm_n, xm_coherent);
+  post = access_at - 2 - 2 * longint'(first_words);
   @(negedge clk);
   while (longint'(cycle) < post) @(negedge clk);
-  foreach (addrs[k]) begin
-    u_apb.write(u_ref.cfg_addr(RBX_BLK_XNCO, addrs[k]), words[k], err);
-    if (err) fail($sformatf("PSLVERR on the XNCO shadow word %0d", addrs[k]));
-    @(negedge clk);
+
+  // the writes, with the takes planned into the hold model for now
+  access = longint'(cycle) + 2 + 2 * longint'(first_words);
+  planned = 0;
+  rerun = 1'b0;
+  m = xm_m;
+  n = xm_n;
+  coherent = xm_coherent;
+  foreach (ops[j]) begin
+    int count;
+    int idle;
+    count = xm_shadow_count(ops[j], m, n, coherent);
+    idle  = 0;
+    if (j > 0) begin
+      longint take;
+      take = access + 1;
+      if (xm_apply_at(take)) take++;
+      if (rerun) begin
+        xm_rerun.push_back(take);
+        planned++;
+      end
+      idle = gaps[j-1] - 2 * (count + 1);
+      if (idle < 0) idle = 0;
+      if (idle == 0 && take > access + 1) idle = 1;
+      access += idle + 2 * (count + 1);
+    end
+    if (ops[j].m != m) begin
+      addrs.push_back(u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_M));
+      words.push_back(32'(ops[j].m));
+    end
+    if (ops[j].n != n) begin
+      addrs.push_back(u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_N));
+      words.push_back(32'(ops[j].n));
+    end
+    if (ops[j].coherent != coherent) begin
+      addrs.push_back(u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_CTRL));
+      words.push_back((32'd1 << RBX_XNCO_CTRL_EN) |
+                      (32'(ops[j].coherent) << RBX_XNCO_CTRL_COHERENT));
+    end
+    addrs.push_back(RBX_SYS_COMMIT);
+    words.push_back(32'd1 << RBX_GRP_XNCO);
+    idles.push_back(idle);
+    for (int k = 0; k < count; k++) idles.push_back(0);
+    rerun = ops[j].coherent && (ops[j].m != m || ops[j].n != n || !coherent);
+    m = ops[j].m;
+    n = ops[j].n;
+    coherent = ops[j].coherent;
   end
-  u_apb.write(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_XNCO, err);
-  if (err) fail("PSLVERR on the XNCO commit");
+  repeat (planned) void'(xm_rerun.pop_back());
+
+  u_apb.write_burst(addrs, words, idles, err);
   u_ref.commits_taken(1 << RBX_GRP_XNCO);
 
-  // taken in the clock after the access, or one later on an apply clock
-  take = xm_access[xm_access.size()-1] + 1;
-  for (int k = xm_words.size() - 1; k >= 0 && xm_words[k] + XM_APPLY + XM_HOLD_MAX >= take; k--)
-  if (xm_apply_of(xm_words[k], 1'b0) == take || xm_apply_of(xm_words[k], 1'b1) == take) take++;
-  xm_takes.push_back(take);
-  if (!op.coherent) xm_left.push_back(take);
-  if (op.coherent && (op.m != xm_m || op.n != xm_n || !xm_coherent)) xm_rerun.push_back(take);
-  xm_m = op.m;
-  xm_n = op.n;
-  xm_coherent = op.coherent;
+  // each taken in the clock after its access, or one later on an apply clock
+  foreach (ops[j]) begin
+    longint take;
+    take = xm_access[xm_access.size()-ops.size()+j] + 1;
+    if (xm_apply_at(take)) take++;
+    xm_takes.push_back(take);
+    if (!ops[j].coherent) xm_left.push_back(take);
+    if (ops[j].coherent && (ops[j].m != xm_m || ops[j].n != xm_n || !xm_coherent))
+      xm_rerun.push_back(take);
+    xm_m = ops[j].m;
+    xm_n = ops[j].n;
+    xm_coherent = ops[j].coherent;
+  end
+  done = !err;
+  if (!err) return;
+
+  // A word refused after a commit taken on an apply clock is what the specification asks for,
+  // and the group is dropped. The state is then written in full and committed again.
+  begin
+    int leg;
+    int commit_index;
+    leg = 0;
+    commit_index = 0;
+    foreach (u_apb.burst_err[k]) begin
+      if (addrs[k] == RBX_SYS_COMMIT) commit_index++;
+      else if (u_apb.burst_err[k] &&
+               !(commit_index > 0 && xm_takes[xm_takes.size()-ops.size()+commit_index-1] >
+                 xm_access[xm_access.size()-ops.size()+commit_index-1] + 1))
+        fail($sformatf("shadow word 0x%03h refused in a burst, not after a commit on an apply clock",
+                       addrs[k]));
+    end
+    xm_refused++;
+    xnco_write(1'b1, xm_coherent, xm_m, xm_n, XM_NONCOHERENT_HZ);
+    commit(1 << RBX_GRP_XNCO, 100);
+    wait_clocks(200);
+  end
+endtask
+
+task automatic xm_issue(input xm_op_t op, input longint access_at);
+  xm_op_t ops[$];
+  int gaps[$];
+  bit done;
+  ops.push_back(op);
+  xm_issue_burst(ops, access_at, gaps, done);
+  if (!done) fail("XNCO shadow word refused with no commit pending");
 endtask
 
 // ---------------------------------------------------------------------
@@ -345,17 +450,17 @@ endtask
 // groups
 
 // the next M or N from the lists that differs from the one in force
-function automatic int xm_next_m(input int step);
+function automatic int xm_next_m(input int step, input int now);
   int v;
   v = XM_M_LIST[step%4];
-  if (v == xm_m) v = XM_M_LIST[(step+1)%4];
+  if (v == now) v = XM_M_LIST[(step+1)%4];
   return v;
 endfunction
 
-function automatic int xm_next_n(input int step);
+function automatic int xm_next_n(input int step, input int now);
   int v;
   v = XM_N_LIST[step%4];
-  if (v == xm_n) v = XM_N_LIST[(step+1)%4];
+  if (v == now) v = XM_N_LIST[(step+1)%4];
   return v;
 endfunction
 
@@ -402,21 +507,46 @@ task automatic xm_group(input int kind, input int count, input int gaps[2], inpu
 
   label = $sformatf("%s %0d commits, gaps %0d %0d, first %0d before the apply", xm_kind_name(kind
                     ), count, gaps[0], count > 2 ? gaps[1] : 0, distance);
-  for (int k = 0; k < count; k++) begin
-    op.m = xm_m;
-    op.n = xm_n;
-    op.coherent = xm_coherent;
-    if (kind != XM_KIND_MODE) begin
-      if ((step + k) % 2 == 0) op.m = xm_next_m(step + k);
-      else op.n = xm_next_n(step + k);
+  begin
+    xm_op_t ops[$];
+    int gap_list[$];
+    int m;
+    int n;
+    bit coherent;
+    int issued;
+    int taken;
+    bit done;
+    m = xm_m;
+    n = xm_n;
+    coherent = xm_coherent;
+    for (int k = 0; k < count; k++) begin
+      op.m = m;
+      op.n = n;
+      op.coherent = coherent;
+      if (kind != XM_KIND_MODE) begin
+        if ((step + k) % 2 == 0) op.m = xm_next_m(step + k, m);
+        else op.n = xm_next_n(step + k, n);
+      end
+      if (kind != XM_KIND_MN) op.coherent = !coherent;
+      ops.push_back(op);
+      if (k > 0) gap_list.push_back(gaps[k-1]);
+      m = op.m;
+      n = op.n;
+      coherent = op.coherent;
     end
-    if (kind != XM_KIND_MN) op.coherent = !xm_coherent;
-    xm_issue(op, k == 0 ? first : xm_access[xm_access.size()-1] + gaps[k-1]);
-    if (k > 0) begin
+    issued = xm_access.size();
+    taken = xm_takes.size();
+    xm_issue_burst(ops, first, gap_list, done);
+    if (!done) return;
+
+    // one clock more where the commit before was taken on an apply clock
+    for (int k = 1; k < count; k++) begin
       int seen;
-      seen = int'(xm_access[xm_access.size()-1] - xm_access[xm_access.size()-2]);
-      check(seen == gaps[k-1], $sformatf("%s: commit %0d taken %0d clocks after the one before",
-                                         label, k + 1, seen));
+      bit deferred;
+      seen = int'(xm_access[issued+k] - xm_access[issued+k-1]);
+      deferred = xm_takes[taken+k-1] > xm_access[issued+k-1] + 1;
+      check(seen == gaps[k-1] || deferred && seen == gaps[k-1] + 1, $sformatf(
+            "%s: commit %0d taken %0d clocks after the one before", label, k + 1, seen));
       if (seen <= XM_MAX_GAP) xm_gap_seen[seen] = 1'b1;
     end
   end
@@ -470,9 +600,11 @@ task automatic xm_sweep(input bit with_words, input bit full, input bit use_dac)
 endtask
 
 task automatic xm_summary(input bit with_words, input int min_groups);
-  $display("%0d groups, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d groups failed",
-           xm_groups, xm_capped, xm_no_word, xm_dac_checked, xm_fail_groups);
+  $display("%0d groups, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d groups failed, %0d dropped for a refused word",
+           xm_groups, xm_capped, xm_no_word, xm_dac_checked, xm_fail_groups, xm_refused);
   check(xm_groups >= min_groups, $sformatf("%0d groups checked", xm_groups));
+  check(xm_refused * 20 <= xm_groups, $sformatf("%0d groups dropped for a refused word",
+                                                xm_refused));
   for (int g = XM_MIN_GAP_ONE; g <= XM_MAX_GAP; g++)
   check(xm_gap_seen[g], $sformatf("commits %0d clocks apart made", g));
   if (with_words)
@@ -595,31 +727,47 @@ task automatic test_xnco_random(input int commits);
     at = longint'(cycle) + 12 + $urandom_range(0, XM_DUMP - 1);
 
     label = $sformatf("burst %0d of %0d commits", bursts, count);
-    for (int k = 0; k < count; k++) begin
-      xm_op_t op;
-      int choice;
-      op.m = xm_m;
-      op.n = xm_n;
-      op.coherent = xm_coherent;
-      choice = $urandom_range(0, 3);
-      if (choice == 0 || choice == 2) op.m = $urandom_range(1, 4095);
-      if (choice == 1 || choice == 2) op.n = $urandom_range(1, 4095);
-      if (choice == 3 || (k == count - 1 && !xm_coherent)) op.coherent = !xm_coherent;
-      if (k == count - 1) op.coherent = 1'b1;
-      if (op.m == xm_m && op.n == xm_n && op.coherent == xm_coherent)
-        op.m = (xm_m % 4095) + 1;
-      label = {label, $sformatf(" %0d/%0d%s", op.m, op.n, op.coherent ? "" : " nc")};
-      if (k > 0) at = xm_access[xm_access.size()-1] + $urandom_range(1, 40);
-      xm_issue(op, at);
-      made++;
+    begin
+      xm_op_t ops[$];
+      int gaps[$];
+      int m;
+      int n;
+      bit coherent;
+      bit done;
+      m = xm_m;
+      n = xm_n;
+      coherent = xm_coherent;
+      for (int k = 0; k < count; k++) begin
+        xm_op_t op;
+        int choice;
+        op.m = m;
+        op.n = n;
+        op.coherent = coherent;
+        choice = $urandom_range(0, 3);
+        if (choice == 0 || choice == 2) op.m = $urandom_range(1, 4095);
+        if (choice == 1 || choice == 2) op.n = $urandom_range(1, 4095);
+        if (choice == 3) op.coherent = !coherent;
+        if (k == count - 1) op.coherent = 1'b1;
+        if (op.m == m && op.n == n && op.coherent == coherent) op.m = (m % 4095) + 1;
+        label = {label, $sformatf(" %0d/%0d%s", op.m, op.n, op.coherent ? "" : " nc")};
+        ops.push_back(op);
+        if (k > 0) gaps.push_back($urandom_range(4, 40));
+        m = op.m;
+        n = op.n;
+        coherent = op.coherent;
+      end
+      xm_issue_burst(ops, at, gaps, done);
+      if (!done) continue;
+      made += count;
     end
     bursts++;
     downlink_hz = -120.0e3 * $itor(xm_m) / $itor(xm_n);
     xm_check_group(label, downlink_hz > -1.0e6 && downlink_hz < 1.0e6);
   end
   xm_watch = 1'b0;
-  $display("%0d commits in %0d bursts, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d bursts failed",
-           made, bursts, xm_capped, xm_no_word, xm_dac_checked, xm_fail_groups);
+  $display("%0d commits in %0d bursts, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d bursts failed, %0d dropped for a refused word",
+           made, bursts, xm_capped, xm_no_word, xm_dac_checked, xm_fail_groups, xm_refused);
+  check(xm_refused * 20 <= bursts, $sformatf("%0d bursts dropped for a refused word", xm_refused));
   check(carrier_locked(), "carrier lock held");
   check(u_dut.u_turnaround_chk.check_count - checks_before > 64'd50_000, $sformatf(
         "%0d clocks checked by the turnaround checker", u_dut.u_turnaround_chk.check_count -
