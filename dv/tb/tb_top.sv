@@ -833,6 +833,7 @@ module tb_top;
   `RBX_TEST_IF(test_name == "xnco_pairs_track" || test_name == "xnco_pairs_track_full", test_xnco_pairs_track(test_name == "xnco_pairs_track_full"))
   `RBX_TEST_IF(test_name == "xnco_pairs_held" || test_name == "xnco_pairs_held_full", test_xnco_pairs_held(test_name == "xnco_pairs_held_full"))
   `RBX_TEST("xnco_apply_limit", test_xnco_apply_limit())
+  `RBX_TEST("xnco_random_words", test_xnco_random_words(300))
   `RBX_TEST_IF(test_name == "xnco_random" || test_name == "xnco_random_long", test_xnco_random(test_name == "xnco_random_long" ? 10000 : 1000))
 `endif
 

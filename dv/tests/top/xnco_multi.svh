@@ -1,6 +1,7 @@
 // xnco_pairs_track, xnco_pairs_held: pairs and triples of turnaround commits 6 to 30 clocks apart
 // xnco_apply_limit: pairs whose second commit finds the apply held and leaves it too little time
 // xnco_random: random ratios, modes and commit times against a model of the downlink NCO
+// xnco_random_words: the same on carrier words over the whole 40-bit range
 
 localparam int XM_RING = 8192;
 localparam int XM_DUMP = 64;
@@ -440,6 +441,13 @@ task automatic xm_check_group(input string label, input bit use_dac);
             xm_n, high_res - low_res));
     end
   end
+  // the same from the status word
+  begin
+    logic [31:0] state;
+    stat_read(RBX_BLK_XNCO, RBX_XNCO_S_STATE, state);
+    check(state[RBX_XNCO_STATE_EXACT] && state[RBX_XNCO_STATE_COHERENT] &&
+              state[RBX_XNCO_STATE_EN], $sformatf("%s: XNCO STATE 0x%08h", label, state));
+  end
   if (soft_errors != errors_before) xm_fail_groups++;
   if (verbose)
     $display("  %s: take %0d, distance %0d, rule %0d, deadline +%0d, EXACT +%0d", label, take,
@@ -703,6 +711,57 @@ endtask
 
 // Bursts of one to three commits with random ratios over the whole range, random modes, random
 // gaps and random places against the apply, each burst followed by a check of the downlink.
+// One burst of one to three commits with random M and N, modes and gaps, the last into or in
+// coherent mode, at a random place against the next word, then its check. Returns the commits
+// made, zero when the burst was dropped.
+task automatic xm_random_burst(input int index, input real uplink_hz, output int made);
+  int count;
+  longint at;
+  longint start;
+  string label;
+  real downlink_hz;
+  xm_op_t ops[$];
+  int gaps[$];
+  int m;
+  int n;
+  bit coherent;
+  bit done;
+  count = $urandom_range(1, 3);
+  made  = 0;
+  start = longint'(cycle);
+  do @(negedge clk); while (u_dut.cpll_freq_new !== 1'b1 && longint'(cycle) - start < 4 * XM_DUMP);
+  at = longint'(cycle) + 12 + $urandom_range(0, XM_DUMP - 1);
+
+  label = $sformatf("burst %0d of %0d commits", index, count);
+  m = xm_m;
+  n = xm_n;
+  coherent = xm_coherent;
+  for (int k = 0; k < count; k++) begin
+    xm_op_t op;
+    int choice;
+    op.m = m;
+    op.n = n;
+    op.coherent = coherent;
+    choice = $urandom_range(0, 3);
+    if (choice == 0 || choice == 2) op.m = $urandom_range(1, 4095);
+    if (choice == 1 || choice == 2) op.n = $urandom_range(1, 4095);
+    if (choice == 3) op.coherent = !coherent;
+    if (k == count - 1) op.coherent = 1'b1;
+    if (op.m == m && op.n == n && op.coherent == coherent) op.m = (m % 4095) + 1;
+    label = {label, $sformatf(" %0d/%0d%s", op.m, op.n, op.coherent ? "" : " nc")};
+    ops.push_back(op);
+    if (k > 0) gaps.push_back($urandom_range(4, 40));
+    m = op.m;
+    n = op.n;
+    coherent = op.coherent;
+  end
+  xm_issue_burst(ops, at, gaps, done);
+  if (!done) return;
+  made = count;
+  downlink_hz = uplink_hz * $itor(xm_m) / $itor(xm_n);
+  xm_check_group(label, downlink_hz > -1.0e6 && downlink_hz < 1.0e6);
+endtask
+
 task automatic test_xnco_random(input int commits);
   longint unsigned checks_before;
   int made;
@@ -715,54 +774,9 @@ task automatic test_xnco_random(input int commits);
   bursts = 0;
   while (made < commits) begin
     int count;
-    longint at;
-    longint start;
-    string label;
-    real downlink_hz;
-    count = $urandom_range(1, 3);
-
-    // a random place against the next word
-    start = longint'(cycle);
-    do @(negedge clk); while (u_dut.cpll_freq_new !== 1'b1 && longint'(cycle) - start < 4 * XM_DUMP);
-    at = longint'(cycle) + 12 + $urandom_range(0, XM_DUMP - 1);
-
-    label = $sformatf("burst %0d of %0d commits", bursts, count);
-    begin
-      xm_op_t ops[$];
-      int gaps[$];
-      int m;
-      int n;
-      bit coherent;
-      bit done;
-      m = xm_m;
-      n = xm_n;
-      coherent = xm_coherent;
-      for (int k = 0; k < count; k++) begin
-        xm_op_t op;
-        int choice;
-        op.m = m;
-        op.n = n;
-        op.coherent = coherent;
-        choice = $urandom_range(0, 3);
-        if (choice == 0 || choice == 2) op.m = $urandom_range(1, 4095);
-        if (choice == 1 || choice == 2) op.n = $urandom_range(1, 4095);
-        if (choice == 3) op.coherent = !coherent;
-        if (k == count - 1) op.coherent = 1'b1;
-        if (op.m == m && op.n == n && op.coherent == coherent) op.m = (m % 4095) + 1;
-        label = {label, $sformatf(" %0d/%0d%s", op.m, op.n, op.coherent ? "" : " nc")};
-        ops.push_back(op);
-        if (k > 0) gaps.push_back($urandom_range(4, 40));
-        m = op.m;
-        n = op.n;
-        coherent = op.coherent;
-      end
-      xm_issue_burst(ops, at, gaps, done);
-      if (!done) continue;
-      made += count;
-    end
+    xm_random_burst(bursts, -120.0e3, count);
+    made += count;
     bursts++;
-    downlink_hz = -120.0e3 * $itor(xm_m) / $itor(xm_n);
-    xm_check_group(label, downlink_hz > -1.0e6 && downlink_hz < 1.0e6);
   end
   xm_watch = 1'b0;
   $display("%0d commits in %0d bursts, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d bursts failed, %0d dropped for a refused word",
@@ -772,6 +786,64 @@ task automatic test_xnco_random(input int commits);
   check(u_dut.u_turnaround_chk.check_count - checks_before > 64'd50_000, $sformatf(
         "%0d clocks checked by the turnaround checker", u_dut.u_turnaround_chk.check_count -
         checks_before));
+endtask
+
+// A carrier word for the loop of zero gains: the extremes, zero, -1, small words and any
+function automatic longint xm_random_word();
+  longint word;
+  case ($urandom_range(0, 7))
+    0: word = (longint'(1) <<< (RBX_NCO_W - 1)) - 1;
+    1: word = -(longint'(1) <<< (RBX_NCO_W - 1));
+    2: word = 0;
+    3: word = -1;
+    4: word = longint'($urandom_range(1, 1000)) * (($urandom_range(0, 1) == 0) ? 1 : -1);
+    default: begin
+      word = {$urandom(), $urandom()};
+      word = word <<< (64 - RBX_NCO_W) >>> (64 - RBX_NCO_W);
+    end
+  endcase
+  return word;
+endfunction
+
+// Random bursts on carrier words over the whole 40-bit range. The loop of zero gains sees no
+// signal and holds its word at the preset, which every restart of the loop loads.
+task automatic test_xnco_random_words(input int bursts);
+  cpll_setup_t setup;
+  int made;
+  set_watchdog(longint'(bursts) * 2500 + 100_000);
+  start_up();
+  ddc_enable();
+  setup = cpll_default(XM_OFFSET_HZ);
+  setup.track_d = 3;
+  cpll_write(setup);
+  for (int w = RBX_CPLL_W_WIDE_K1; w <= RBX_CPLL_W_TRACK_K3; w++) cfg_write(RBX_BLK_CPLL, w, 32'd0);
+  xm_setup_downlink();
+  commit((1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL) | (1 << RBX_GRP_XNCO) | (1 << RBX_GRP_DLMOD),
+         2000);
+  wait_clocks(4_000);
+  xm_watch = 1'b1;
+  made = 0;
+  for (int b = 0; b < bursts; b++) begin
+    longint word;
+    int count;
+    word = xm_random_word();
+    cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_CTRL, 32'd0);
+    commit(1 << RBX_GRP_CPLL, 200);
+    cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_PRESET_LO, word[31:0]);
+    cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_PRESET_HI, 32'(word[39:32]));
+    cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_CTRL,
+              (32'd1 << RBX_CPLL_CTRL_EN) | (32'd1 << RBX_CPLL_CTRL_PRESET_EN));
+    commit(1 << RBX_GRP_CPLL, 200);
+    wait_clocks(3 * XM_DUMP);
+    check(u_ref.sign_extend_fcw(u_dut.cpll_freq) == word, $sformatf(
+          "carrier word %0d, preset %0d", u_ref.sign_extend_fcw(u_dut.cpll_freq), word));
+    xm_random_burst(b, u_ref.fcw_to_hz(word), count);
+    made += count;
+  end
+  xm_watch = 1'b0;
+  $display("%0d commits in %0d bursts, %0d with the held apply at its 32-clock limit, %0d with no word waiting, %0d DAC checks, %0d bursts failed, %0d dropped for a refused word",
+           made, bursts, xm_capped, xm_no_word, xm_dac_checked, xm_fail_groups, xm_refused);
+  check(xm_refused * 20 <= bursts, $sformatf("%0d bursts dropped for a refused word", xm_refused));
 endtask
 
 // M/N pairs whose first commit holds an apply and whose second finds it still held but needs the
