@@ -232,9 +232,18 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
       if (addrs[k] == RBX_SYS_COMMIT) commit_index++;
       else if (u_apb.burst_err[k] &&
                !(commit_index > 0 && xm_takes[xm_takes.size()-ops.size()+commit_index-1] >
-                 xm_access[xm_access.size()-ops.size()+commit_index-1] + 1))
+                 xm_access[xm_access.size()-ops.size()+commit_index-1] + 1)) begin
+        foreach (ops[j])
+        $display("  commit %0d of the burst: access at clock %0d, taken at %0d", j + 1,
+                 xm_access[xm_access.size()-ops.size()+j], xm_takes[xm_takes.size()-ops.size()+j]);
+        foreach (u_apb.burst_err[w])
+        $display("  write %0d: 0x%03h 0x%08h after %0d idle clocks, PSLVERR %0d", w, addrs[w],
+                 words[w], idles[w], u_apb.burst_err[w]);
+        for (int v = xm_words.size() - 1; v >= 0 && v >= xm_words.size() - 3; v--)
+        $display("  word at clock %0d, apply due at %0d", xm_words[v], xm_words[v] + XM_APPLY);
         fail($sformatf("shadow word 0x%03h refused in a burst, not after a commit on an apply clock",
                        addrs[k]));
+      end
     end
     xm_refused++;
     xnco_write(1'b1, xm_coherent, xm_m, xm_n, XM_NONCOHERENT_HZ);
