@@ -104,18 +104,30 @@ int xm_refused = 0;
 // ---------------------------------------------------------------------
 // commits at chosen clocks
 
-// An apply at this clock, of a word seen or of one the loop will make a dump after the last
+// An apply at this clock, of a word seen or of one the loop will make a dump after the last. A
+// held apply may go one clock after the model's, when the result is ready 25 clocks after the
+// take instead of 24, so either clock counts.
+function automatic bit xm_apply_near(input longint w, input longint clock);
+  longint a0;
+  longint a1;
+  a0 = xm_apply_of(w, 1'b0);
+  a1 = xm_apply_of(w, 1'b1);
+  if (a0 == clock || a1 == clock) return 1'b1;
+  if (a0 > w + XM_APPLY && a0 + 1 == clock) return 1'b1;
+  if (a1 > w + XM_APPLY && a1 + 1 == clock) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic bit xm_apply_at(input longint clock);
   longint w;
   if (xm_words.size() == 0) return 1'b0;
   for (int k = xm_words.size() - 1; k >= 0 && xm_words[k] + XM_APPLY + XM_HOLD_MAX >= clock; k--)
-  if (xm_apply_of(xm_words[k], 1'b0) == clock || xm_apply_of(xm_words[k], 1'b1) == clock)
-    return 1'b1;
+  if (xm_apply_near(xm_words[k], clock)) return 1'b1;
   w = xm_words[xm_words.size()-1];
   if (w + 2 * XM_DUMP < longint'(cycle)) return 1'b0;
   w = w + XM_DUMP;
   while (w + XM_APPLY <= clock) begin
-    if (xm_apply_of(w, 1'b0) == clock || xm_apply_of(w, 1'b1) == clock) return 1'b1;
+    if (xm_apply_near(w, clock)) return 1'b1;
     w = w + XM_DUMP;
   end
   return 1'b0;
