@@ -238,6 +238,15 @@ Weaknesses
        groups took 3.1 to 4.4 minutes at four jobs, but the telecommand and command-receiver groups took 9.3 and 10.5
        minutes, at or above the ten-minute aim, and every test run waits for the slowest build. The 4
        bit/s tests stop before any bit is decided (a bit is 16 M clocks), so no bit error is checked at 4 bit/s in CI.
+   * - turnaround commit tests
+     - Commits closer than four clocks cannot be made, because a shadow word is refused while the commit before is
+       pending and every APB transfer takes two clocks (six with two shadow words). Whether a commit into non-coherent
+       mode ends a held apply is not specified, so the tests take the later deadline of the two readings. The deadlines
+       carry two clocks of slack, and a held apply is taken to go up to one clock after the modelled one. The DAC phase is
+       checked only where the downlink is within 1 MHz of its carrier, and the integer model covers the rest. Mutants
+       M92 to M95 of the turnaround unit survive these tests and ``xnco_props``, ``review_xnco_sweep`` and
+       ``review_xnco_held`` in the simulator. ``xnco_exact``, which they name, is a listed known issue and so kills
+       nothing.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
