@@ -70,11 +70,12 @@ Failing tests
    * - ``xnco_apply_limit``
      - Two commits of M or N, the first d clocks before an apply (d from 1 to 13), which holds it, and the second d + 10
        to 23 clocks later, while the apply is still held. The second commit needs the result 24 clocks later, after the
-       hold's 32-clock limit, so the apply is made without it and EXACT stays low. With the tracking loop EXACT returns at
-       the next word's apply, 62 to 70 clocks after the last commit, where the turnaround section of the interface asks
-       for the relation from the first apply after the commit. All 91 pairs fail. The numerics of the turnaround unit
-       allow an apply without a result, so the two documents disagree for this case. ``xnco_pairs_track`` and
-       ``xnco_pairs_held`` accept the later return (the result loaded as with no word waiting) and pass.
+       hold's 32-clock limit, so the apply is made without it and EXACT stays low. EXACT returns only at the next word's
+       apply, 62 to 70 clocks after the last commit, where the turnaround section of the interface asks for the
+       relation from the first apply after the commit. The test also accepts a unit that leaves such a commit pending
+       until the clock after the held apply and is then exact within 26 clocks of the take. All 91 pairs fail.
+       ``xnco_pairs_track`` and ``xnco_pairs_held`` accept the later return (the result loaded as with no word
+       waiting) and pass.
    * - mutant M17
      - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
        which the test no longer tells apart. No stronger test has been written yet.

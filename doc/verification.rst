@@ -155,11 +155,13 @@ Test plan
        closest the bus allows), the first at every distance to the next apply, with a tracking loop, a loop of zero
        gains and the loop disabled; after the last commit EXACT by the apply that follows (held up to 32 clocks) or 26
        clocks with no word, the downlink phase and remainder against a model of the NCO with the committed M/N on every
-       clock, the DAC phase against M/N times the uplink phase, and STATE (EN, COHERENT, EXACT) at the end
+       clock, the DAC phase against M/N times the uplink phase, and STATE (EN, COHERENT, EXACT) at the end. The take of
+       every M/N commit is read from the ratio in force, and a refused shadow word must fall before that take
      - ``xnco_pairs_track``, ``xnco_pairs_held``, and with every gap at every distance ``xnco_pairs_track_full`` and
        ``xnco_pairs_held_full`` in ``make test-long``
    * - M/N pairs whose second commit finds the first one's apply still held and needs the result after the hold's
-       32-clock limit, EXACT required from that apply as for any first apply
+       32-clock limit, EXACT required from that apply as for any first apply, or, where the unit leaves the commit
+       pending past that apply, within 26 clocks of its take
      - ``xnco_apply_limit`` (fails, see the known issues)
    * - random bursts of one to three commits with M and N over 1 to 4095, random modes, gaps and places against the apply,
        under a Doppler ramp and on held carrier words over the whole 40-bit range (both extremes, zero, -1 and small
