@@ -1,4 +1,4 @@
-// xnco_pairs_track, xnco_pairs_held: pairs and triples of turnaround commits 6 to 30 clocks apart
+// xnco_pairs_track, xnco_pairs_held: pairs and triples of turnaround commits 4 to 30 clocks apart
 // xnco_apply_limit: pairs whose second commit finds the apply held and leaves it too little time
 // xnco_random: random ratios, modes and commit times against a model of the downlink NCO
 // xnco_random_words: the same on carrier words over the whole 40-bit range
@@ -636,7 +636,7 @@ task automatic xm_group(input int kind, input int count, input int gaps[2], inpu
 endtask
 
 // Pairs and triples of every kind. The first commit of a group walks over every distance to the
-// apply, and the gaps over 6 (9 with two shadow words) to 30 clocks. `full` runs every gap at
+// apply, and the gaps over 4 (6 with two shadow words) to 30 clocks. `full` runs every gap at
 // every distance.
 task automatic xm_sweep(input bit with_words, input bit full, input bit use_dac);
   int gaps[2];
