@@ -380,6 +380,29 @@ module tb_rdll_track;
     end
   endtask
 
+  // Clock tracking must hand over to code acquisition on exactly the LOCK_CNT-th update in a row
+  // with a strong prompt, where abs(A) >> 8 reaches LOCK_THR.
+  integer strong_run = 0;
+  integer handovers = 0;
+  reg [1:0] state_prev = RBX_RDLL_ST_CLOCK;
+  wire [7:0] lock_cnt_set = cfg_committed[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_LOCK_CNT_LSB+:8];
+  wire [19:0] lock_thr_set = cfg_committed[32*RBX_RDLL_W_LOCK_THR+:20];
+  wire [19:0] amp_now = dut.rdll_amp;
+  wire [19:0] amp_magnitude = amp_now[19] ? -amp_now : amp_now;
+  always @(posedge clk) begin
+    state_prev <= rdll_state;
+    if (rdll_state == RBX_RDLL_ST_ACQ && state_prev == RBX_RDLL_ST_CLOCK) begin
+      handovers++;
+      if (strong_run != ((lock_cnt_set < 8'd2) ? 1 : lock_cnt_set)) begin
+        $display("handover to code acquisition after %0d strong updates in a row, LOCK_CNT %0d",
+                 strong_run, lock_cnt_set);
+        failures++;
+      end
+    end
+    if (rdll_state != RBX_RDLL_ST_CLOCK || !cfg_committed[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_EN]) strong_run = 0;
+    else if (dut.rdll_update) strong_run = (amp_magnitude >= lock_thr_set) ? strong_run + 1 : 0;
+  end
+
   always @(posedge clk) begin
     if (evt_sat && measuring) begin
       $display("saturation event while tracking a clean code");
@@ -429,6 +452,10 @@ module tb_rdll_track;
     run_case("h100k", 1.0e5, 500.0, 10, 0.27, 1'b0, 0.0, 1'b0, 24'd0);
 
     if (only < 0) commit_checks();
+    if (handovers < CASES && only < 0) begin
+      $display("%0d handovers to code acquisition seen in %0d cases", handovers, CASES);
+      failures++;
+    end
 
     if (failures == 0) begin
       $display("TEST PASSED: rdll_track");
