@@ -181,6 +181,13 @@ module tb_agc_ddc;
     if (word_changes < MIN_WORD_CHANGES) fail("too few analog word changes");
   endtask
 
+  // output samples at full scale, which a clip would leave
+  integer at_limit = 0;
+  always @(posedge clk) begin
+    if (agc_valid && (agc_i == 16'sh7fff || agc_i == -16'sh8000 || agc_q == 16'sh7fff || agc_q == -16'sh8000))
+      at_limit++;
+  end
+
   initial begin
     real step_db;
     ddc_cfg[32*RBX_DDC_W_CTRL+RBX_DDC_CTRL_EN] = 1'b1;
@@ -207,6 +214,12 @@ module tb_agc_ddc;
     if (step_db < BAD_STEP_DB) fail("a compensation one sample late went unseen");
 
     if (ddc_sat || agc_sat) fail("unexpected saturation event");
+    // FULLSCALE bits 31:16 count the clipped output samples
+    $display("%0d output samples at full scale, %0d counted as clipped", at_limit,
+             agc_stat[32*RBX_AGC_S_FULLSCALE+16+:16]);
+    if (at_limit == 0 && agc_stat[32*RBX_AGC_S_FULLSCALE+16+:16] != 16'd0)
+      fail($sformatf("%0d clipped samples counted, none at full scale",
+                     agc_stat[32*RBX_AGC_S_FULLSCALE+16+:16]));
     $display("test length %0d clocks", cycle);
     $display("TEST PASSED: agc_ddc");
     $finish;
