@@ -28,12 +28,12 @@ help:
 	@echo "make elab          synthesis lint of each build"
 	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
 	@echo "make mutants       the rows of dv/mutants/ci.list against the tests that their rows name"
-	@echo "make mutants-full  every mutant against its unit's tests and the top-level tests (outside CI)"
+	@echo "make mutants-full  every mutant against its unit's tests and the top-level tests (MUTANT_SCOPE=unit: unit tests only; outside CI)"
 	@echo "make test-long     the runs that tests.list moves out of CI (long=) and dv/tests/long.list (outside CI)"
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
 	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
-	@echo "make mutants-equiv equivalence proofs of the waived and listed mutants (outside CI)"
+	@echo "make mutants-equiv equivalence proofs of the mutants in dv/mutants/equiv (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make bench-tcd-4bps Costas and DTTL jitter and the loss estimate at 4 bit/s (outside CI)"
@@ -131,7 +131,7 @@ mutants-draw:
 	dv/mutants/draw.sh $(or $(UNITS),$(MUTANT_UNITS))
 
 mutants-equiv:
-	@status=0; for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/waivers.tsv; grep -o '^M[0-9]*' dv/tests/known_issues.list); do \
+	@status=0; for id in $$(ls dv/mutants/equiv | sed -n 's/\.eqy$$//p'); do \
 	  EQUIV_OUT=$(BUILD_DIR)/equiv dv/mutants/equiv/run.sh $$id || status=1; \
 	done; exit $$status
 

@@ -4,7 +4,8 @@
 # usage: dv/mutants/run.sh [ID...]     (no ids: the rows in dv/mutants/ci.list)
 # Each row runs against the test it names. With MUTANT_MODE=full (no ids: every row) it runs
 # instead against the unit tests whose file list holds its file and then the top-level tests of
-# every build that holds it, shortest first, until one of them kills it.
+# every build that holds it, shortest first, until one of them kills it. MUTANT_SCOPE=unit leaves
+# the top-level tests out.
 set -u
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
@@ -13,6 +14,7 @@ ci_rows=${MUTANT_CI:-dv/mutants/ci.list}
 known=${KNOWN_LIST:-dv/tests/known_issues.list}
 durations=${TEST_DURATIONS:-dv/tests/durations.tsv}
 mode=${MUTANT_MODE:-ci}
+scope=${MUTANT_SCOPE:-all}
 out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 jobs=${JOBS:-$(nproc)}
 results=${RESULTS:-}
@@ -106,6 +108,7 @@ campaign_tests() {
         dv/tb/*) group=2 ;;
         *) group=1 ;;
       esac
+      [ $group = 1 ] || [ "$scope" != unit ] || continue
       if [ $group = 1 ] && { [[ $name == "$unit" || $name == "$unit"_* ]] || [[ $modules == *" $dut "* ]]; }; then
         group=0
       fi
