@@ -61,6 +61,12 @@ task automatic test_reset_core();
   u_apb.read(u_ref.stat_addr(RBX_BLK_CPLL, RBX_CPLL_S_STATE), data, err);
   check(!err && data[2:0] == RBX_CPLL_ST_IDLE && !data[RBX_CPLL_STATE_LOCK], $sformatf(
         "carrier status 0x%08h in core reset", data));
+  // the turnaround NCO is disabled in reset, with its phase, and so its remainder, at zero
+  u_apb.read(u_ref.stat_addr(RBX_BLK_XNCO, RBX_XNCO_S_STATE), data, err);
+  check(!err && !data[RBX_XNCO_STATE_EN], $sformatf("turnaround state 0x%08h in core reset", data));
+  u_apb.read(u_ref.stat_addr(RBX_BLK_XNCO, RBX_XNCO_S_REM), data, err);
+  check(!err && data[RBX_XNCO_REM_ACC_LSB+:12] == '0, $sformatf(
+        "turnaround remainder word 0x%08h in core reset", data));
   u_apb.read(RBX_SYS_ID, data, err);
   check(!err && data == u_ref.id_value(), "ID readable in core reset");
   u_apb.read(RBX_SYS_STATUS, data, err);
