@@ -65,6 +65,28 @@ module tb_xnco_props;
   int commits = 0;
   int resets = 0;
 
+  // The divider takes 19 of the 24 clocks from a start to READY, and BUSY is high while it runs,
+  // so READY rises only after at least 19 clocks of BUSY in a row.
+  localparam int DIVIDER_CLOCKS = 19;
+  wire xnco_busy = u_fv.stat_data[32*RBX_XNCO_S_STATE+RBX_XNCO_STATE_BUSY];
+  wire xnco_ready = u_fv.stat_data[32*RBX_XNCO_S_STATE+RBX_XNCO_STATE_READY];
+  int busy_run = 0;
+  bit ready_prev = 1'b0;
+  int ready_rises = 0;
+  int short_busy = 0;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      busy_run = 0;
+    end else begin
+      if (xnco_ready && !ready_prev) begin
+        ready_rises++;
+        if (busy_run < DIVIDER_CLOCKS) short_busy++;
+      end
+      busy_run = xnco_busy ? busy_run + 1 : 0;
+    end
+    ready_prev = rst_n && xnco_ready;
+  end
+
   initial begin
     repeat (4) @(posedge clk);
     for (int n = 0; n < CLOCKS; n++) begin
@@ -101,14 +123,19 @@ module tb_xnco_props;
       if (xnco_exact) exact_clocks++;
       if (xnco_exact && cpll_apply) exact_applies++;
     end
+    if (short_busy != 0 || ready_rises < 100) begin
+      $display("TEST FAILED: xnco_props: %0d of %0d READY rises after fewer than %0d clocks of BUSY",
+               short_busy, ready_rises, DIVIDER_CLOCKS);
+      $fatal(1);
+    end
     if (exact_applies < 500 || commits < 300 || resets < 2) begin
       $display(
           "TEST FAILED: xnco_props: too little activity (%0d exact applies, %0d commits, %0d resets)",
           exact_applies, commits, resets);
       $fatal(1);
     end
-    $display("xnco_props: %0d exact clocks, %0d exact applies, %0d commits, %0d resets",
-             exact_clocks, exact_applies, commits, resets);
+    $display("xnco_props: %0d exact clocks, %0d exact applies, %0d commits, %0d resets, %0d READY rises",
+             exact_clocks, exact_applies, commits, resets, ready_rises);
     $display("TEST PASSED: xnco_props");
     $finish;
   end
