@@ -451,6 +451,11 @@ module tb_cpll;
     if (fabs(doppler_hz - carrier_freq) > 50.0) fail("Doppler readout off");
     if (!cpll_lock || loss_events != 0) fail("lock lost");
     if (sat_events != 0) fail("saturation event");
+    // the EVENTS counters count the events since the reset
+    if (stat_data[32*RBX_CPLL_S_EVENTS+:32] != {
+            8'(false_lock_events), 8'(timeout_events), 8'(loss_events), 8'(lock_events)
+        })
+      fail($sformatf("EVENTS reads 0x%08h", stat_data[32*RBX_CPLL_S_EVENTS+:32]));
   endtask
 
   task automatic test_dump_change();
