@@ -37,6 +37,12 @@ module tb_cordic_random;
   longint tick = 0;
   int failures = 0;
   int checked = 0;
+
+  // Rounding half to even leaves no bias, so the mean error of the random vectors against the exact
+  // angle must stay within MAX_BIAS, many standard errors (about 0.002 LSB) away from zero.
+  localparam real MAX_BIAS = 0.05;
+  real bias_sum = 0.0;
+  int bias_count = 0;
   int worst = 0;
   int small_worst = 0;
 
@@ -71,6 +77,17 @@ module tb_cordic_random;
             $display("angle %0d for (%0d, %0d), expected %0d", phase, vx, vy, want);
         end
         checked++;
+        // corners and axes repeat a few angles, so only the other vectors go into the mean
+        if (vx != 0 && vy != 0 && vx != 32767 && vy != 32767 && vx != -32768 && vy != -32768) begin
+          real exact;
+          real err;
+          exact = $atan2(vy, vx) * LSB_PER_RAD;
+          err = $itor($signed(phase)) - exact;
+          while (err > 32768.0) err -= 65536.0;
+          while (err < -32768.0) err += 65536.0;
+          bias_sum += err;
+          bias_count++;
+        end
       end else if (diff > small_worst) small_worst = diff;
     end
   end
@@ -103,6 +120,11 @@ module tb_cordic_random;
     repeat (LAT + 4) @(posedge clk);
     $display("%0d angles checked, worst %0d LSB at magnitude 256 or more, %0d LSB below", checked,
              worst, small_worst);
+    $display("mean error %0.4f LSB over %0d random vectors", bias_sum / bias_count, bias_count);
+    if (bias_sum / bias_count > MAX_BIAS || bias_sum / bias_count < -MAX_BIAS) begin
+      $display("mean error beyond %0.2f LSB", MAX_BIAS);
+      failures++;
+    end
     if (failures == 0 && checked > 30000) begin
       $display("TEST PASSED: cordic_random");
       $finish;
