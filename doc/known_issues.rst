@@ -21,12 +21,12 @@ Features not built yet
        so far was made on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42,
        and none has been made on this tree.
    * - Mutants of every unit
-     - Rows are drawn for every unit, at least six each (``dv/mutants/mutants.tsv``). The 41 rows drawn last (M81 to M121:
-       the telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC, down-converter, AGC, register
-       file and code acquisition) have not been run yet, and ``make mutants-full`` has been run on three rows only. Of the
-       rows M36 to M78, 14 survive their named test and are neither killed nor proved equivalent: ten change a register's
-       reset value, M72 and M73 look equivalent but have no proof, and M46 and M48 survived all 66 tests of their unit
-       and build.
+     - Every row of ``dv/mutants/mutants.tsv`` (115, at least six a unit) has run against its named test on one RTL,
+       and the survivors of M81 to M121 against all the unit tests of their files. 88 are killed and 8 proved
+       equivalent. The other 19 survive without a proof and are listed under Failing tests with their reasons.
+       That is more than the two waived survivors allowed. The full campaign with the top-level tests has not been
+       run on them, and the rows in the carrier loop, telecommand, turnaround and down-converter files have to be
+       run again once ``dv/mutants/relocate.py`` has moved them to the merged RTL.
    * - Runs outside CI on this tree
      - ``make test-long``, ``make bench-cpll``, ``make bench-tcd``, the full DLL bench and the regenerative delay sweep at
        every Doppler and chip rate have not been run on this tree. The figures of these targets in the README come from
@@ -67,12 +67,27 @@ Failing tests
        found. It lies in the apply hold and the immediate load that make the relation hold from the first apply after a
        commit (design review row 26), whose unit test ran with one seed only before the change was merged. The top-level
        turnaround tests (``review_xnco_sweep``, ``review_xnco_held`` and the bound checker in every coherent test) pass.
-   * - mutant M17
-     - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
-       which the test no longer tells apart. No stronger test has been written yet.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
+   * - mutants M40, M42, M43, M45, M62, M64, M70, M76, M78, M84, M93, M98, M101, M121, M124
+     - Survive because each changes the reset value of a register that is overwritten or cleared before an output or
+       status word can show it (see the mutant table of the verification plan for each). This is read from the RTL,
+       not proved. M124 has run against ``mul_random`` only.
+   * - mutant M40
+     - Also rotates the downlink carrier by a constant three quarter-turns. The modulator numerics start the fs/4
+       ramp at reset, but no test checks the carrier phase against the clock count, because ``dlmod_model`` fits the
+       ramp offset.
+   * - mutant M48
+     - Survives because the changed default of the range-clock bit only shows with RCLK set to 6 or 7, outside the
+       register's range of 0 to 5.
+   * - mutant M86
+     - Survives because the multiplier valid it holds high is left unused. The equivalence proof fails on one
+       partition and is not finished.
+   * - mutant M91
+     - Biases the carrier loop's amplitude estimate by less than one dump LSB, which no test resolves.
+   * - mutant M94
+     - Starts one division of zero after reset. The first real start replaces it, and no test tells it apart.
 
 Targets
 -------

@@ -198,8 +198,8 @@ somewhat high. Half the sum is the least wall time on two cores.
      - 7.8, 5.4
    * - 81 top-level simulator runs
      - 30.9
-   * - formal proofs, model check, 59 CI mutants
-     - 1.6, 0.1, 1.4
+   * - formal proofs, model check, 91 CI mutants
+     - 1.6, 0.1, 3.3
 
 A full ``.ci/run`` of this tree, from a fresh clone with an empty home folder, took 65 minutes on two cores
 (``taskset -c 0,1``) and 23 minutes on the other six cores of the same eight-core machine, with both runs at once. The
@@ -248,7 +248,8 @@ runs that stay out of CI are these.
    * - ``make bench-cpll``, ``make bench-tcd``, the full-length lists of the benches
      - Full-length statistics, hours of simulation.
    * - ``make mutants-equiv``, ``make synth``
-     - Equivalence proofs of the waived mutants, and synthesis of each build.
+     - Equivalence proofs of the equivalent mutants (about 8 CPU minutes for the eight), and synthesis of each
+       build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -273,63 +274,108 @@ file, shortest first, until one kills it, and prints killed, survived and equiva
 wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
 (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 73 rows. M35 to M78 were drawn for the measurement latch, the downlink modulator, acquisition (FFT and
-peak search), the DLL and its code generator, and the shared commit, FIFO, multiplier, divider and sin/cos modules.
-M66 left the table because its replication count is negative and it does not build. The units that other work was
-still changing (carrier loop, telecommand demodulator, turnaround ratio, regeneration, CORDIC, down-converter, AGC,
-register file and code acquisition) get their rows with ``make mutants-draw`` once that work has landed. Each row
-was run against the test it names (``make mutants``, and ``make mutants MUTANTS=...`` for M35 to M78). M51 also ran
-in ``make mutants-full``, where ``xnco_exact`` killed it. Since ``xnco_exact`` is a listed known issue (it fails for
-some start states) and so can kill nothing, M51 now names ``review_xnco_sweep`` and M11 names ``xnco_props``, each
-of which kills it (``make mutants MUTANTS='M11 M51'`` on this tree). M46 and M48 survived all
-66 of their tests there (the DLL's unit tests and benches and every regenerative top-level test).
-Equivalent rows are those with an eqy proof. CI runs the 30 earlier rows and the 29 new rows that their tests
-kill.
+The table has 115 rows, at least six for every unit and shared module. M35 to M78 were drawn for the measurement
+latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
+other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
+down-converter, gain control, register file and code acquisition). M66 left the table because its replication
+count is negative and it does not build. M122 to M124 were drawn later, because the measurement latch, the
+divider and the multiplier had five rows each.
+
+Every row was run against the test it names with ``make mutants MUTANTS=...``. All rows ran on the same RTL, that
+of commit b133306, because only tests changed while they ran. Rows in the carrier loop, telecommand demodulator,
+turnaround and down-converter files are moved to the lines of later RTL by ``dv/mutants/relocate.py`` and must be
+run again after that. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
+whose file list holds their file. 22 of them went through ``make mutants-full MUTANT_SCOPE=unit`` (19.5 minutes
+on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, where ``agc_ddc`` killed both. That
+first run also took the top-level tests, up to 90 a row, and was stopped, because it would have taken several
+hours for the survivors. Where a unit test killed a row, the row now names that test.
+
+A survivor gets a stronger test where the specification gives a value that the mutant breaks, and an eqy proof
+(``make mutants-equiv`` runs every script in ``dv/mutants/equiv``) where the change cannot reach an output. The
+rest are listed in the known issues with their reason, which for most of them is a reset value that is
+overwritten before any output or status word can show it. These tests were made stronger.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 14 16 16
+   :widths: 20 50 30
+
+   * - Test
+     - Added check
+     - Kills
+   * - ``rdll_track``
+     - Clock tracking hands over to code acquisition on exactly the LOCK_CNT-th update in a row with a strong
+       prompt.
+     - M17, M46
+   * - ``agc_ddc``
+     - The clipped-sample count in FULLSCALE stays at zero while no output sample reaches full scale.
+     - M109
+   * - ``cpll_lock_pos``, ``cpll_lock_neg``
+     - The EVENTS counters equal the lock, loss, timeout and false-lock events seen since the reset.
+     - M88
+   * - ``xnco_props``
+     - READY rises only after at least 19 clocks of BUSY, the divider's share of the 24 clocks to a result.
+     - M92
+   * - ``cordic_random``
+     - The mean angle error of the random vectors stays within 0.05 LSB, because half-even rounding leaves no bias.
+     - M100
+   * - ``reset_core``
+     - In a core reset the turnaround NCO reads disabled and its remainder accumulator zero (its phase is zero).
+     - M95
+
+None of these checks changed the simulator time of its test by more than a second (``make test``). M50 and
+M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
+name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 88 killed rows and the three equivalent rows
+M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30 (3.0 minutes of wall time on two jobs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 14 14
 
    * - Unit
      - Rows
      - Killed
-     - Survived
      - Equivalent
+     - Listed
    * - acq
      - 6
      - 4
+     - 0
      - 2
-     - 0
    * - agc
-     - 3
-     - 3
-     - 0
+     - 8
+     - 7
+     - 1
      - 0
    * - cfg_active (commit)
      - 6
+     - 6
+     - 0
+     - 0
+   * - cordic
+     - 6
      - 5
-     - 1
      - 0
+     - 1
    * - cpll
-     - 3
-     - 2
-     - 0
+     - 10
+     - 7
      - 1
+     - 2
    * - ddc
-     - 3
-     - 3
+     - 6
+     - 6
      - 0
      - 0
    * - divu
      - 6
      - 4
-     - 2
-     - 0
+     - 1
+     - 1
    * - dlmod
      - 6
      - 4
-     - 2
      - 0
+     - 2
    * - fifo
      - 6
      - 6
@@ -341,52 +387,172 @@ kill.
      - 0
      - 0
    * - mul
-     - 5
+     - 6
      - 3
-     - 2
      - 0
+     - 3
    * - racq
-     - 2
-     - 2
+     - 6
+     - 5
      - 0
-     - 0
+     - 1
    * - rdll
      - 6
-     - 2
-     - 3
+     - 4
+     - 1
      - 1
    * - regs
-     - 2
-     - 2
+     - 6
+     - 6
      - 0
      - 0
    * - rgen
-     - 2
-     - 2
+     - 6
+     - 5
      - 0
-     - 0
+     - 1
    * - sincos
      - 6
      - 3
-     - 3
-     - 0
+     - 1
+     - 2
    * - tcd
-     - 3
-     - 3
-     - 0
-     - 0
-   * - xnco
+     - 7
+     - 4
      - 2
      - 1
-     - 0
+   * - xnco
+     - 6
+     - 3
      - 1
+     - 2
+   * - total
+     - 115
+     - 88
+     - 8
+     - 19
 
-M34 is a listed known issue. The 14 new survivors have not been through ``make mutants-full`` in full, so they are
-not in ``dv/mutants/ci.list``. Ten of them change the reset value of a register (M40, M42, M43, M45, M50,
-M62, M64, M70, M76, M78). M72 widens the zero padding of a concatenation that the assignment truncates to the
-register's width, and M73 sends the 20-bit phase of every instance through the widening branch with a pad of no
-bits, so both look equivalent, but neither has a proof yet. M46 and M48 change control terms of the DLL lock count
-and the code generator's clock bit.
+A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
+passes (M10, M16, M19, M72, M73, M81, M82, M112). The table below gives every row that survives its named test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 52 30
+
+   * - Row
+     - Unit
+     - Change and reason it survives
+     - Disposition
+   * - M10
+     - xnco
+     - Status word default of 1 where every bit is assigned after it.
+     - equivalent, waived
+   * - M16
+     - cpll
+     - Wider zero pad of a rounding constant, cut back to the sum's width.
+     - equivalent, waived
+   * - M19
+     - rdll
+     - Replica register reset value, gone after the first clock, when the product is still zero.
+     - equivalent, listed
+   * - M40
+     - dlmod
+     - The fs/4 ramp starts at 3 instead of 0, a constant quarter-turn rotation of the carrier. No test fixes the
+       carrier phase against the clock count from reset, and ``dlmod_model`` fits the ramp offset.
+     - listed
+   * - M42
+     - dlmod
+     - Ranging gain reset value, recomputed on the first clock while the DAC word is held at zero.
+     - listed
+   * - M43
+     - acq
+     - Best-bin reset value. The first candidate of a search always replaces it, because no peak is held.
+     - listed
+   * - M45
+     - acq
+     - Decision operand reset value, loaded before every use.
+     - listed
+   * - M48
+     - rdll
+     - Range-clock bit default of 1. It only shows with RCLK 6 or 7, outside the register's range of 0 to 5.
+     - listed
+   * - M62, M64
+     - mul
+     - Operand register reset values, overwritten on the first clock. The product is read on its valid or
+       schedule, which starts later.
+     - listed
+   * - M124
+     - mul
+     - Product register reset value, as M62. Run against ``mul_random`` only.
+     - listed
+   * - M70
+     - divu
+     - Divisor register reset value, loaded with every start before it is used.
+     - listed
+   * - M72
+     - divu
+     - Wider zero pad of the loaded quotient, cut back by the assignment.
+     - equivalent
+   * - M73
+     - sincos
+     - 20-bit phases take the widening branch with an empty pad.
+     - equivalent
+   * - M76, M78
+     - sincos
+     - Sign pipe and sine register reset values, overwritten within three clocks of the reset while every user
+       is disabled.
+     - listed
+   * - M81
+     - tcd
+     - ``<=`` for ``<`` in the amplitude floor clamp. Both pick the minimum when the raw floor equals it.
+     - equivalent
+   * - M82
+     - tcd
+     - Wider mask constant, cut back to the remainder's width.
+     - equivalent
+   * - M84
+     - tcd
+     - Mixer phase reset value, cleared on the first clock because the unit is disabled.
+     - listed
+   * - M86
+     - cpll
+     - Multiplier valid held high. The output valid is unused, because the products follow a fixed schedule.
+       The proof fails on one partition and is not finished.
+     - listed
+   * - M91
+     - cpll
+     - Amplitude filter target with its fraction bits set, a bias below one dump LSB that lies within every
+       tolerance of the tests. It also survived ``lock_low_snr`` and ``lock_track_0``.
+     - listed
+   * - M93
+     - xnco
+     - Remainder register reset value. It is read only with READY, which stays low until a result replaces it.
+     - listed
+   * - M94
+     - xnco
+     - Divider start set in reset, which runs one division of zero after the reset. The first real start
+       replaces it. M93 and M94 also survived ``review_xnco_held``, ``review_xnco_sweep`` and ``coh_switch``.
+     - listed
+   * - M98
+     - rgen
+     - Filter valid reset value. It lasts one clock while the unit is disabled, and the comb stage it enables
+       takes a zero sample into zero state.
+     - listed
+   * - M101
+     - cordic
+     - Step counter reset value of the first ring register, loaded with every vector.
+     - listed
+   * - M112
+     - agc
+     - ``>=`` for ``>`` in the output limit. Both give OUT_MAX at OUT_MAX.
+     - equivalent
+   * - M121
+     - racq
+     - Sequence rotation register reset value, loaded before its only reader.
+     - listed
+
+The reasons of the listed rows come from reading the RTL. They are not proved, and the requirement of at most two
+waived survivors is therefore not met (see the known issues).
 
 Coverage
 --------
