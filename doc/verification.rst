@@ -283,8 +283,8 @@ divider and the multiplier had five rows each.
 
 Every row was run against the test it names with ``make mutants MUTANTS=...``. All rows ran on the same RTL, that
 of commit b133306, because only tests changed while they ran. Rows in the carrier loop, telecommand demodulator,
-turnaround and down-converter files are moved to the lines of later RTL by ``dv/mutants/relocate.py`` and must be
-run again after that. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
+turnaround and down-converter files are moved to the lines of later RTL by ``dv/mutants/relocate.py b133306``
+and must be run again after that. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
 whose file list holds their file. 22 of them went through ``make mutants-full MUTANT_SCOPE=unit`` (19.5 minutes
 on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, where ``agc_ddc`` killed both. That
 first run also took the top-level tests, up to 90 a row, and was stopped, because it would have taken several
