@@ -26,10 +26,10 @@ gold-nomatch u_corr_mul.a
 gold-nomatch u_corr_mul.b
 gold-nomatch u_corr_mul.mul_a_s1
 gold-nomatch u_corr_mul.mul_b_s1
-gold-nomatch u_corr_mul.g_split.mul_a_lo
-gold-nomatch u_corr_mul.g_split.mul_a_hi
-gold-nomatch u_corr_mul.g_split.mul_lo_ext
-gold-nomatch u_corr_mul.g_split.mul_hi_ext
+gold-nomatch u_corr_mul.genblk1.g_split.mul_a_lo
+gold-nomatch u_corr_mul.genblk1.g_split.mul_a_hi
+gold-nomatch u_corr_mul.genblk1.g_split.mul_lo_ext
+gold-nomatch u_corr_mul.genblk1.g_split.mul_hi_ext
 
 [strategy sat]
 use sat
@@ -39,5 +39,5 @@ depth 5
 use sby
 engine smtbmc bitwuzla
 depth 3
-pin rbx_rdll_corr.u_corr_mul.g_split.mul_pp_lo_s2
-pin rbx_rdll_corr.u_corr_mul.g_split.mul_pp_hi_s2
+pin rbx_rdll_corr.u_corr_mul.genblk1.g_split.mul_pp_lo_s2
+pin rbx_rdll_corr.u_corr_mul.genblk1.g_split.mul_pp_hi_s2
