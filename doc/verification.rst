@@ -248,8 +248,8 @@ runs that stay out of CI are these.
    * - ``make bench-cpll``, ``make bench-tcd``, the full-length lists of the benches
      - Full-length statistics, hours of simulation.
    * - ``make mutants-equiv``, ``make synth``
-     - Equivalence proofs of the equivalent mutants (about 8 CPU minutes for the eight), and synthesis of each
-       build.
+     - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight by eqy's own count, 12 of them
+       for M81), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -433,7 +433,9 @@ M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average 
      - 19
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
-passes (M10, M16, M19, M72, M73, M81, M82, M112). The table below gives every row that survives its named test.
+passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL). The proofs of M10 and M19 had stopped
+working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
+named differently, and were brought up to date. The table below gives every row that survives its named test.
 
 .. list-table::
    :header-rows: 1
