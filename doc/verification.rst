@@ -325,7 +325,8 @@ overwritten before any output or status word can show it. These tests were made 
 None of these checks changed the simulator time of its test by more than a second (``make test``). M50 and
 M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
 name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 88 killed rows and the three equivalent rows
-M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30 (3.0 minutes of wall time on two jobs).
+M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall
+time on two jobs.
 
 .. list-table::
    :header-rows: 1
