@@ -65,7 +65,7 @@ ID
      - 0x5242
    * - 15:8
      - VERSION
-     - 0x01
+     - 0x10, release 1.0 (major number in bits 15:12, minor in 11:8)
    * - 7:2
      -
      - 0
@@ -73,7 +73,7 @@ ID
      - BUILD
      - 0 regenerative, 1 transparent, 2 command receiver
 
-In the regenerative build of this version, ID therefore reads 0x52420100.
+In the regenerative build of release 1.0, ID therefore reads 0x52421000.
 
 COMMIT
 ~~~~~~

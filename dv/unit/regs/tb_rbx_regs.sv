@@ -21,7 +21,7 @@ module tb_rbx_regs #(
   localparam int GRPS = RBX_GRP_N;
   localparam int WORDS = 32;
   localparam real HALF_PERIOD = 7.8125;
-  localparam logic [31:0] ID_EXPECT = {RBX_ID_MAGIC, RBX_ID_VERSION, 6'd0, 2'(BUILD)};
+  localparam logic [31:0] ID_EXPECT = {16'h5242, 8'h10, 6'd0, 2'(BUILD)};
 
   // clock and pins
   logic clk = 1'b0;
