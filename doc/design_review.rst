@@ -325,7 +325,9 @@ were designed and verified, and were reviewed the same way.
        from 56 clocks on, when its result could no longer come within the carrier loop's 32-clock hold. Such a commit is taken on the clock
        after the apply, which loads the earlier commit's result, and is exact 25 clocks later.
      - ``xnco_commits`` (pairs of M/N and mode commits 1 to 30 clocks apart, on a waiting, a new and a held word, with
-       the turnaround checker), ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart)
+       the turnaround checker), the top-level tests ``xnco_pairs_track``, ``xnco_pairs_held``, ``xnco_apply_limit``,
+       ``xnco_random`` and ``xnco_random_words`` (commit pairs, triples and random streams with the bound checker and a
+       model of the downlink NCO), ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart)
    * - 43
      - A new carrier word that arrived while the divider worked on the word in use after a commit (possible 2 clocks after
        a held apply) restarted it, so the unit was not exact 26 clocks after the commit but only from that word's apply.
