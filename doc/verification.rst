@@ -141,7 +141,6 @@ Test plan
      - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_short_0_100k``, ``transp_filter``,
        ``transp_sfdr``, ``transp_coh_switch``, ``regen_coh_switch``, and in ``make transp-delay-full``
        ``transp_long_*_100k``, ``transp_arrival_sweep`` and ``transp_probe_*``
-       ``transp_coh_switch``, ``regen_coh_switch``
    * - telecommand bits under ``tc_lock`` right from the first bit at 12 dB, from eight random starts of the subcarrier
        and symbol phase at 32 kbit/s and at 1 kbit/s, on the stream and the serial output; the uplink carrier taken away
        while commands flow and brought back
@@ -162,7 +161,7 @@ Test plan
    * - M/N pairs whose second commit finds the first one's apply still held and needs the result after the hold's
        32-clock limit, EXACT required from that apply as for any first apply, or, where the unit leaves the commit
        pending past that apply, within 26 clocks of its take
-     - ``xnco_apply_limit`` (fails, see the known issues)
+     - ``xnco_apply_limit``
    * - random bursts of one to three commits with M and N over 1 to 4095, random modes, gaps and places against the apply,
        under a Doppler ramp and on held carrier words over the whole 40-bit range (both extremes, zero, -1 and small
        words included), each burst checked as above and by the status word
