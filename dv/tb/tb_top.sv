@@ -695,6 +695,9 @@ module tb_top;
 `ifdef RBX_TC_LOCK_TESTS
   `define RBX_TC_COMMON
 `endif
+`ifdef RBX_FIGURE_TESTS
+  `define RBX_TC_COMMON
+`endif
 `ifdef RBX_TC_COMMON
   // The telecommand tests are built apart, like the ranging tests.
   int tc_ref_fed = 0;
@@ -719,6 +722,15 @@ module tb_top;
   `include "tc_lock.svh"
   `RBX_TEST_IF(tc_lock_point(test_name), test_tc_lock(tc_lock_rate, tc_lock_sc_hz, tc_lock_seed))
   `RBX_TEST("tc_carrier_outage", test_tc_carrier_outage())
+`endif
+`ifdef RBX_FIGURE_TESTS
+  // carrier phase error and telecommand loss at full length through the AGC, outside CI
+  `include "figures_common.svh"
+  `include "phase_err_top.svh"
+  `include "tc_lock.svh"
+  `include "tc_loss_top.svh"
+  `RBX_TEST("phase_err_top", test_phase_err_top())
+  `RBX_TEST("tc_loss_top", test_tc_loss_top())
 `endif
 `ifdef RBX_MEAS_TESTS
   // The measurement-latch and transparent tests are built apart as well, one list per build.
