@@ -1,13 +1,14 @@
 // phase_err_top: carrier phase-error RMS against linear PLL theory at full length, through the
-// ADC, the DDC and the AGC. 3 kHz at d = 3, loop SNR 20 dB, 10 kHz/s ramp. About 2.1e6 clocks
-// to lock and settle, then PHASE_TOP_CLOCKS measured (default 1.28e8, 2 s).
+// ADC, the DDC and the AGC. 3 kHz at d = 3, loop SNR 20 dB, 10 kHz/s ramp. About 3.0e6 clocks
+// to lock and settle, then PHASE_TOP_CLOCKS measured (default 2.56e8, 4 s).
 
 localparam real PHASE_TOP_BL_HZ = 3000.0;
 localparam real PHASE_TOP_LOOP_SNR_DB = 20.0;
 localparam real PHASE_TOP_OFFSET_HZ = 90.0e3;
 localparam real PHASE_TOP_RATE_HZ_S = 10.0e3;
-localparam longint unsigned PHASE_TOP_CLOCKS = 128_000_000;
-localparam longint unsigned PHASE_TOP_SETTLE_CLOCKS = 512_000;  // 8 ms, 4.6 time constants
+localparam longint unsigned PHASE_TOP_CLOCKS = 256_000_000;
+localparam longint unsigned PHASE_TOP_SETTLE_CLOCKS = 2_048_000;  // 32 ms, 8 amplitude time constants
+localparam int PHASE_TOP_AMP_SHIFT = 12;
 localparam int PHASE_TOP_STRIDE = 8;
 localparam real PHASE_TOP_TARGET = 0.10;
 
@@ -48,14 +49,19 @@ task automatic test_phase_err_top();
   start = cycle;
   fig_agc_up(gain);
 
-  // The carrier has moved on the ramp while the AGC settled. The floor is scaled by the AGC gain.
+  // The carrier has moved on the ramp while the AGC settled. The amplitude filter and the floor
+  // are those of the carrier bench, a time constant near 4 ms and half the carrier amplitude after
+  // the AGC gain. The 16-dump filter of the other top-level tests puts its own noise on the
+  // detector gain, which linear theory leaves out.
   offset_now = PHASE_TOP_OFFSET_HZ + PHASE_TOP_RATE_HZ_S * $itor(cycle - start) / FS_HZ;
   setup = cpll_default(offset_now + 100.0);
   setup.wide_bl_hz = PHASE_TOP_BL_HZ;
   setup.wide_d = 3;
   setup.track_bl_hz = PHASE_TOP_BL_HZ;
   setup.track_d = 3;
-  setup.amp_floor = amp_floor_for(amp * gain);
+  setup.amp_shift = PHASE_TOP_AMP_SHIFT;
+  setup.amp_floor = 2 * amp_floor_for(amp * gain);
+  void'($value$plusargs("AMP_SHIFT=%d", setup.amp_shift));
   cpll_write(setup);
   commit(1 << RBX_GRP_CPLL, 2000);
   wait_lock(600_000, lock_clocks);
@@ -87,9 +93,9 @@ task automatic test_phase_err_top();
   $display("span %.4f rad, %0d ADC clips in %0d clocks, AGC gain %.3f dB at the end",
            err.high - err.low, clips, clocks, 20.0 * $log10(gain_end));
   $display(
-      "PHASE_TOP_RESULT bl_hz=%.0f loop_snr_db=%.1f seconds=%.3f clocks=%0d theory_rad=%.4f rms_rad=%.4f ratio=%.4f spread=%.4f limit=%.4f",
-      PHASE_TOP_BL_HZ, PHASE_TOP_LOOP_SNR_DB, $itor(clocks) / FS_HZ, clocks, theory, measured,
-      ratio, spread, PHASE_TOP_TARGET + 3.0 * spread);
+      "PHASE_TOP_RESULT bl_hz=%.0f loop_snr_db=%.1f amp_shift=%0d seconds=%.3f clocks=%0d theory_rad=%.4f rms_rad=%.4f ratio=%.4f spread=%.4f limit=%.4f",
+      PHASE_TOP_BL_HZ, PHASE_TOP_LOOP_SNR_DB, setup.amp_shift, $itor(clocks) / FS_HZ, clocks,
+      theory, measured, ratio, spread, PHASE_TOP_TARGET + 3.0 * spread);
   check(
       ratio - 1.0 < PHASE_TOP_TARGET + 3.0 * spread &&
             1.0 - ratio < PHASE_TOP_TARGET + 3.0 * spread,

@@ -190,9 +190,13 @@ task automatic test_tc_loss_top();
   start = cycle;
   fig_agc_up(gain);
 
-  // carrier loop preset near the carrier on its ramp, floor scaled by the AGC gain
+  // Carrier loop preset near the carrier on its ramp. The amplitude filter and the floor are
+  // those of the telecommand bench, a time constant near 4 ms and half the residual carrier after
+  // the AGC gain.
   offset_now = TC_LOSS_OFFSET_HZ + TC_LOSS_RATE_HZ_S * $itor(cycle - start) / FS_HZ;
   carrier = tc_cpll_setup(offset_now + 100.0, amp * gain);
+  carrier.amp_shift = 15 - carrier.track_d;
+  carrier.amp_floor = 2 * carrier.amp_floor;
   cpll_write(carrier);
   commit(1 << RBX_GRP_CPLL, 2000);
   wait_lock(TC_CARRIER_LOCK_MAX, clocks);
