@@ -87,7 +87,8 @@ Test plan
        ``cpll_acq_handover``, ``cpll_timeout``, ``cpll_commit``, ``cpll_nco_apply``, ``cpll_wipe_dump``
    * - carrier phase-error target, readout, commit on the ramp
      - ``cpll_pll_bl300_snr10`` to ``cpll_pll_bl3000_snr30``, ``cpll_pll_readout_bl300``, ``cpll_pll_readout_bl3000``,
-       ``cpll_pll_commit``, ``cpll_uplink_dump``, ``phase_err_short``
+       ``cpll_pll_commit``, ``cpll_uplink_dump``, ``phase_err_short``, and ``phase_err_top`` at full length through the
+       AGC (``make bench-top-cpll``)
    * - lock and track across plus or minus 200 kHz, coherent downlink at three ratios
      - ``lock_track_m200k``, ``lock_track_m100k``, ``lock_track_0``, ``lock_track_p100k``, ``lock_track_p200k``
    * - lock under modulation and at low loop SNR
@@ -129,7 +130,8 @@ Test plan
        ``tc_overflow``, ``tc_lock_drop_queued``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_commit_idle``, ``tc_reset_core``, ``tc_reset_apb``, ``tc_cmdrx``
    * - telecommand loss at 32 kbit/s and Eb/N0 estimate, and the jitter and loss estimate at 4 bit/s
-     - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, and ``make bench-tcd-4bps``
+     - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
+       level through the AGC (``make bench-top-tcd``)
    * - measurement latch: carrier cycles against an integer sum, code fields, PPS and register latches, overrun, each
        build
      - ``meas``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
@@ -247,6 +249,8 @@ runs that stay out of CI are these.
      - Every mutant against all its tests, up to several hours. CI runs the rows of ``dv/mutants/ci.list``.
    * - ``make bench-cpll``, ``make bench-tcd``, the full-length lists of the benches
      - Full-length statistics, hours of simulation.
+   * - ``make bench-top-cpll``, ``make bench-top-tcd``
+     - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the waived mutants, and synthesis of each build.
 
@@ -258,6 +262,116 @@ test`` runs seeds 1 and 2 at 32 kbit/s and the outage in both engines, and seeds
 1 kbit/s in the simulator only (about 3 CPU minutes in the simulator, which runs this testbench at about 180,000
 clocks a second, and about 5 in Verilator at 27,000). The Verilator runs of those three and both engines of the
 other seeds (5 to 8 at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``.
+
+Full-length figures
+-------------------
+
+The statistical targets and the turnaround delay at every Doppler and chip rate are measured at full length by make
+targets outside CI, all in the simulator. The carrier phase error and the telecommand loss are measured twice, on the
+unit benches (``make bench-cpll``, ``make bench-tcd``) and at the top level, where the uplink passes the ADC model, the
+DDC and the AGC with its loop closed through the VGA model (``make bench-top-cpll``, ``make bench-top-tcd``). The two
+top-level runs are the tests ``phase_err_top`` and ``tc_loss_top`` of ``dv/tests/figures.list``, built from
+``dv/tb/top_figures_files.f`` (``RBX_FIGURE_TESTS``).
+
+In both top-level runs the AGC works with 0.5 dB VGA steps (word 128 at 0 dB), a window of 2^10 samples, SHIFT 3, the
+compensation delay of the AGC numerics (135 clocks for the model's 20-clock VGA delay) and the fast attack off. Its
+setpoint of 22.5 lies about 1 dB above the level that the IF noise of 0.2 of full scale gives at 0 dB, so the loop
+moves the VGA word before the carrier loop starts, 10 ms after the AGC. The carrier loop's floor is set from the
+carrier amplitude times the gain that the AGC reached, read from ``agc_gain`` and the DIGITAL_GAIN status word.
+
+Carrier phase error at the top level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The uplink is an unmodulated carrier starting at 90 kHz with a 10 kHz/s ramp, at the C/N0 that gives a loop SNR of
+20 dB in the 3 kHz design bandwidth (54.77 dBHz). The loop runs one set, 3 kHz at d = 3, so the hand-over has no step
+to take, and the lock floor and the settling count stay at their reset values. The amplitude filter and its floor are
+those of the carrier bench (AMP_SHIFT 12, a time constant near 4 ms, and half the carrier amplitude). Measurement
+starts 32 ms after lock and lasts 4 s (2.56e8 clocks). Every eighth clock the testbench takes the uplink NCO's phase
+against the generator's true carrier phase, and the RMS is taken about the least-squares line of that error, because
+the ramp times the DDC's delay (about 1.8 us) gives an offset that grows with the Doppler, 0.117 rad/s here.
+Theory is sqrt(B_L / (C/N0)), with B_L the noise bandwidth of the discrete loop from its register words (3038.7 Hz).
+The RMS over T seconds scatters by 1 / sqrt(4 B_L T), 0.45% at 4 s, so the run resolves the 10% target well. It passes
+when the ratio lies within 10% plus three times that spread, with no loss of lock, no slip, and fewer than one ADC clip
+in 10,000 clocks.
+
+The amplitude filter matters. A first run of this test with the 16-dump filter (AMP_SHIFT 4) and the floor of a
+quarter of the carrier that the other top-level tests use read 1.062 over 2 s on an earlier tree. A filter that short
+puts its own noise on the detector gain, which linear theory leaves out.
+
+Telecommand loss at the top level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The uplink carries random bits at 32 kbit/s on a 64 kHz sine subcarrier at 1.0 rad, on a carrier starting at 25 kHz
+with a 10 kHz/s ramp and a 7.2 GHz uplink, so the subcarrier and the bit rate follow the Doppler. Eb/N0 is 7.29 dB at
+the ADC input, defined as 2 J1(m)^2 (C/N0) / R_b with the generator's C/N0, the same definition as on the bench. The
+carrier loop pulls in at 1 kHz (d = 3) and tracks at 300 Hz (d = 6) through the stepped hand-over, with the amplitude
+filter and floor of the telecommand bench (AMP_SHIFT 9, half the residual carrier). The demodulator has the
+recommended settings of the bench (Costas 320 Hz, DTTL 32 Hz, THR 0x4000, LOCK_WIN 4, LOCK_CNT 4, LOSS_CNT 4,
+AMP_SHIFT 6), and the sink holds TREADY high.
+
+An ideal detector in the testbench derotates every 64 MHz IF sample by the fs/4 mixer and the true carrier phase and
+correlates the quadrature part with the true subcarrier fundamental over the true bit. It sees the generator's noise
+before the VGA, which is the noise that the DUT gets. Counting starts 5 / B_L of the DTTL (156 ms) after bit lock and
+covers 100,000 bits. The DUT's decisions are the serial bits, placed on the sent bits by the command decoder model.
+As on the bench, the DUT's BER is estimated as theory plus the difference of the bits that only one of the two
+detectors got wrong, and the one-sided 95% upper bound is theory plus the Poisson bound of the DUT-only errors. The
+run passes when that bound is at most 1e-3 (a loss of at most 0.5 dB), the ideal detector's count lies within the
+99.9% Poisson interval of theory (53.1 errors expected), and bit lock and carrier lock hold throughout.
+
+Results
+^^^^^^^
+
+The figures below were measured on the tree of commit b133306. Wall times are those of the eight-core machine at a load
+average of 15 to 38 from other work, with up to four of these runs at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 22 26 12
+
+   * - Figure
+     - Make target
+     - Length and spread
+     - Result
+     - Wall time
+   * - carrier phase error against theory, bench, 300 Hz and 3 kHz at 10, 20 and 30 dB
+     - ``make bench-cpll``
+     - 4 s at 300 Hz and 1 s at 3 kHz, spread 1.4% and 0.9%
+     - ratio 0.995 to 1.066 (1.063 and 1.066 at 10 dB), 1.000 to 1.002 of the float loop; passed
+     - 10 min
+   * - carrier phase error against theory, top level, 3 kHz at 20 dB
+     - ``make bench-top-cpll``
+     - 4 s, spread 0.45%
+     - 0.1020 rad against 0.1006 rad, ratio 1.013; passed
+     - 32 min
+   * - telecommand loss at BER 1e-3, 32 kbit/s, bench
+     - ``make bench-tcd``
+     - 100,000 bits
+     - paired BER 5.8e-4, loss 0.07 dB, one-sided 95% bound 0.18 dB (8 DUT-only and 3 ideal-only errors); passed
+     - 7 min
+   * - telecommand loss at BER 1e-3, 32 kbit/s, top level
+     - ``make bench-top-tcd``
+     - 100,000 bits
+     - paired BER 5.5e-4, loss 0.03 dB, one-sided 95% bound 0.12 dB (4 DUT-only and 2 ideal-only errors); ideal
+       detector 53 errors against 53.1 expected; passed
+     - 30 min
+   * - DLL code jitter at 50 dBHz against theory
+     - ``make -C dv/bench/rdll full``
+     - 1.7e8 clocks (7.7e8 at 100 kchip/s), 95% interval 1.1% to 1.6%
+     - ratio 1.018 to 1.028; passed
+     - 12 min, with the twelve delay points below
+   * - regenerative turnaround delay, nominal 150 clocks
+     - ``make -C dv/bench/rdll full`` and ``make test`` (``rng_delay_*``, ``rng_phase_sweep``)
+     - 20 points of Doppler and chip rate, eight arrival phases
+     - 149.987 to 150.056 clocks (at most 0.88 ns off), 1.59 ns over the arrival phases; passed
+     - 3 min for the CI points
+   * - transparent turnaround delay, nominal 396.5 clocks
+     - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
+     - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
+       eight arrival phases
+     - -1.96 to +0.56 ns at the 20 points; at 100 kchip/s over 0.5 s -2.96 ns at 0 Hz (standard error 0.07 ns, a
+       listed known issue) and -1.22 to -1.16 ns at plus or minus 100 and 200 kHz; -2.00 to +2.00 ns over one sample of
+       arrival phase at zero Doppler
+     - 41 min, one run at a time
 
 Mutants
 -------
