@@ -26,7 +26,9 @@ Features not built yet
        file and code acquisition) have not been run yet, and ``make mutants-full`` has been run on three rows only. Of the
        rows M36 to M78, 14 survive their named test and are neither killed nor proved equivalent: ten change a register's
        reset value, M72 and M73 look equivalent but have no proof, and M46 and M48 survived all 66 tests of their unit
-       and build.
+       and build. A probe that turns the low-half subtraction of the CIC4 comb into an addition survived
+       ``ddc_response``, whose branch figures do not resolve errors in the low bits of the CIC4 output, so the comb's
+       mutant row (M106) flips the high half, which the test kills.
    * - Runs outside CI on this tree
      - ``make test-long`` has not been run on this tree. ``make bench-cpll``, ``make bench-tcd``, ``make bench-top-cpll``,
        ``make bench-top-tcd``, the full DLL bench and both delay sweeps at every Doppler and chip rate ran on the tree of commit b133306,
@@ -59,14 +61,6 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
-   * - ``xnco_exact``
-     - Fails for some start states: in Verilator with its own seed and seeds 2, 4 and 5, in the simulator with seeds 4 and
-       5 (it passes with its own seed there). After a coherent or M/N commit the turnaround unit either loads q and r that
-       belong to another uplink word (with F = 0, M = 1 and N = 4095 it loaded q = 0xfff7ff7ff7 and r = 4087, where
-       q = 0 and r = 0 are right) or is not exact within the load time after a commit on an apply clock. The cause is not
-       found. It lies in the apply hold and the immediate load that make the relation hold from the first apply after a
-       commit (design review row 26), whose unit test ran with one seed only before the change was merged. The top-level
-       turnaround tests (``review_xnco_sweep``, ``review_xnco_held`` and the bound checker in every coherent test) pass.
    * - mutant M17
      - Survives ``rdll_track`` since the DLL loop filter was pipelined. It makes the code-lock run count down instead of up,
        which the test no longer tells apart. No stronger test has been written yet.
@@ -115,12 +109,21 @@ Targets
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
-       amplitude filters and loop filters of rbx_tcd, and the turnaround divider's deepest step were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). Paths of up to 2.5 to 3 ns over the
-       clock period remain before repair in rbx_cpll (amplitude filter, rate rescale and average, hand-over sequencer,
-       wipe-off dump scaling, false-lock sums, lock detector multiplier), rbx_xnco (ratio divider, phase sum), rbx_tcd
-       (partial products of the loop multipliers, loop sum halves, Eb/N0 sum of squares), the DDC halfband accumulators
-       and the CIC4 comb. The layout meets timing with them (below), so they cost repair buffers, not the clock.
+       amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
+       rounding of rbx_tcd, the turnaround unit's divider, ratio multiplier and phase carry, the down-converter's
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
+       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
+       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
+       average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
+       fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
+       remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
+       half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
+       rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
+       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
+       41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
+       tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
+       the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
        +1.408 ns and +0.789 ns at the slow corner, worst hold slack +0.136 ns, +0.123 ns and +0.117 ns at the fast
@@ -179,25 +182,43 @@ Weaknesses
      - The estimate is the nearest bin (plus or minus 244 Hz) with no interpolation, so a tone midway between bins loses up to
        3.9 dB. Samples closer than about 22 clocks apart would drop a block silently (500 ksps gives 128).
    * - rbx_cpll
-     - About 46,400 cells (``make synth-regen``). Before repair, paths of up to 2.5 ns over the clock period remain in the
-       amplitude filter (one step of shift and add per dump), the rate rescale and rate average, the hand-over time-constant
-       count and level search from the configuration, the dump scaling of the wipe-off, the false-lock power sums and the
-       lock detector's multiplier. The lock detector still squares on its own multiplier rather than the loop filter's, and
-       the rate rescale keeps its two shifters, because one rounding shifter ahead of the clamp lengthened that path by
-       about 2 ns. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
+     - 47,719 cells and 5,802 registers (``make synth-regen``), up from 46,583 and 4,831 before the depth pipelining.
+       Before repair, 10 groups still fail by their logic depth, by up to 2.8 ns: the loop filter's product shift and
+       phase error saturation, which take one clock for an 84-bit rounding add, the high half of the NCO word and its
+       rounding, the high half of f with its clamp, the rounding carry of the rate rescale, and the wipe-off dump
+       scaling. The phase error, the word and the dump scaling lie on the path from the dump to the word, whose 15
+       clocks the numerics section states, so a further clock there needs one taken out elsewhere on that path. The
+       high half of f and the rescale carry are off that path and could take another clock, which was not done. The
+       slack of an unchanged path moved by up to 0.8 ns between synthesis runs (rbx_tcd's worst from -2.71 ns to
+       -3.53 ns with that unit unchanged), so the levels are the steadier figure. The lock detector still squares on
+       its own 16 x 16 multiplier rather than the loop filter's. That multiplier is 880 cells in a synthesis of its
+       own (1.9% of the unit). Sharing would need the loop filter's multiplier in two of every eight clocks, so the K3
+       product of each dump would meet the next sample's first square and one of them would have to move, and the
+       input multiplexers and a product tag would take back part of the 880 cells. The shared version was not built,
+       so its saving is not measured. The rate rescale keeps its two shifters, because one rounding
+       shifter ahead of the clamp lengthened that path by about 2 ns. The hand-over counts a boundary only three clocks
+       after the previous boundary, the lock flag or the level search, so the first dump after the lock flag may go
+       uncounted. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
        with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
        and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
    * - rbx_tcd
-     - About 44,500 cells before the loop filters were pipelined, which added about 900 registers. The symbol NCO is not
-       carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
+     - 45,844 cells and 5,631 registers (``make synth-cmdrx``). Before the depth paths were pipelined and the two loops
+       came to share their multiplier it was 48,324 cells and 5,214 registers, with 270 endpoints failing before repair
+       by up to 3.00 ns. The pipelining alone took it to 50,247 cells and 5,926 registers, and the shared multiplier
+       saves about 4,400 cells. Only the final sum of the lock detector's four-stage multiplier still fails before
+       repair, by 0.38 ns on 4 endpoints, because rbx_mul adds its two half products in one clock and other units use
+       that stage count as it is. The loops share only the multiplier. The rest of each loop (amplitude filter,
+       reciprocal, integrator, words, presets) is state of its own, and sharing the shifter, the rounding and the split
+       sums too was not tried. The DLL's loop filter (rbx_rdll_loop) stays a module of its own: it runs in the
+       regenerative build at the same time as both telecommand loops, so one module would still be instanced twice and
+       save no cells, and its 20-bit dumps, 24 x 21 multiplier and signed amplitude would only widen a common module.
+       This is reasoned, not measured. Mutants M81 to M84 of this unit survive ``tcd_cic``, the test their rows name.
+       The symbol NCO is not carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
        wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
        few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
        bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
-       estimate reads 1.4 dB high at 0 dB, as the specification states. In a synthesis of the unit alone the paths
-       that still fail before repair are single wide operations that the synthesis builds small: the partial products of
-       the loop multipliers (rbx_mul), the halves of the loop sums, the Eb/N0 sum of squares (60 bits) and the NCO word
-       sums.
+       estimate reads 1.4 dB high at 0 dB, as the specification states.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by
@@ -214,10 +235,14 @@ Weaknesses
        the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
        harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
-     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late (32 at most, after which the
-       exact relation waits for the result instead). Before repair the ratio divider, at three bits a clock, is still
-       2.5 ns over the clock period and the downlink phase sum with its remainder carry 1.9 ns. Two bits a clock would need
-       an apply hold longer than the 32 clocks allowed.
+     - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
+       second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
+       passed, so it is exact 25 clocks after it is taken, not from that apply. A disabled unit takes a commit at any
+       clock, so a commit that disables the unit late in a held apply, followed on the next clock by one into coherent
+       mode, can still leave the apply without a result. ``xnco_exact`` then returns 25 clocks after the last commit.
+       This was found by the return proof without its commit spacing and is not covered by a kept test.
+       The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
+       before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
      - The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
        of ``rdll_track`` reads the integrator once at the end while it swings by about 4% of the aid over a code period,
@@ -239,13 +264,13 @@ Weaknesses
        4-entry queue.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
-       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock with a pad bit, the operand split
-       in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
+       (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a
+       pad bit, both operands split in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
        from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
-       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits can leave a held apply without
-       a result, after which ``xnco_exact`` returns 25 clocks after the last commit, as one directed simulation showed.
-       That case is neither proved nor covered by a kept test.
+       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits are checked in simulation only
+       (``xnco_commits``, 1 to 30 clocks apart). Without the spacing the proof fails on the case of a disabled unit
+       given in the rbx_xnco row above.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of

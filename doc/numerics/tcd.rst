@@ -6,8 +6,8 @@ it by 8 to 1 Msps. The 40-bit subcarrier NCO and the 40-bit symbol NCO advance e
 and each 1 Msps sample is multiplied by the sine (I arm) and the cosine (Q arm) of the subcarrier
 phase on one shared multiplier. The arms are summed over Costas segments (one symbol or 1024
 samples, whichever is shorter, never across a symbol start), over symbols and from mid-symbol to
-mid-symbol. The Costas loop and the DTTL are copies of one normalized second-order loop with its
-own 40 x 24 multiplier, and the lock detector and the Eb/N0 estimate share a third multiplier.
+mid-symbol. The Costas loop and the DTTL are copies of one normalized second-order loop, and the
+two share one 40 x 24 multiplier. The lock detector and the Eb/N0 estimate share a second multiplier.
 Every rounding below is half to even unless it says otherwise.
 
 Units
@@ -196,7 +196,7 @@ amplitude, and the loop starts at its designed gain.
 The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
 eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each
 other steps the subcarrier NCO phase by their mean (the mean times 2670177 words, round(2^24 /
-(2 pi)), on the loop's multiplier, added to the NCO two clocks after the schedule's step 12).
+(2 pi)), on the loop's multiplier, added to the NCO two clocks after the schedule's step 14).
 For a start at a phase error d the error is sin(d), so two rounds take d from 1.5 rad to 0.5 rad
 and then to 0.02 rad at high SNR, and the filter starts near zero phase error with only the
 frequency offset left to pull in. Without them a 20 Hz loop that starts about a radian off swings
@@ -219,10 +219,13 @@ carrier returns, each loop starts as after EN, from its held integrator.
 Loop schedule
 -------------
 
-The loop runs on its shared multiplier in a fixed schedule after each dump, in clocks after the
-dump strobe. Wide sums are split in two halves of 33 bits over two clocks, and every shifted
-product has its round-up bit added in the clock after the shift, so that no clock carries more
-than one wide operation.
+Each loop runs on the shared multiplier in a fixed schedule after each dump, in clocks after the
+start of its schedule. The multiplier has four stages, so a product leaves it four clocks after it
+enters.
+The integrator sums are split in two halves of 33 bits and the base and NCO words in two halves of
+22 bits, each half in a clock of its own. Every shifted product has its round-up bit added in the
+clock after the shift, or carried into the low half of the sum that takes it, so that no clock
+carries more than one wide operation.
 
 .. list-table::
    :header-rows: 1
@@ -232,28 +235,51 @@ than one wide operation.
      - step
    * - 1, 2, 3
      - error times reciprocal, carrier word times aid ratio, dump times reciprocal enter the multiplier
-   * - 5
-     - normalized error (steps 4 and 5: shift, then round and limit)
-   * - 6, 7
+   * - 6
+     - normalized error (steps 5 and 6: shift, then round and limit)
+   * - 7, 8
      - aid term, and the gains times the error enter the multiplier
-   * - 8
+   * - 8, 9
+     - nominal word plus aid
+   * - 9
      - soft bit out (the AXI4-Stream and serial outputs take it in this clock); the mean error of a
        preset round times 2670177 enters the multiplier
    * - 12
-     - phase step of a preset round to the subcarrier NCO, in its phase from clock 14
-   * - 10
      - proportional term
-   * - 12 to 14
+   * - 14
+     - phase step of a preset round to the subcarrier NCO, in its phase from clock 16
+   * - 14 to 16
      - integrator plus the integral term, saturated
-   * - 15 to 18
+   * - 17 to 20
      - integrator plus proportional term, rounded to the word, plus nominal word and aid
-   * - 19
+   * - 21
      - new NCO word in use
 
-The lock detector takes its window decision 8 clocks after the dump, the symbol-timing sums
-close at clock 6 and 7, and the Eb/N0 normalizer starts at clock 11 and the EBN0 word follows 3
-clocks after it ends. A symbol starts with the first 1 Msps sample from the clock after the
-symbol NCO wraps, and the demodulator starts and stops one clock after its settings.
+A loop feeds the multiplier at clocks 1 to 9 only, and a schedule does not start while the other
+loop is in those clocks. The DTTL schedule starts with its dump strobe. A Costas segment that ends
+at a symbol start is dumped one clock before the DTTL's symbol dumps, so the Costas schedule waits
+two clocks after its strobe and then for the DTTL to reach clock 9, which delays it by up to 10
+clocks. A segment that ends anywhere else is at least one 1 Msps sample away from a symbol start,
+and its schedule starts two clocks after its strobe. The DTTL therefore never waits, and the lock
+detector can read the DTTL error at a fixed clock. The unit checker asserts both rules.
+
+The lock detector has a four-stage multiplier too. It adds D^2 to S2 at clocks 5 and 6, closes
+the symbol-timing sums at clock 7 and compares them at clock 8, and takes its window decision 9
+clocks after the dump. The Eb/N0 normalizer starts at clock 12, and the EBN0 word follows 3 clocks
+after it ends.
+
+Both NCOs add their words in two halves of 20 bits, with the carry registered between them, so
+the upper half of the phase is one clock behind the lower half. The subcarrier phase goes to the
+sine table from the upper half, and the CIC sample waits one clock more to meet it, so each arm
+sample is formed with the same phase as before the split and the arms come one clock later. A
+symbol starts with the first 1 Msps sample from the second clock after the symbol phase wraps.
+The three symbol dumps are shifted in the clock after the start and rounded and limited in the
+next, and the dump strobe follows. The demodulator starts and stops one clock after its settings.
+
+The loops update once per dump, at least 2000 clocks apart, so a delay of 21 clocks from the
+dump to the new word (up to 31 for the Costas loop, and 19 before the multipliers took their
+fourth stage and were shared) is below 2 percent of an update interval at 32 kbit/s and far less
+at lower rates. The loop model above leaves this delay out, and the loop gains are unchanged.
 
 Measured
 --------
@@ -269,8 +295,8 @@ Measured
      - bit exact
      - tcd_cic
    * - BER at 6.79 dB, 32 kbit/s on 64 kHz, Costas 320 Hz, DTTL 32 Hz, carrier ideal
-     - 1.3e-3 (26 errors in 20,000 bits), a loss of 0.24 dB with a 95 percent interval of
-       -0.1 to 0.55 dB from the error count
+     - 1.25e-3 (25 errors in 20,000 bits), a loss of 0.20 dB with a 95 percent interval of
+       -0.16 to 0.55 dB from the error count (26 errors before the loops were pipelined)
      - tcd_ber_32k
    * - Eb/N0 readout at 12 dB after settling, 256 symbols
      - 11.17 dB at 32 kbit/s and 12.02 dB at 16 kbit/s (11.96 and 11.64 dB before the start-up
@@ -283,11 +309,11 @@ Measured
        at a BER of 1e-3 of 0.20 and 0.22 dB
      - make bench-tcd-4bps
    * - symbol-timing test, 100 windows of 16 symbols at 32 kbit/s
-     - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 76 at 6.8 dB
+     - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 72 at 6.8 dB
      - tcd_sym_lock
    * - carrier drop at 32 kbit/s, 300 symbols without carrier
      - integrators and subcarrier word held; largest Costas error of the first 8 updates after the
-       return 0.41 rad; bit lock 15 symbols after the return; 200 bits right from the first
+       return 0.41 rad; bit lock 14 symbols after the return; 200 bits right from the first
      - tcd_hold
 
 The loss target with the carrier loop closed is measured by the telecommand bench, and estimated
