@@ -31,8 +31,8 @@ Features not built yet
        mutant row (M106) flips the high half, which the test kills.
    * - Runs outside CI on this tree
      - ``make test-long`` has not been run on this tree. ``make bench-cpll``, ``make bench-tcd``, ``make bench-top-cpll``,
-       ``make bench-top-tcd``, the full DLL bench and both delay sweeps at every Doppler and chip rate ran on the tree of commit b133306,
-       and the README gives their figures with that tree.
+       ``make bench-top-tcd``, the full DLL bench and both delay sweeps at every Doppler and chip rate ran on
+       the release tree (commit 363a6af), and the README gives their figures with that tree.
    * - Release 1.0
      - Not made. The ID register still reads the earlier version, because the figures in the README have not all been
        measured on one tree.
@@ -79,33 +79,34 @@ Targets
      - Status
    * - Telecommand loss at most 0.5 dB at BER 1e-3
      - Met at 32 kbit/s, on the bench (``make bench-tcd`` and ``tcd_bench_ber``) and at the top level through the DDC
-       and the AGC (``make bench-top-tcd``, one-sided 95% bound 0.12 dB over 100,000 bits). Not measured at 4 bit/s, because a 95% bound at 1e-3
-       needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
+       and the AGC (``make bench-top-tcd``, one-sided 95% bound 0.12 dB over 100,000 bits). Not measured at 4 bit/s,
+       because a 95% bound at 1e-3 needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
        a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
        and 64 kHz, gives a loss of 0.20 and 0.22 dB (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
        (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
-       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the tree of commit b133306). Across one sample of arrival phase the delay moves by 1.59 ns, which is 80% of the
-       budget. In the transparent build it is met at 2 Mchip/s and on the tone at -200, 0 and +200 kHz (``make test``),
+       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree, commit 363a6af). Across one
+       sample of arrival phase the delay moves by 1.59 ns, which is 80% of the budget. In the transparent build it is met at 2 Mchip/s and on the tone at -200, 0 and +200 kHz (``make test``),
        but only just at zero Doppler. There the delay depends on the arrival phase of the chip edges against the 8 Msps
-       samples, from 2.00 ns short of the nominal to 2.00 ns over it across one sample (``transp_arrival_sweep``), because
+       samples, from 1.99 ns short of the nominal to 1.99 ns over it across one sample (``transp_arrival_sweep``), because
        the angle of the band-limited samples draws each edge toward the nearest sample. With Doppler the swing averages
        out, which is the 0.15 clock shift seen between zero and plus or minus 200 kHz. No halfband HB2 removes it (a
        model of 31 to 95 taps gave the same swing). The other sixteen points at 500 kchip/s to 2 Mchip/s and on the tone
-       (``make transp-delay-full``) lie from 1.92 ns short to 0.56 ns over. At 100 kchip/s it is missed by 0.96 ns at
+       (``make transp-delay-full``) lie from 1.92 ns short to 0.60 ns over. At 100 kchip/s it is missed by 0.96 ns at
        zero Doppler (above) and met at the four other Doppler points.
    * - Carrier phase error within 10% of theory
-     - Met on the tree of commit b133306: ratios of 0.995 to 1.066 on the full-length bench (``make bench-cpll``), and 1.013 at the top
-       level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a spread of 0.45% (``make bench-top-cpll``).
-       At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as before. The top-level figure depends on the
-       amplitude filter: with the 16-dump filter (AMP_SHIFT 4) that the other top-level tests use it read 1.062 over
-       2 s, because that filter's own noise reaches the detector gain. The specification gives no setting for AMP_SHIFT.
+     - Met on the release tree (commit 363a6af): ratios of 0.991 to 1.066 on the full-length bench
+       (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
+       spread of 0.45% (``make bench-top-cpll``). At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as
+       before. The top-level figure depends on the amplitude filter: with the 16-dump filter (AMP_SHIFT 4) that the
+       other top-level tests use it read 1.062 over 2 s on the tree of commit b133306, because that filter's own noise
+       reaches the detector gain. The specification gives no setting for AMP_SHIFT.
    * - DLL code jitter within 15% of theory at 50 dBHz
      - Met on the DLL bench (``rdll_jitter_q``, ``rdll_jitter_h``, and the full length in ``make -C dv/bench/rdll
-       full``, ratios 1.018 to 1.028 on the tree of commit b133306) and at the top level (``rng_jitter_top``). The bench figures hold for loop bandwidths near 2 kHz at
-       1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
+       full``, ratios 1.018 to 1.028 on the release tree, commit 363a6af) and at the top level (``rng_jitter_top``).
+       The bench figures hold for loop bandwidths near 2 kHz at 1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL

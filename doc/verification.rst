@@ -295,7 +295,7 @@ when the ratio lies within 10% plus three times that spread, with no loss of loc
 in 10,000 clocks.
 
 The amplitude filter matters. A first run of this test with the 16-dump filter (AMP_SHIFT 4) and the floor of a
-quarter of the carrier that the other top-level tests use read 1.062 over 2 s on an earlier tree. A filter that short
+quarter of the carrier that the other top-level tests use read 1.062 over 2 s on the tree of commit b133306. A filter that short
 puts its own noise on the detector gain, which linear theory leaves out.
 
 Telecommand loss at the top level
@@ -321,8 +321,11 @@ run passes when that bound is at most 1e-3 (a loss of at most 0.5 dB), the ideal
 Results
 ^^^^^^^
 
-The figures below were measured on the tree of commit b133306. Wall times are those of the eight-core machine at a load
-average of 15 to 38 from other work, with up to four of these runs at once.
+Every run below was made on the release tree (commit 363a6af) and passed, except the two transparent points that the
+known issues list. Wall times are those of the eight-core machine at a load average of 15 to 23 from other work, with
+four of these runs at once. An earlier run of every target on the tree of commit b133306 gave the same figures to the
+digits shown, except for the telecommand loss (0.07 dB with a bound of 0.18 dB on the bench and 0.03 dB at the top
+level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to +2.00 ns over the arrival phase).
 
 .. list-table::
    :header-rows: 1
@@ -336,42 +339,42 @@ average of 15 to 38 from other work, with up to four of these runs at once.
    * - carrier phase error against theory, bench, 300 Hz and 3 kHz at 10, 20 and 30 dB
      - ``make bench-cpll``
      - 4 s at 300 Hz and 1 s at 3 kHz, spread 1.4% and 0.9%
-     - ratio 0.995 to 1.066 (1.063 and 1.066 at 10 dB), 1.000 to 1.002 of the float loop; passed
-     - 10 min
+     - ratio 0.991 to 1.066 (1.063 and 1.066 at 10 dB), 1.000 to 1.002 of the float loop
+     - 9 min
    * - carrier phase error against theory, top level, 3 kHz at 20 dB
      - ``make bench-top-cpll``
      - 4 s, spread 0.45%
-     - 0.1020 rad against 0.1006 rad, ratio 1.013; passed
-     - 32 min
+     - 0.1020 rad against 0.1006 rad, ratio 1.013
+     - 17 min
    * - telecommand loss at BER 1e-3, 32 kbit/s, bench
      - ``make bench-tcd``
      - 100,000 bits
-     - paired BER 5.8e-4, loss 0.07 dB, one-sided 95% bound 0.18 dB (8 DUT-only and 3 ideal-only errors); passed
-     - 7 min
+     - paired BER 5.7e-4, loss 0.06 dB, one-sided 95% bound 0.17 dB (7 DUT-only and 3 ideal-only errors)
+     - 6 min, with the Eb/N0 estimate
    * - telecommand loss at BER 1e-3, 32 kbit/s, top level
      - ``make bench-top-tcd``
      - 100,000 bits
-     - paired BER 5.5e-4, loss 0.03 dB, one-sided 95% bound 0.12 dB (4 DUT-only and 2 ideal-only errors); ideal
-       detector 53 errors against 53.1 expected; passed
-     - 30 min
+     - paired BER 5.4e-4, loss 0.01 dB, one-sided 95% bound 0.12 dB (4 DUT-only and 3 ideal-only errors); ideal
+       detector 53 errors against 53.1 expected
+     - 16 min
    * - DLL code jitter at 50 dBHz against theory
      - ``make -C dv/bench/rdll full``
      - 1.7e8 clocks (7.7e8 at 100 kchip/s), 95% interval 1.1% to 1.6%
-     - ratio 1.018 to 1.028; passed
-     - 12 min, with the twelve delay points below
+     - ratio 1.018 to 1.028
+     - 13 min, with the twelve delay points below
    * - regenerative turnaround delay, nominal 150 clocks
      - ``make -C dv/bench/rdll full`` and ``make test`` (``rng_delay_*``, ``rng_phase_sweep``)
      - 20 points of Doppler and chip rate, eight arrival phases
-     - 149.987 to 150.056 clocks (at most 0.88 ns off), 1.59 ns over the arrival phases; passed
-     - 3 min for the CI points
+     - 149.987 to 150.056 clocks (at most 0.88 ns off), 1.59 ns over the arrival phases
+     - 5 min for the CI points of both builds
    * - transparent turnaround delay, nominal 396.5 clocks
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
        eight arrival phases
-     - -1.96 to +0.56 ns at the 20 points; at 100 kchip/s over 0.5 s -2.96 ns at 0 Hz (standard error 0.07 ns, a
-       listed known issue) and -1.22 to -1.16 ns at plus or minus 100 and 200 kHz; -2.00 to +2.00 ns over one sample of
+     - -1.96 to +0.60 ns at the 20 points; at 100 kchip/s over 0.5 s -2.96 ns at 0 Hz (standard error 0.07 ns, a
+       listed known issue) and -1.22 to -1.16 ns at plus or minus 100 and 200 kHz; -1.99 to +1.99 ns over one sample of
        arrival phase at zero Doppler
-     - 41 min, one run at a time
+     - 23 min, one run at a time
 
 Mutants
 -------
