@@ -414,10 +414,10 @@ down-converter, gain control, register file and code acquisition). M66 left the 
 count is negative and it does not build. M122 to M124 were drawn later, because the measurement latch, the
 divider and the multiplier had five rows each.
 
-Every row was run against the test it names with ``make mutants MUTANTS=...``. All rows ran on the same RTL, that
-of commit b133306, because only tests changed while they ran. Rows in the carrier loop, telecommand demodulator,
-turnaround and down-converter files are moved to the lines of later RTL by ``dv/mutants/relocate.py b133306``
-and must be run again after that. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
+Every row was run against the test it names with ``make mutants MUTANTS=...``, first on the RTL before the last
+round of pipelining and then, with the rows of the carrier loop, telecommand demodulator, turnaround and
+down-converter files moved to their new lines, all 114 rows on the release tree's RTL: 88 killed, 8 equivalent and
+18 listed survivors, the same split as before. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
 whose file list holds their file. 22 of them went through ``make mutants-full MUTANT_SCOPE=unit`` (19.5 minutes
 on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, where ``agc_ddc`` killed both. That
 first run also took the top-level tests, up to 90 a row, and was stopped, because it would have taken several
