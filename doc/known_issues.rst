@@ -137,10 +137,10 @@ Targets
        tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
        the clock.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in every build (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst setup slack +0.688 ns,
-       +1.408 ns and +0.789 ns at the slow corner, worst hold slack +0.136 ns, +0.123 ns and +0.117 ns at the fast
-       corner, no DRC or antenna violation left by the router. The DRC count is the router's own. The sign-off DRC deck
-       and LVS of the kit have not been run on the GDS.
+     - Met in every build on the release tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst
+       setup slack +1.334 ns, +1.613 ns and +0.857 ns at the slow corner, worst hold slack +0.100 ns, +0.132 ns and
+       +0.116 ns at the fast corner, no DRC or antenna violation left by the router. The DRC count is the router's own.
+       The sign-off DRC deck and LVS of the kit have not been run on the GDS.
 
 Tests that do not run in both engines in CI
 -------------------------------------------

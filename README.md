@@ -71,7 +71,7 @@ receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and 
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.22 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.0% of lines, 98.3% of branches, 14 of 14 cover points | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +0.688 ns at the slow corner, hold +0.136 ns at the fast corner, recovery +6.18 ns and removal +0.235 ns routed, no DRC or antenna violation (298,739 cells, die 2.99 mm square); transparent: +1.408 ns, +0.123 ns, +7.54 ns, +0.229 ns, none (246,668 cells, 2.71 mm); command receiver: +0.789 ns, +0.117 ns, +6.83 ns, +0.220 ns, none (200,876 cells, 2.49 mm) | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
 | synthesized netlist equal to the RTL | proved | equivalent in all three builds, and the routed netlist of the command receiver, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make equiv` |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset, on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42, not rerun on this tree | `make gate-sim` |
 
@@ -86,7 +86,7 @@ Cells of each unit at the IHP SG13G2 slow corner, before the units were pipeline
 release tree (`make layout-synth-regen` and `make layout-synth-transp`, which synthesize with the same settings). The
 pipelining added registers in most units. The time-shared CORDIC, the narrower DLL loop multiplier, the shared
 rounding shifter of the carrier loop and the one loop multiplier shared by the Costas loop and the DTTL took some of
-that back. The command receiver has 156,983 cells on the release tree (158,255 before the telecommand loops shared
+that back. The command receiver has 157,111 cells on the release tree (158,255 before the telecommand loops shared
 their multiplier).
 
 | unit | regenerative before | regenerative now | transparent before | transparent now |
