@@ -225,7 +225,8 @@ Weaknesses
        sums too was not tried. The DLL's loop filter (rbx_rdll_loop) stays a module of its own: it runs in the
        regenerative build at the same time as both telecommand loops, so one module would still be instanced twice and
        save no cells, and its 20-bit dumps, 24 x 21 multiplier and signed amplitude would only widen a common module.
-       This is reasoned, not measured. Mutants M81 to M84 of this unit survive ``tcd_cic``, the test their rows name.
+       This is reasoned, not measured. Of the mutants M81 to M84, M81 and M82 are proved equivalent, M83 is killed and
+       M84 is listed under Failing tests.
        The symbol NCO is not carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
        wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
        few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
@@ -274,12 +275,10 @@ Weaknesses
    * - turnaround commit tests
      - Commits closer than four clocks cannot be made, because a shadow word is refused while the commit before is
        pending and every APB transfer takes two clocks (six with two shadow words). Whether a commit into non-coherent
-       mode ends a held apply is not specified, so the tests take the later deadline of the two readings. The deadlines
+       mode ends a held apply was written into the specification only after the tests, which still take the later
+       deadline of the two readings. The deadlines
        carry two clocks of slack, and a held apply is taken to go up to one clock after the modelled one. The DAC phase is
-       checked only where the downlink is within 1 MHz of its carrier, and the integer model covers the rest. Mutants
-       M92 to M95 of the turnaround unit survive these tests and ``xnco_props``, ``review_xnco_sweep`` and
-       ``review_xnco_held`` in the simulator. ``xnco_exact``, which they name, is a listed known issue and so kills
-       nothing.
+       checked only where the downlink is within 1 MHz of its carrier, and the integer model covers the rest.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
@@ -302,10 +301,9 @@ Weaknesses
        takes K1 as K1_track 4^k.
    * - layout
      - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
-       A denser floorplan has not been tried, so the die (8.7 mm2 in the regenerative build) is larger than the cells
-       need. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's vectorless estimate.
-       In the regenerative build the power grid left 46 places without a via from the Metal1 rails to one TopMetal1
-       stripe (PDN-0110, one column beside a macro), and the static IR drop is 0.35%.
+       A denser floorplan has not been tried, so the die (9.1 mm2 in the regenerative build) is larger than the cells
+       need. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's
+       vectorless estimate. The static IR drop of the regenerative build's grid is 3.1 mV (0.25%).
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
        so glitches and crossings are not judged. It covers the synthesized netlists, and the routed one of the command
