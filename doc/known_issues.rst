@@ -14,12 +14,6 @@ Features not built yet
 
    * - Item
      - Reason
-   * - Equivalence and simulation of the routed netlists
-     - ``make equiv-BUILD EQUIV_NETLIST=routed`` has been run on the command receiver only, where it passed. The routed
-       netlists of the regenerative and transparent builds, with the router's repairs, hold buffers and clock trees,
-       are not proved, and the gate-level tests run the synthesized netlists of all three builds. Every equivalence and gate-level run
-       so far was made on an earlier RTL, before the pipelining for 64 MHz and the fixes of design review rows 26 to 42,
-       and none has been made on this tree.
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least six a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
@@ -306,10 +300,9 @@ Weaknesses
        vectorless estimate. The static IR drop of the regenerative build's grid is 3.1 mV (0.25%).
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
-       so glitches and crossings are not judged. It covers the synthesized netlists, and the routed one of the command
-       receiver only.
+       so glitches and crossings are not judged. On the release tree it was run on the routed netlists, not on the
+       synthesized ones apart.
    * - gate-level tests
      - The netlist runs without delays (``-nospecify``). The tests read internal nets and run the bound checkers on the
-       RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. The
-       command receiver's netlist is the flat form written by the same synthesis run, because make removed the
-       hierarchical file of that run as an intermediate file (the rule keeps it now).
+       RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. They
+       run the synthesized netlist, not the routed one.

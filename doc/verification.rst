@@ -862,31 +862,33 @@ that is laid out, proved against the RTL and simulated. Every figure below names
 wall times were taken on the shared eight-core machine at a load average between 15 and 80.
 
 ``make equiv-BUILD`` proves the synthesized netlist of a build equal to its RTL, with the SRAM macros compared at their
-pins and the synthesis stages as hints. The claim is that every start state of the netlist behaves as some start state of
-the RTL (registers need not pair one to one), with one clock, so glitches and clock-domain crossings are not covered. Only
-a proof passes; an undecided or unmatched point, a time-out of the one-hour budget or any other end fails.
+pins and the synthesis stages as hints, and ``make equiv-BUILD EQUIV_NETLIST=routed`` does the same for the routed
+netlist (``6_final.v`` of the layout, with the clock tree, repair and hold buffers) without hints. The claim is that
+every start state of the netlist behaves as some start state of the RTL (registers need not pair one to one), with one
+clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
+time-out of the one-hour budget or any other end fails.
+
+On the release tree the routed netlists of all three builds were proved. The synthesized netlists of the release tree
+were not run through ``make equiv`` on their own, since the routed netlist is laid out from them and carries every
+cell of theirs plus the layout's buffers and clock tree. The synthesized netlists of an earlier RTL, before the
+pipelining for 64 MHz, were proved in 49, 30 and 23 minutes.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 42 42
 
    * - Build
-     - Netlist
-     - Result (``make equiv-BUILD``)
+     - Routed netlist (``make pnr-BUILD``)
+     - Result (``make equiv-BUILD EQUIV_NETLIST=routed``)
    * - regenerative
-     - ``build/layout/regen/synth/rbx_top.v``, 229,240 cells, 29,484 registers
-     - equivalent: 70 output and 630 macro pin points; 49 minutes, 4.7 GB
+     - 300,223 cells after layout, from 234,644 synthesized
+     - equivalent, with the four SRAM macros compared at their pins; 23 minutes
    * - transparent
-     - ``build/layout/transp/synth/rbx_top.v``, 196,192 cells, 25,087 registers
-     - equivalent: 70 output and 474 macro pin points; 30 minutes, 4.1 GB
+     - 251,196 cells after layout, from 193,333 synthesized
+     - equivalent, with the three SRAM macros compared at their pins; 10 minutes
    * - command receiver
-     - ``build/layout/cmdrx/synth/rbx_top.v``, 156,959 cells, 19,611 registers (the flat form)
-     - equivalent: 70 output and 474 macro pin points; 23 minutes, 3.4 GB
-
-The routed netlist of the command receiver (``make equiv-cmdrx EQUIV_NETLIST=routed``, ``6_final.v`` of its layout,
-199,739 cells with the clock tree, repair and hold buffers) is equivalent to the RTL as well, with 70 output and 474
-macro pin points, without hints, in 26 minutes and 1.6 GB. The routed netlists of the two transponder builds have not
-been checked.
+     - 202,645 cells after layout, from 157,111 synthesized
+     - equivalent, with the three SRAM macros compared at their pins; 10 minutes
 
 The gate-level wrapper ``dv/gate/rbx_top_gate.sv`` takes the place of ``rbx_top`` under the top-level testbench. Its
 ports come from the netlist, whose modules are renamed ``gate_rbx_*``. A copy of the RTL runs beside it on the same
@@ -912,24 +914,23 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
    * - Build
      - Test
      - Netlist
-     - Result (``make gate-sim-BUILD``)
+     - Result (``make gate-sim-BUILD``), release tree
    * - regenerative
      - ``gate_lock``
-     - ``build/layout/regen/synth/rbx_top.v`` (229,240 cells)
-     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 9
-       minutes (16 at a load average near 75)
+     - ``build/layout/regen/synth/rbx_top.v`` (234,644 cells)
+     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch; 2
+       minutes
    * - transparent
      - ``gate_lock``
-     - ``build/layout/transp/synth/rbx_top.v`` (196,192 cells)
-     - passed: lock after 262,155 clocks, 0.0033 cycle peak-to-peak, 390,238 clocks compared with no mismatch; 8
-       minutes
+     - ``build/layout/transp/synth/rbx_top.v`` (193,333 cells)
+     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch; 1
+       minute
    * - command receiver
      - ``gate_tc``
-     - ``build/layout/cmdrx/synth/rbx_top.v`` (156,959 cells, the flat form of the synthesized netlist)
-     - passed: carrier lock after 262,152 clocks, bit lock 121,904 clocks later, 64 bits checked with no error on
-       either interface, 513,196 clocks compared with no mismatch; 8 minutes
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (157,111 cells)
+     - passed: carrier lock after 262,155 clocks, bit lock 153,904 clocks later, 64 bits checked with no error on
+       either interface, 545,199 clocks compared with no mismatch; 1 minute
 
-The equivalence and gate-level results above were measured on an earlier RTL, before the pipelining for 64 MHz and
-the fixes of design review rows 26 to 42, and have not been rerun on this tree. The layouts were rerun on this tree
-(``syn/README.rst``). The gate-level tests run the netlist that was synthesized for the layout, not the routed one. The netlist's internal
-nets are not observed: the checkers and the internal readings of the tests see the RTL copy.
+The gate-level tests run the netlist that was synthesized for the layout, not the routed one, which the equivalence
+proof ties to it. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see
+the RTL copy.
