@@ -219,10 +219,12 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of this tree, from a fresh clone with an empty home folder, took 65 minutes on two cores
-(``taskset -c 0,1``) and 23 minutes on the other six cores of the same eight-core machine, with both runs at once. The
-two-core run's ``make test`` recorded 31.4 CPU minutes in 41 builds and 90.8 in 297 runs. Both runs preceded only the
-change of the test names of mutants M11 and M51, whose rows then failed, and which ``make mutants`` passes since.
+A full ``.ci/run`` of the release tree's RTL and tests (before the top-level figure runs and the documents of the
+release were added), from a fresh clone with an empty home folder, took 70 minutes on two cores (``taskset -c 0,1``)
+and passed with 290 checks. The other six cores of the eight-core machine ran layouts, equivalence proofs and
+``make test-long`` at the same time, at a load average of 8 to 17, so the figure is somewhat high. Its ``make test``
+recorded 36.8 CPU minutes in 42 builds and 92.9 in 314 runs, about 65 minutes on two cores. The tree before the last
+round of pipelining took 65 minutes on two cores and 23 on six.
 
 A run that does not fit goes out of ``make test`` by a ``long=`` token on its line of ``dv/tests/tests.list``
 (``long=vlt`` for its Verilator run, ``long=sim,vlt`` for the whole test), and ``make test-long`` runs it outside
