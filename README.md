@@ -75,17 +75,17 @@ reason. The 64-bit test at 4 bit/s has not been run to its end. These and every 
 | target | required | measured | measured by |
 |---|---|---|---|
 | carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.066 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), on the release tree | `make bench-cpll` |
-| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%) | `make test` (`cpll_pll_*`) |
+| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release tree | `make test` (`cpll_pll_*`) |
 | the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release tree | `make bench-top-cpll` |
-| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 97.9 to 99.3 dBc with transparent ranging | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
+| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.1 to 99.2 dBc with transparent ranging (Verilator's runs, from another start state, give the lower figures), on the release tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5, which failed before; the step relation proved by induction for the turnaround unit with its ratio unit as a contract | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`), `make formal` (`xnco`, `xnco_return`, `xnco_algebra`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
 | mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 396.5 clocks | -1.96 to +0.60 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; -1.99 to +1.99 ns over one sample of arrival phase at zero Doppler; at 100 kchip/s over 0.5 s records -2.96 ns at 0 Hz (standard error 0.07 ns) and -1.16 to -1.22 ns at plus or minus 100 and 200 kHz (see the known issues); on the release tree | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release tree | `make -C dv/bench/rdll full` |
-| the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%) | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
-| the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 and 1.044 in the simulator and Verilator (6.4 M clocks, interval 4.1% and 4.3%) | `make test` (`rng_jitter_top`) |
+| the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
+| the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
 | telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.7e-4 at 7.29 dB by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.17 dB) over 100,000 bits, on the release tree | `make bench-tcd` (`tcd_bench_ber_full`) |
-| the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits | `make test` (`tcd_bench_ber`) |
+| the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release tree | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.22 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.2% of lines, 98.7% of branches, 14 of 14 cover points, on the release tree | `make coverage` |
