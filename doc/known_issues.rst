@@ -39,8 +39,8 @@ Failing tests
    * - Test
      - Reason
    * - ``transp_long_0_100k``
-     - At 100 kchip/s and zero Doppler the transparent delay over a 0.5 s record (32 M clocks, 50,000 chips) is 2.96 ns
-       short of the nominal, with a standard error of 0.07 ns. At -200, -100, +100 and +200 kHz it is 1.15 to 1.21 ns
+     - At 100 kchip/s and zero Doppler the transparent delay over a 0.5 s record (32 M clocks, 50,000 chips) on the release tree is 2.96 ns
+       short of the nominal, with a standard error of 0.07 ns. At -200, -100, +100 and +200 kHz it is 1.16 to 1.22 ns
        short (standard errors 0.13 to 0.16 ns), within the target. The carrier
        loop follows the low-frequency part of the ranging modulation and turns it around with the code, which advances
        the delay in proportion to the loop bandwidth. With the 300 Hz tracking set it was 5.4 ns short (3.8 ns at
@@ -48,8 +48,8 @@ Failing tests
        2 ns (see Targets) adds to it.
    * - ``transp_delay_p100k_100k``
      - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only (its segments spread
-       over 33 ns), because the loop's phase wander reaches the downlink with the code. It read +3.0 ns, where the 0.5 s
-       record ``transp_long_p100k_100k`` gives -1.15 ns. The other four 256-chip points now pass with the 100 Hz tracking
+       over 33 ns), because the loop's phase wander reaches the downlink with the code. It read +2.82 ns on the release tree, where the 0.5 s
+       record ``transp_long_p100k_100k`` gives -1.16 ns. The other four 256-chip points now pass with the 100 Hz tracking
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
