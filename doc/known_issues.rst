@@ -21,13 +21,11 @@ Features not built yet
        18 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
        waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
-   * - Runs outside CI on this tree
-     - ``make test-long`` has not been run on this tree. ``make bench-cpll``, ``make bench-tcd``, ``make bench-top-cpll``,
-       ``make bench-top-tcd``, the full DLL bench and both delay sweeps at every Doppler and chip rate ran on
-       the release tree (commit 363a6af), and the README gives their figures with that tree.
-   * - Release 1.0
-     - Not made. The ID register still reads the earlier version, because the figures in the README have not all been
-       measured on one tree.
+   * - Runs outside CI on the release tree
+     - ``make test-long`` ran on the release tree and passed, except that its 64-bit test at 4 bit/s
+       (``tcd_lock_4``, about two hours in the simulator) was not run. ``make bench-tcd-4bps`` ran on an earlier
+       tree only. The synthesized netlists of the release tree were not proved on their own by ``make equiv``, only the
+       routed ones. ``make mutants-full`` has not been run with the top-level tests.
 
 Failing tests
 -------------
@@ -140,8 +138,8 @@ Tests that do not run in both engines in CI
 -------------------------------------------
 
 The tests below run in the simulator only in ``make test``, because each takes far longer than the test budget in Verilator.
-Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, which has not been run
-yet. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
+Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, which passed on
+the release tree. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
 it within its time on two cores. The verification plan lists them in its section on the CI time budget.
 
 .. list-table::
