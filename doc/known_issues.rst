@@ -22,8 +22,9 @@ Features not built yet
        waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
    * - Runs outside CI on the release tree
-     - ``make test-long`` ran on the release tree and passed, except that its 64-bit test at 4 bit/s
-       (``tcd_lock_4``, about two hours in the simulator) was not run. ``make bench-tcd-4bps`` ran on an earlier
+     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
+       (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
+       not run. ``make bench-tcd-4bps`` ran on an earlier
        tree only. The synthesized netlists of the release tree were not proved on their own by ``make equiv``, only the
        routed ones. ``make mutants-full`` has not been run with the top-level tests.
 
@@ -51,6 +52,14 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
+   * - ``xnco_random_long`` (Verilator run, ``make test-long``)
+     - Fails on the release tree in one burst of its Verilator run, whose start state and stimulus differ from the
+       simulator's run, which passes. A commit was taken two clocks after its access (802,158 and 802,160), two clocks
+       before a new carrier word, and a shadow write of M in the clock after the take (802,161) was refused with
+       PSLVERR, where the test expects shadow writes to be accepted from the clock after the take. Either the register
+       file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
+       take one clock early from the ratio in force. The cause was not found; the downlink relation itself was not
+       reported wrong in that run.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -138,7 +147,7 @@ Tests that do not run in both engines in CI
 -------------------------------------------
 
 The tests below run in the simulator only in ``make test``, because each takes far longer than the test budget in Verilator.
-Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, which passed on
+Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, where they passed on
 the release tree. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
 it within its time on two cores. The verification plan lists them in its section on the CI time budget.
 
