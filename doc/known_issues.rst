@@ -58,8 +58,8 @@ Failing tests
        before a new carrier word, and a shadow write of M in the clock after the take (802,161) was refused with
        PSLVERR, where the test expects shadow writes to be accepted from the clock after the take. Either the register
        file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
-       take one clock early from the ratio in force. The cause was not found; the downlink relation itself was not
-       reported wrong in that run.
+       take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
+       no downlink or exact-flag check had failed.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
