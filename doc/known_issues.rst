@@ -24,8 +24,7 @@ Features not built yet
    * - Runs outside CI on the release tree
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
        (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
-       not run. ``make bench-tcd-4bps`` ran on an earlier
-       tree only. The synthesized netlists of the release tree were not proved on their own by ``make equiv``, only the
+       not run. The synthesized netlists of the release tree were not proved on their own by ``make equiv``, only the
        routed ones. ``make mutants-full`` has not been run with the top-level tests.
 
 Failing tests
@@ -95,7 +94,7 @@ Targets
        because a 95% bound at 1e-3 needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
        a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
-       and 64 kHz, gives a loss of 0.20 and 0.22 dB (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
+       and 64 kHz, gives a loss of 0.20 and 0.21 dB on the release tree (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
        (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in

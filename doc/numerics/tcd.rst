@@ -305,8 +305,8 @@ Measured
        loops were pipelined.
      - tcd_lock_32k, tcd_lock_16k
    * - jitter at 4 bit/s and 7 dB, recommended loops, 6 s of signal, linearized (an estimate)
-     - Costas 0.153 rad on 2 kHz and 0.178 rad on 64 kHz, DTTL 0.011 and 0.008 symbol; Eb/N0 loss
-       at a BER of 1e-3 of 0.20 and 0.22 dB
+     - Costas 0.153 rad on 2 kHz and 0.175 rad on 64 kHz, DTTL 0.011 and 0.008 symbol; Eb/N0 loss
+       at a BER of 1e-3 of 0.20 and 0.21 dB (release tree)
      - make bench-tcd-4bps
    * - symbol-timing test, 100 windows of 16 symbols at 32 kbit/s
      - 0 pass a quarter symbol off at 12 dB, 100 pass at exact timing at 12 dB, 72 at 6.8 dB

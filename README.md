@@ -86,7 +86,7 @@ reason. The 64-bit test at 4 bit/s has not been run to its end. These and every 
 | the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
 | telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.7e-4 at 7.29 dB by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.17 dB) over 100,000 bits, on the release tree | `make bench-tcd` (`tcd_bench_ber_full`) |
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release tree | `make test` (`tcd_bench_ber`) |
-| the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.22 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on a tree before the telecommand loops were pipelined and came to share their multiplier, not rerun on the release tree | `make bench-tcd-4bps` |
+| the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.2% of lines, 98.7% of branches, 14 of 14 cover points, on the release tree | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
