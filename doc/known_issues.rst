@@ -24,8 +24,7 @@ Features not built yet
    * - Runs outside CI on the release tree
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
        (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
-       not run. The synthesized netlists of the release tree were not proved on their own by ``make equiv``, only the
-       routed ones. ``make mutants-full`` has not been run with the top-level tests.
+       not run. ``make mutants-full`` has not been run with the top-level tests.
 
 Failing tests
 -------------
@@ -306,8 +305,7 @@ Weaknesses
        vectorless estimate. The static IR drop of the regenerative build's grid is 3.1 mV (0.25%).
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,
-       so glitches and crossings are not judged. On the release tree it was run on the routed netlists, not on the
-       synthesized ones apart.
+       so glitches and crossings are not judged.
    * - gate-level tests
      - The netlist runs without delays (``-nospecify``). The tests read internal nets and run the bound checkers on the
        RTL copy beside the netlist, so only the netlist's ports are checked, each against the RTL at every clock. They

@@ -878,10 +878,8 @@ every start state of the netlist behaves as some start state of the RTL (registe
 clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
 time-out of the one-hour budget or any other end fails.
 
-On the release tree the routed netlists of all three builds were proved. The synthesized netlists of the release tree
-were not run through ``make equiv`` on their own, since the routed netlist is laid out from them and carries every
-cell of theirs plus the layout's buffers and clock tree. The synthesized netlists of an earlier RTL, before the
-pipelining for 64 MHz, were proved in 49, 30 and 23 minutes.
+On the release tree the synthesized and the routed netlists of all three builds were proved. The synthesized ones
+(``make equiv-BUILD``) took 5, 4 and 3 minutes for the regenerative, transparent and command receiver builds.
 
 .. list-table::
    :header-rows: 1

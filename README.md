@@ -63,7 +63,7 @@ This tree is release 1.0, and its ID register reads version 0x10. The three buil
 | command receiver | 2 | down-converter, AGC, FFT acquisition, carrier loop, telecommand demodulator, measurement latch, registers, with no downlink |
 
 Every figure in the table below that says so was measured on the release tree, and the layout, the equivalence proofs
-of the routed netlists and the gate-level tests were run on it too. All targets are met except one: the transparent
+of the synthesized and routed netlists and the gate-level tests were run on it too. All targets are met except one: the transparent
 turnaround delay at 100 kchip/s and zero Doppler is 2.96 ns short of the nominal against the 2 ns allowed. Paths that
 fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one in the
 regeneration's reciprocal, and the layout meets 64 MHz with them. 18 mutants survive without a proof, each with its
@@ -90,7 +90,7 @@ reason. The 64-bit test at 4 bit/s has not been run to its end. These and every 
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.2% of lines, 98.7% of branches, 14 of 14 cover points, on the release tree | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
-| routed netlist equal to the RTL | proved | equivalent in all three builds, with the SRAM macros compared at their pins, on the release tree | `make equiv-regen EQUIV_NETLIST=routed`, and the same for `transp` and `cmdrx` |
+| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of the release tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
