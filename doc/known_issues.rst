@@ -97,7 +97,7 @@ Targets
        (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
-       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree, commit 363a6af). Across one
+       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
        sample of arrival phase the delay moves by 1.59 ns, which is 80% of the budget. In the transparent build it is met at 2 Mchip/s and on the tone at -200, 0 and +200 kHz (``make test``),
        but only just at zero Doppler. There the delay depends on the arrival phase of the chip edges against the 8 Msps
        samples, from 1.99 ns short of the nominal to 1.99 ns over it across one sample (``transp_arrival_sweep``), because
@@ -107,7 +107,7 @@ Targets
        (``make transp-delay-full``) lie from 1.92 ns short to 0.60 ns over. At 100 kchip/s it is missed by 0.96 ns at
        zero Doppler (above) and met at the four other Doppler points.
    * - Carrier phase error within 10% of theory
-     - Met on the release tree (commit 363a6af): ratios of 0.991 to 1.066 on the full-length bench
+     - Met on the release tree: ratios of 0.991 to 1.066 on the full-length bench
        (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
        spread of 0.45% (``make bench-top-cpll``). At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as
        before. The top-level figure depends on the amplitude filter: with the 16-dump filter (AMP_SHIFT 4) that the
@@ -115,7 +115,7 @@ Targets
        reaches the detector gain. The specification gives no setting for AMP_SHIFT.
    * - DLL code jitter within 15% of theory at 50 dBHz
      - Met on the DLL bench (``rdll_jitter_q``, ``rdll_jitter_h``, and the full length in ``make -C dv/bench/rdll
-       full``, ratios 1.018 to 1.028 on the release tree, commit 363a6af) and at the top level (``rng_jitter_top``).
+       full``, ratios 1.018 to 1.028 on the release tree) and at the top level (``rng_jitter_top``).
        The bench figures hold for loop bandwidths near 2 kHz at 1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio

@@ -348,7 +348,7 @@ run passes when that bound is at most 1e-3 (a loss of at most 0.5 dB), the ideal
 Results
 ^^^^^^^
 
-Every run below was made on the release tree (commit 363a6af) and passed, except the two transparent points that the
+Every run below was made on the release tree (its RTL before the ID register's version constant was set to 1.0, on which no figure depends) and passed, except the two transparent points that the
 known issues list. Wall times are those of the eight-core machine at a load average of 15 to 23 from other work, with
 four of these runs at once. An earlier run of every target on the tree of commit b133306 gave the same figures to the
 digits shown, except for the telecommand loss (0.07 dB with a bound of 0.18 dB on the bench and 0.03 dB at the top
