@@ -5,13 +5,14 @@ The downlink is a phase-modulated carrier at the fs/4 IF. Every clock we form th
 
 .. code-block:: text
 
-   phase = xnco_phase / 2^40 + n / 4 + (k_r x 2^-9 x g x rng / 2047 + k_t x 2^-9 x s) / (2 pi)
+   phase = xnco_phase / 2^40 + (n + 3) / 4 + (k_r x 2^-9 x g x rng / 2047 + k_t x 2^-9 x s) / (2 pi)
 
-where n counts clocks, k_r and k_t are the 10-bit ranging and telemetry indices (LSB 2^-9 rad,
-so 0.1 to 1.5 rad is 51 to 768), rng is the signed 12-bit ranging signal and g is 1 while both
-RNG_EN and ``rng_enable`` are set. The telemetry signal s is the applied bit as +1 or -1, or that
-times the sine of the subcarrier phase. The DAC word is A cos(2 pi phase), scaled by the
-amplitude register.
+where n counts clocks from the reload clock, the first clock after the core domain leaves reset
+(n = 0), and xnco_phase and rng are the values in clock n. k_r and k_t are the 10-bit ranging
+and telemetry indices (LSB 2^-9 rad, so 0.1 to 1.5 rad is 51 to 768), rng is the signed 12-bit
+ranging signal and g is 1 while both RNG_EN and ``rng_enable`` are set. The telemetry signal s is
+the applied bit as +1 or -1, or that times the sine of the subcarrier phase. The DAC word of
+clock n + 13 is A cos(2 pi phase), scaled by the amplitude register.
 
 Phase sum
 ---------
@@ -38,8 +39,15 @@ multiplier in the 64 MHz path:
 
 For example, k_r = 358 (0.699 rad) and rng = +2047 add 358 x 667,870 x 2047 = 4.894e11, which is
 0.1113 cycle or 0.699 rad. The products are at most 0.318 cycle in magnitude, and the sum is
-taken modulo one cycle, so nothing in this path can overflow or saturate. The fs/4 ramp adds
-2^40 per clock to the sum (a 2-bit counter that starts at reset).
+taken modulo one cycle, so nothing in this path can overflow or saturate.
+
+The fs/4 ramp is a 2-bit counter that is zero in the reload clock and adds 2^40 to the sum every
+clock, whether or not EN is set. It meets the NCO phase three clocks after that phase enters the
+unit, which is where the 3 in the phase above comes from. The downlink NCO phase is zero after
+reset and holds while the turnaround NCO is disabled, so the carrier phase at the DAC is fixed
+by the clock count alone. For example, with that NCO still disabled and no modulation, the DAC
+word of clock n is A cos(pi (n - 10) / 2) once EN is set. At full scale it reads 8191 where n mod
+4 is 2, -8191 where n mod 4 is 0, and 0 in between.
 
 The sum is cut to the top 20 bits for ``rbx_sincos`` by truncation. The table is sampled half a
 phase LSB late (see the common numerics), which centres the cut, so the cut adds at most

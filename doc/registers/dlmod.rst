@@ -6,6 +6,8 @@ belong to commit group 9 and are written to the shadow copy, then committed. The
 a commit on the next clock. Words 6 and 7 are reserved. Status words are read live.
 
 Every configuration word resets to zero, which leaves the DAC word at zero and ``tm_clk`` low.
+Setting EN does not restart the carrier. Its phase follows the clock count from the end of the
+core reset, as the numerics section of the modulator gives.
 
 Configuration words
 -------------------
