@@ -103,19 +103,23 @@ module tb_dlmod_model;
   real bias_sum = 0.0;
   integer bias_count = 0;
 
-  integer ramp_offset = -1;
+  // clock count from the first clock out of reset, which the carrier ramp is specified against
+  integer reset_end = -1;
   integer checked = 0;
   real worst = 0.0;
-  integer idx, k, best_k;
-  real phi, expect_dac, err, best_err, tm_wave, bound;
+  integer idx;
+  real phi, expect_dac, err, tm_wave, bound;
 
-  function automatic real model_dac(input integer t, input integer ramp);
-    integer i_rng, i_tm;
+  // The NCO phase of clock n reaches the DAC word of clock n + RBX_DLMOD_LAT with the ramp at
+  // (n + 3) / 4 cycle, n counted from the first clock out of reset.
+  function automatic real model_dac(input integer t);
+    integer i_rng, i_tm, n;
     real s, ph;
     begin
       i_rng = (t - RBX_DLMOD_LAT) % HIST;
       i_tm = (t - RBX_DLMOD_TM_LAT) % HIST;
-      ph = TWO_PI * (h_carrier[i_rng] + 0.25 * ramp) + h_mod_rng[i_rng];
+      n = t - RBX_DLMOD_LAT - reset_end;
+      ph = TWO_PI * (h_carrier[i_rng] + 0.25 * ((n + 3) % 4)) + h_mod_rng[i_rng];
       if (h_tm_on[i_tm]) begin
         s = h_sub[i_tm] ? $sin(TWO_PI * h_sc[(t-RBX_DLMOD_TM_LAT-4)%HIST] / 4294967296.0) : 1.0;
         if (!h_bit[i_tm]) s = -s;
@@ -136,6 +140,7 @@ module tb_dlmod_model;
     #1;
     if (rst_n) begin
       idx = cycles % HIST;
+      if (reset_end < 0) reset_end = cycles;
 
       // checks of tm_clk and the applied bit, before stepping the model
       if (tm_clk !== m_bit_acc[31]) fail("tm_clk");
@@ -145,19 +150,7 @@ module tb_dlmod_model;
 
       // DAC word against the model
       if (m_en && cycles - last_commit > SETTLE) begin
-        if (ramp_offset < 0) begin
-          best_err = 1.0e9;
-          for (k = 0; k < 4; k = k + 1) begin
-            err = $itor($signed(dac_data)) - model_dac(cycles, (cycles + k) % 4);
-            if (err < 0) err = -err;
-            if (err < best_err) begin
-              best_err = err;
-              best_k   = k;
-            end
-          end
-          ramp_offset = best_k;
-        end
-        expect_dac = model_dac(cycles, (cycles + ramp_offset) % 4);
+        expect_dac = model_dac(cycles);
         err = $itor($signed(dac_data)) - expect_dac;
         if (m_amplitude == 4096) begin
           bias_sum   = bias_sum + err;
