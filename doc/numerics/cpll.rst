@@ -265,14 +265,29 @@ first update after enabling used the reciprocal of the reset floor (A = 1), and 
 saturated at 128 rad. A saturated phase error raises evt_sat. The loop multiplier then gives e = round(Q R 2^(n-31)),
 saturated to 24 bits. The relative error of R is below 2^-23.
 
-The amplitude filter runs once per dump on I of the dump with 16 extra fraction bits,
-A16 = A16 + round((I 2^16 - A16) / 2^a), and A is A16 rounded to the dump LSB. The step takes
-three clocks (the difference, the shift with its rounding carry, the sum), which dumps at least
-64 clocks apart leave plenty of room for. A carrier of
-amplitude c wipe-off LSB gives A = 256 c in lock. Before lock A is near zero and the floor sets
-the detector gain, so the floor should be about half the expected carrier amplitude. Then the
-gain before lock is at most twice the gain in lock, which a third-order loop tolerates, whereas
-a lower gain could make it unstable.
+The amplitude filter runs once per dump on I of the dump, with a = AMP_SHIFT (0 to 15):
+
+.. code-block:: text
+
+   A16 = A16 + round((I x 2^16 - A16) / 2^a)
+   A   = round(A16 / 2^16)
+
+Both roundings are half to even. A16 is signed 40 bits, the dump LSB with 16 fraction bits, and A
+is signed 24 bits. A16 is zero after reset, and only the reset clears it, so the estimate is kept
+while the loop is disabled and across presets and commits. With a = 0, A is I of the last dump.
+For example, from reset with a = 4, a first dump of I = 1000 steps A16 to 4,096,000, which is
+62.5 dump LSB, and A reads 62.
+
+The step takes three clocks (the difference, the shift with its rounding carry, the sum), which
+dumps at least 64 clocks apart leave plenty of room for. It reads AMP_SHIFT in the third clock
+after the dump's last sample, so a commit that changes AMP_SHIFT already acts on the dump that
+ends at its boundary. The coefficient set changes one dump later. AMPLITUDE shows the new A from
+the sixth clock after the dump's last sample, before the clamp.
+
+A carrier of amplitude c wipe-off LSB gives A = 256 c in lock. Before lock A is near zero, or even
+negative, and the floor sets the detector gain, so the floor should be about half the expected
+carrier amplitude. Then the gain before lock is at most twice the gain in lock, which a
+third-order loop tolerates, whereas a lower gain could make it unstable.
 
 Multipliers
 -----------

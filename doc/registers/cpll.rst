@@ -61,7 +61,8 @@ Configuration words
    * -
      -
      - 11:8
-     - AMP_SHIFT. Amplitude filter shift a, so the filter is A += (I - A) / 2^a once per dump.
+     - AMP_SHIFT. Amplitude filter shift a (0 to 15), so the filter is A += (I - A) / 2^a once
+       per dump.
    * - 4, 5, 6
      - WIDE_K1, WIDE_K2, WIDE_K3
      - 15:0, 21:16
@@ -188,7 +189,7 @@ Status words
    * - 6
      - AMPLITUDE
      - 31:0
-     - Amplitude estimate, signed 24 bits sign-extended, dump units.
+     - Amplitude estimate A before the floor clamp, signed 24 bits sign-extended, dump units.
    * - 7
      - LOCK_IQ
      - 15:0, 31:16
