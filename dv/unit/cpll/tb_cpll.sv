@@ -185,6 +185,67 @@ module tb_cpll;
     end
   end
 
+  // Amplitude estimate model, checked against AMPLITUDE in every clock out of reset. The step
+  // takes AMP_SHIFT from the clock after the dump leaves the wipe-off, so a commit on the dump's
+  // own boundary already counts.
+  localparam int AMP_FRAC = 16;
+  localparam int AMP_SHOW = 3;
+  longint amp_a16 = 0;
+  longint amp_next = 0;
+  longint amp_shown = 0;
+  longint amp_dump = 0;
+  int amp_shift = 0;
+  int amp_age = -1;
+  int amp_updates = 0;
+  int amp_ties = 0;
+
+  function automatic longint round_shift(input longint value, input int shift);
+    longint quotient, rest, half;
+    if (shift == 0) return value;
+    quotient = value >>> shift;
+    rest = value - (quotient <<< shift);
+    half = 64'sd1 <<< (shift - 1);
+    if (rest == half) amp_ties++;
+    if (rest > half || (rest == half && quotient[0])) quotient++;
+    return quotient;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      amp_a16   = 0;
+      amp_next  = 0;
+      amp_shown = 0;
+      amp_shift = 0;
+      amp_age   = -1;
+    end else begin
+      if (longint'($signed(stat_data[32*RBX_CPLL_S_AMPLITUDE+:32])) != amp_shown)
+        fail($sformatf("AMPLITUDE %0d, model %0d (A16 %0d, a %0d) at clock %0d",
+                       $signed(stat_data[32*RBX_CPLL_S_AMPLITUDE+:32]), amp_shown, amp_a16,
+                       amp_shift, cycle));
+
+      // step, then the rounded value on the status word
+      if (amp_age >= 0) amp_age++;
+      if (amp_age == 1) begin
+        amp_a16  = amp_a16 + round_shift((amp_dump <<< AMP_FRAC) - amp_a16, amp_shift);
+        amp_next = round_shift(amp_a16, AMP_FRAC);
+        if (amp_next >= 64'sd8388608 || amp_next < -64'sd8388608) fail("amplitude out of 24 bits");
+      end
+      if (amp_age == AMP_SHOW) begin
+        amp_shown = amp_next;
+        amp_age   = -1;
+        amp_updates++;
+      end
+      if (dut.cpll_dump_valid) begin
+        amp_dump = longint'($signed(dut.cpll_dump_i));
+        amp_age  = 0;
+      end
+
+      // AMP_SHIFT in the active copy
+      if (cfg_reload) amp_shift = int'(cfg_committed[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+      if (cfg_ack) amp_shift = int'(cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+    end
+  end
+
   // phase monitor: true carrier phase against the NCO phase on each strobe
   real phase_error = 0.0;
   real phase_error_unwrapped = 0.0;
@@ -389,6 +450,9 @@ module tb_cpll;
   endtask
 
   task automatic pass();
+    if (amp_updates == 0) fail("no amplitude update checked");
+    $display("%s: %0d amplitude updates equal to the model, %0d rounding ties", test_name,
+             amp_updates, amp_ties);
     $display("%s ran %0d clocks", test_name, cycle);
     $display("TEST PASSED: %s", test_name);
     $finish;
