@@ -198,6 +198,7 @@ module tb_cpll;
   int amp_age = -1;
   int amp_updates = 0;
   int amp_ties = 0;
+  int amp_boundary_changes = 0;
 
   function automatic longint round_shift(input longint value, input int shift);
     longint quotient, rest, half;
@@ -242,7 +243,11 @@ module tb_cpll;
 
       // AMP_SHIFT in the active copy
       if (cfg_reload) amp_shift = int'(cfg_committed[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
-      if (cfg_ack) amp_shift = int'(cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+      if (cfg_ack) begin
+        if (dut.cpll_boundary && cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4] != 4'(amp_shift))
+          amp_boundary_changes++;
+        amp_shift = int'(cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+      end
     end
   end
 
@@ -1000,6 +1005,43 @@ module tb_cpll;
     if (!cpll_lock || loss_events != 0) fail("lock lost");
   endtask
 
+  // AMP_SHIFT from 0 to 15, each changed by a commit in lock, then a disabled spell that must
+  // keep the estimate
+  task automatic test_amp_shift();
+    int shifts[$] = '{15, 1, 8, 0, 4};
+    logic [31:0] held;
+    carrier_amp  = 8000.0;
+    noise_sigma  = 800.0;
+    carrier_freq = -40.0e3 + 120.0;
+    carrier_rate = 0.0;
+    base_config(-40.0e3);
+    set_loop(2000.0, 3, 300.0, 6, 0);
+    start_with_image();
+    wait_lock(20.0);
+    run_ms(0.5);
+
+    foreach (shifts[i]) begin
+      set_loop(2000.0, 3, 300.0, 6, shifts[i]);
+      commit_image(20000);
+      run_ms(0.5);
+      if (!cpll_lock) fail($sformatf("lock lost with AMP_SHIFT %0d", shifts[i]));
+    end
+    if (amp_boundary_changes != shifts.size())
+      fail($sformatf("%0d AMP_SHIFT changes on a dump boundary, %0d expected", amp_boundary_changes,
+                     shifts.size()));
+
+    held = stat_data[32*RBX_CPLL_S_AMPLITUDE+:32];
+    cfg_image[RBX_CPLL_W_CTRL] = 32'h0;
+    commit_image(20);
+    run_ms(0.2);
+    if (stat_data[32*RBX_CPLL_S_AMPLITUDE+:32] != held) fail("amplitude not kept while disabled");
+    cfg_image[RBX_CPLL_W_CTRL] = 32'h3;
+    commit_image(20);
+    wait_lock(20.0);
+    $display("amplitude %0d dump LSB in lock, %0d with the loop disabled",
+             $signed(stat_data[32*RBX_CPLL_S_AMPLITUDE+:32]), $signed(held));
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     trace_on = $test$plusargs("trace");
@@ -1052,6 +1094,10 @@ module tb_cpll;
       "cpll_rate_average": begin
         watchdog_limit = 64'd6_000_000;
         test_rate_average();
+      end
+      "cpll_amp_shift": begin
+        watchdog_limit = 64'd3_000_000;
+        test_amp_shift();
       end
       default: fail("unknown test");
     endcase
