@@ -664,6 +664,7 @@ module tb_top;
   `include "coh_switch.svh"
   `include "agc_step.svh"
   `include "sfdr.svh"
+  `include "dlmod_phase.svh"
   `include "regs_top.svh"
   `include "phase_err_short.svh"
   `include "acq_common.svh"
@@ -820,6 +821,7 @@ module tb_top;
   `RBX_TEST("coh_switch", test_coh_switch())
   `RBX_TEST("agc_step", test_agc_step())
   `RBX_TEST_IF(test_name == "sfdr_carrier" || test_name == "sfdr_tm", test_sfdr(test_name == "sfdr_tm"))
+  `RBX_TEST("dlmod_phase", test_dlmod_phase())
   `RBX_TEST("regs_top", test_regs_top())
   `RBX_TEST("phase_err_short", test_phase_err_short())
 `endif
