@@ -17,8 +17,8 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least six a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 88 are killed and 8 proved equivalent. The other
-       18 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
+       unit tests of their files on the RTL before the last pipelining. 90 are killed and 8 proved equivalent. The other
+       16 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
        waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
    * - Runs outside CI on the release tree
@@ -61,22 +61,16 @@ Failing tests
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
-   * - mutants M40, M42, M43, M45, M62, M64, M70, M76, M78, M84, M93, M98, M101, M121, M124
+   * - mutants M42, M43, M45, M62, M64, M70, M76, M78, M84, M93, M98, M101, M121, M124
      - Survive because each changes the reset value of a register that is overwritten or cleared before an output or
        status word can show it (see the mutant table of the verification plan for each). This is read from the RTL,
        not proved. M124 has run against ``mul_random`` only.
-   * - mutant M40
-     - Also rotates the downlink carrier by a constant three quarter-turns. The modulator numerics start the fs/4
-       ramp at reset, but no test checks the carrier phase against the clock count, because ``dlmod_model`` fits the
-       ramp offset.
    * - mutant M48
      - Survives because the changed default of the range-clock bit only shows with RCLK set to 6 or 7, outside the
        register's range of 0 to 5.
    * - mutant M86
      - Survives because the multiplier valid it holds high is left unused. The equivalence proof fails on one
        partition and is not finished.
-   * - mutant M91
-     - Biases the carrier loop's amplitude estimate by less than one dump LSB, which no test resolves.
 
 Targets
 -------

@@ -431,7 +431,9 @@ down-converter files moved to their new lines, all 114 rows on the release tree'
 whose file list holds their file. 22 of them went through ``make mutants-full MUTANT_SCOPE=unit`` (19.5 minutes
 on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, where ``agc_ddc`` killed both. That
 first run also took the top-level tests, up to 90 a row, and was stopped, because it would have taken several
-hours for the survivors. Where a unit test killed a row, the row now names that test.
+hours for the survivors. Where a unit test killed a row, the row now names that test. On the same RTL, the
+stronger ``dlmod_model`` and ``cpll_lock_pos`` later killed M40 and M91, which leaves 90 killed rows and 16 listed
+survivors (``make mutants MUTANTS='M40 M91'``).
 
 A survivor gets a stronger test where the specification gives a value that the mutant breaks, and an eqy proof
 (``make mutants-equiv`` runs every script in ``dv/mutants/equiv``) where the change cannot reach an output. The
@@ -464,12 +466,33 @@ overwritten before any output or status word can show it. These tests were made 
    * - ``reset_core``
      - In a core reset the turnaround NCO reads disabled and its remainder accumulator zero (its phase is zero).
      - M95
+   * - ``dlmod_model``
+     - Every DAC word is compared with the phase of the modulator numerics, whose fs/4 ramp is counted from the
+       reload clock, where the test used to fit the ramp offset to the first word.
+     - M40
+   * - ``dlmod_phase`` (top level, new)
+     - With the turnaround NCO disabled, the DAC word is A cos(pi (n - 10) / 2) in 400 clocks after a commit and
+       in 400 clocks from clock 13 after a core reset alone.
+     - M40 (not its named test)
+   * - every ``tb_cpll`` test
+     - AMPLITUDE equals, in every clock out of reset, a model of the amplitude filter written from the carrier loop
+       numerics (both roundings half to even, the AMP_SHIFT in force at the step, the new value from the sixth clock
+       after the dump's last sample).
+     - M91
+   * - ``cpll_amp_shift`` (new)
+     - The same model while commits in lock set AMP_SHIFT to 15, 1, 8, 0 and 4, each acting on the dump that ends
+       at its boundary, and AMPLITUDE holds while the loop is disabled.
+     -
 
-None of these checks changed the simulator time of its test by more than a second (``make test``). M50 and
+None of the checks before M40 changed the simulator time of its test by more than a second (``make test``). The
+amplitude model runs in every clock, and the carrier tests took 0 to 3 s longer in the simulator and 0 to 6 s
+longer in Verilator than their committed times, measured at a load average near 20. ``cpll_amp_shift`` takes 4 s
+in the simulator and 5 s in Verilator, and ``dlmod_phase`` 2 s in the simulator, with no Verilator build of its
+own. M50 and
 M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
-name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 88 killed rows and the three equivalent rows
-M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall
-time on two jobs.
+name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 90 killed rows and the three equivalent rows
+M10, M16 and M19. Before M40 and M91 joined it, it took 3.3 CPU minutes in ``make mutants`` at a load average near
+30, and 3.0 minutes of wall time on two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -502,9 +525,9 @@ time on two jobs.
      - 1
    * - cpll
      - 10
-     - 7
+     - 8
      - 1
-     - 2
+     - 1
    * - ddc
      - 6
      - 6
@@ -517,9 +540,9 @@ time on two jobs.
      - 1
    * - dlmod
      - 6
-     - 4
+     - 5
      - 0
-     - 2
+     - 1
    * - fifo
      - 6
      - 6
@@ -572,9 +595,9 @@ time on two jobs.
      - 2
    * - total
      - 115
-     - 88
+     - 90
      - 8
-     - 19
+     - 17
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL). The proofs of M10 and M19 had stopped
@@ -601,11 +624,6 @@ named differently, and were brought up to date. The table below gives every row 
      - rdll
      - Replica register reset value, gone after the first clock, when the product is still zero.
      - equivalent, listed
-   * - M40
-     - dlmod
-     - The fs/4 ramp starts at 3 instead of 0, a constant quarter-turn rotation of the carrier. No test fixes the
-       carrier phase against the clock count from reset, and ``dlmod_model`` fits the ramp offset.
-     - listed
    * - M42
      - dlmod
      - Ranging gain reset value, recomputed on the first clock while the DAC word is held at zero.
@@ -664,11 +682,6 @@ named differently, and were brought up to date. The table below gives every row 
      - cpll
      - Multiplier valid held high. The output valid is unused, because the products follow a fixed schedule.
        The proof fails on one partition and is not finished.
-     - listed
-   * - M91
-     - cpll
-     - Amplitude filter target with its fraction bits set, a bias below one dump LSB that lies within every
-       tolerance of the tests. It also survived ``lock_low_snr`` and ``lock_track_0``.
      - listed
    * - M93
      - xnco
