@@ -82,9 +82,10 @@ Test plan
      - ``acq_fft``, ``acq_peak``, ``acq_detect``, ``acq_blocks16``, ``acq_noise``, ``acq_noise_top``
    * - acquisition hand-over and re-acquisition at the top level
      - ``acq_lock_0``, ``acq_lock_p100k``, ``acq_lock_m100k``, ``acq_lock_p195k``, ``acq_lock_m195k``, ``acq_reacquire``
-   * - carrier loop lock, ramp, dump change, PM lock, false lock, timeout, commit
+   * - carrier loop lock, ramp, dump change, PM lock, false lock, timeout, commit, amplitude estimate
      - ``cpll_lock_pos``, ``cpll_lock_neg``, ``cpll_dump_change``, ``cpll_pm_lock``, ``cpll_false_lock``,
-       ``cpll_acq_handover``, ``cpll_timeout``, ``cpll_commit``, ``cpll_nco_apply``, ``cpll_wipe_dump``
+       ``cpll_acq_handover``, ``cpll_timeout``, ``cpll_commit``, ``cpll_nco_apply``, ``cpll_wipe_dump``,
+       ``cpll_amp_shift``
    * - carrier phase-error target, readout, commit on the ramp
      - ``cpll_pll_bl300_snr10`` to ``cpll_pll_bl3000_snr30``, ``cpll_pll_readout_bl300``, ``cpll_pll_readout_bl3000``,
        ``cpll_pll_commit``, ``cpll_uplink_dump``, ``phase_err_short``, and ``phase_err_top`` at full length through the
@@ -97,8 +98,8 @@ Test plan
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
-   * - downlink modulator and SFDR
-     - ``dlmod_model``, ``dlmod_sfdr``, ``sfdr_carrier``, ``sfdr_tm``
+   * - downlink modulator, carrier phase from reset, SFDR
+     - ``dlmod_model``, ``dlmod_sfdr``, ``dlmod_phase``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
      - ``rdll_track``, ``racq``, ``rgen``
    * - DLL code jitter at 50 dBHz
