@@ -190,6 +190,7 @@ module tb_cpll;
   // own boundary already counts.
   localparam int AMP_FRAC = 16;
   localparam int AMP_SHOW = 3;
+  localparam int AMP_SHIFT_BIT = 32 * RBX_CPLL_W_LOOP + RBX_CPLL_LOOP_AMP_SHIFT_LSB;
   longint amp_a16 = 0;
   longint amp_next = 0;
   longint amp_shown = 0;
@@ -242,11 +243,10 @@ module tb_cpll;
       end
 
       // AMP_SHIFT in the active copy
-      if (cfg_reload) amp_shift = int'(cfg_committed[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+      if (cfg_reload) amp_shift = int'(cfg_committed[AMP_SHIFT_BIT+:4]);
       if (cfg_ack) begin
-        if (dut.cpll_boundary && cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4] != 4'(amp_shift))
-          amp_boundary_changes++;
-        amp_shift = int'(cfg_shadow[32*RBX_CPLL_W_LOOP+RBX_CPLL_LOOP_AMP_SHIFT_LSB+:4]);
+        if (dut.cpll_boundary && cfg_shadow[AMP_SHIFT_BIT+:4] != 4'(amp_shift)) amp_boundary_changes++;
+        amp_shift = int'(cfg_shadow[AMP_SHIFT_BIT+:4]);
       end
     end
   end
