@@ -261,7 +261,8 @@ while IFS='|' read -r name filelist top dut seed teng plusargs _; do
       list=$(vlt_list "$filelist")
       key=$(build_key "$list" "$top")
       build_cost=${cost["$key build"]:-$(guess build "$list")}
-      [ "${build_rank[$key]:-0}" -ge $((build_cost + run_cost)) ] ||
+      # a build whose measured times add up to zero still needs a rank of its own
+      [ -n "${build_rank[$key]:-}" ] && [ "${build_rank[$key]}" -ge $((build_cost + run_cost)) ] ||
         build_rank[$key]=$((build_cost + run_cost))
       build_args[$key]="$list|$top"
     fi
