@@ -8,7 +8,8 @@ module fv_commit (
     input logic [31:0] wr_data,
     input logic        commit_set,
     input logic        boundary,
-    input logic        idle
+    input logic        idle,
+    input logic        defer
 );
 
   localparam integer NCFG = 2;
@@ -70,6 +71,7 @@ module fv_commit (
       .cfg_pending  (cfg_pending),
       .boundary     (boundary),
       .idle         (idle),
+      .defer        (defer),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cfg_load),
       .cfg_active   (cfg_active)
@@ -86,6 +88,7 @@ module fv_commit (
       .wr_en        (wr_en),
       .boundary     (boundary),
       .idle         (idle),
+      .defer        (defer),
       .cfg_shadow   (cfg_shadow),
       .cfg_committed(cfg_committed),
       .cfg_pending  (cfg_pending),

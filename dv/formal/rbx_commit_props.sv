@@ -2,9 +2,11 @@
 //
 // Out of both resets and outside the reload clock the unit runs with exactly the committed
 // words. Each copy changes only on its own strobe, pending rises only on a commit request, and
-// an idle unit takes a pending commit at once.
+// an idle unit takes a pending commit at once unless it defers it. A reload finds either the core
+// just out of reset or the reset configuration committed, which the turnaround proof assumes.
 module rbx_commit_props #(
-    parameter integer NCFG = 2
+    parameter integer NCFG = 2,
+    parameter [32*NCFG-1:0] CFG_RESET = {32 * NCFG{1'b0}}
 ) (
     input logic               clk,
     input logic               apb_rst_n,
@@ -14,6 +16,7 @@ module rbx_commit_props #(
     input logic               wr_en,
     input logic               boundary,
     input logic               idle,
+    input logic               defer,
     input logic [32*NCFG-1:0] cfg_shadow,
     input logic [32*NCFG-1:0] cfg_committed,
     input logic               cfg_pending,
@@ -29,9 +32,10 @@ module rbx_commit_props #(
   logic request_last;
   logic idle_last;
   logic both_last;
+  logic core_last;
 
   wire both_run = apb_rst_n & core_rst_n;
-  wire unit_idle = idle | ~cfg_active[0] | ~cfg_shadow[0] | boundary;
+  wire unit_idle = (idle | ~cfg_active[0] | ~cfg_shadow[0] | boundary) & ~defer;
 
   always_ff @(posedge clk) begin
     active_last <= cfg_active;
@@ -42,6 +46,7 @@ module rbx_commit_props #(
     request_last <= commit_set;
     idle_last <= cfg_pending & unit_idle & ~cfg_reload;
     both_last <= both_run;
+    core_last <= core_rst_n;
   end
 
   logic agree_ok;
@@ -50,6 +55,7 @@ module rbx_commit_props #(
   logic pending_ok;
   logic progress_ok;
   logic write_ok;
+  logic reload_ok;
 
   assign agree_ok = !(both_run && !cfg_reload) || (cfg_active == cfg_committed);
   assign active_ok = !(both_run && both_last) || load_last || (cfg_active == active_last);
@@ -57,6 +63,7 @@ module rbx_commit_props #(
   assign pending_ok = !(both_run && both_last && cfg_pending && !pending_last) || request_last;
   assign progress_ok = !(both_run && both_last && idle_last) || !cfg_pending;
   assign write_ok = !(wr_en && cfg_pending);
+  assign reload_ok = !cfg_reload || (core_rst_n && !core_last) || (cfg_committed == CFG_RESET);
 
 `ifdef FORMAL
   always @(*) begin
@@ -68,6 +75,7 @@ module rbx_commit_props #(
       assert (pending_ok);
       assert (progress_ok);
     end
+    if (apb_rst_n || core_rst_n) assert (reload_ok);
   end
 `else
   a_agree :
@@ -82,6 +90,8 @@ module rbx_commit_props #(
   assert property (@(posedge clk) disable iff (!both_run) progress_ok);
   a_write :
   assert property (@(posedge clk) write_ok);
+  a_reload :
+  assert property (@(posedge clk) disable iff (!(apb_rst_n || core_rst_n)) reload_ok);
 `endif
 
 endmodule

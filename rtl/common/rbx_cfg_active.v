@@ -2,7 +2,7 @@
 //
 // The unit runs from the active copy. It takes the committed copy in the clock after either reset
 // ends (cfg_reload), and the shadow copy on cfg_ack, which rises at the unit's boundary or in the
-// first clock where the unit is or becomes idle. cfg_load marks both.
+// first clock where the unit is or becomes idle, unless the unit defers it. cfg_load marks both.
 module rbx_cfg_active #(
     parameter integer NCFG = 1,
     parameter [32*NCFG-1:0] CFG_RESET = {32 * NCFG{1'b0}},
@@ -16,6 +16,7 @@ module rbx_cfg_active #(
     input  wire               cfg_pending,
     input  wire               boundary,
     input  wire               idle,
+    input  wire               defer,
     output wire               cfg_ack,
     output wire               cfg_load,
     output wire [32*NCFG-1:0] cfg_active
@@ -26,8 +27,9 @@ module rbx_cfg_active #(
 
   wire cfg_idle = ~cfg_active_q[EN_BIT] | ~cfg_shadow[EN_BIT] | idle;
 
-  // cfg_run_q keeps the acknowledge low in reset and in the reload clock
-  assign cfg_ack  = cfg_run_q & cfg_pending & ~cfg_reload & (boundary | cfg_idle);
+  // cfg_run_q keeps the acknowledge low in reset and in the reload clock. A deferred commit waits
+  // even for an idle unit.
+  assign cfg_ack  = cfg_run_q & cfg_pending & ~cfg_reload & ~defer & (boundary | cfg_idle);
   assign cfg_load = cfg_reload | cfg_ack;
 
   always @(posedge clk or negedge rst_n) begin

@@ -59,6 +59,7 @@ module rbx_acq #(
       .cfg_pending  (cfg_pending),
       .boundary     (decide_done),
       .idle         (search_idle),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       // the next-state terms below look at cfg_ack alone

@@ -61,6 +61,7 @@ module rbx_agc #(
       .cfg_pending  (cfg_pending),
       .boundary     (agc_window_end),
       .idle         (1'b0),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       .cfg_load     (agc_cfg_load),
       .cfg_active   (agc_cfg)

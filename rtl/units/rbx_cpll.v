@@ -70,6 +70,7 @@ module rbx_cpll #(
       .cfg_pending  (cfg_pending),
       .boundary     (cpll_boundary),
       .idle         (1'b0),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cpll_cfg_load),
       .cfg_active   (cpll_cfg)

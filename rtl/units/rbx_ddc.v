@@ -60,6 +60,7 @@ module rbx_ddc #(
       .cfg_pending  (cfg_pending),
       .boundary     (1'b1),
       .idle         (1'b0),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       // the unit reads its settings from the active copy alone

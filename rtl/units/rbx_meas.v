@@ -61,6 +61,7 @@ module rbx_meas #(
       .cfg_pending  (cfg_pending),
       .boundary     (1'b1),
       .idle         (1'b1),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       .cfg_load     (),

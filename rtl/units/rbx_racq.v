@@ -78,6 +78,7 @@ module rbx_racq #(
       .cfg_pending  (cfg_pending),
       .boundary     (racq_report_q),
       .idle         (racq_st_q == RBX_RACQ_ST_IDLE),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       // the unit reads its settings from the active copy alone

@@ -77,6 +77,7 @@ module rbx_rdll #(
       .cfg_pending  (cfg_pending),
       .boundary     (rdll_dump_valid),
       .idle         (1'b0),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       // the unit reads its settings from the active copy alone

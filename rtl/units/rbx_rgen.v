@@ -74,6 +74,7 @@ module rbx_rgen #(
       .cfg_pending  (cfg_pending),
       .boundary     (cfg_boundary),
       .idle         (cfg_no_unit),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       // verilator lint_off PINCONNECTEMPTY
       .cfg_load     (),

@@ -62,6 +62,7 @@ module rbx_tcd #(
       .cfg_pending  (cfg_pending),
       .boundary     (tcd_sym_start),
       .idle         (tcd_idle),
+      .defer        (1'b0),
       .cfg_ack      (cfg_ack),
       .cfg_load     (tcd_cfg_load),
       .cfg_active   (cfg_active)

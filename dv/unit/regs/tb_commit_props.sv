@@ -14,6 +14,7 @@ module tb_commit_props;
   logic commit_set = 1'b0;
   logic boundary = 1'b0;
   logic idle = 1'b0;
+  logic defer = 1'b0;
 
   always #7.8125 clk = ~clk;
 
@@ -27,7 +28,8 @@ module tb_commit_props;
       .wr_data   (wr_data),
       .commit_set(commit_set),
       .boundary  (boundary),
-      .idle      (idle)
+      .idle      (idle),
+      .defer     (defer)
   );
 
   wire cfg_pending = u_fv.cfg_pending;
@@ -51,6 +53,7 @@ module tb_commit_props;
       commit_set = ($urandom_range(0, 7) == 0);
       boundary = ($urandom_range(0, 15) == 0);
       idle = ($urandom_range(0, 31) == 0);
+      defer = ($urandom_range(0, 7) == 0);
       if ($urandom_range(0, 2999) == 0) begin
         rst_n = 1'b0;
         core_resets++;
