@@ -49,8 +49,10 @@ module rbx_xnco #(
   localparam [WAIT_W-1:0] WAIT_LAST = TAKE_LAST[WAIT_W-1:0];
   localparam [WAIT_W-1:0] WAIT_TOP = {WAIT_W{1'b1}};
 
-  // Active configuration. An apply is no boundary, so that a commit never lands on the edge that
-  // loads q and r, and neither is a clock late in a held apply.
+  // Active configuration. Every clock is a boundary except the ones the unit defers: an apply, so
+  // that a commit never lands on the edge that loads q and r, and a clock late in a held apply for a
+  // commit that reruns the divider. The deferral also holds while the unit is disabled, where the
+  // idle rule would otherwise take the commit at once.
   wire cfg_load;
   wire xnco_commit_late;
   // verilator lint_off UNUSEDSIGNAL
@@ -69,8 +71,9 @@ module rbx_xnco #(
       .cfg_committed(cfg_committed),
       .cfg_reload   (cfg_reload),
       .cfg_pending  (cfg_pending),
-      .boundary     (~cpll_apply & ~xnco_commit_late),
+      .boundary     (1'b1),
       .idle         (1'b0),
+      .defer        (cpll_apply | xnco_commit_late),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cfg_load),
       .cfg_active   (xnco_cfg)
@@ -148,16 +151,21 @@ module rbx_xnco #(
   assign xnco_commit_late = xnco_req_pending_q & (xnco_wait_q > WAIT_LAST) & xnco_src_coherent &
       (~xnco_coherent_q | xnco_ratio_changed);
 
-  // Ratio runs. A run is for the waiting word, or for the word in use when a commit finds none
-  // waiting. A new word during a run for the word in use is queued, so that the result in flight is
-  // still loaded. Its own run then starts at most 23 clocks late and is ready before its apply.
+  // Ratio requests. Every run of the divider starts from one of three causes: a new word, a commit
+  // that enters coherent mode or changes M or N, and a word queued behind a run for the word in use.
+  // A start abandons the run in flight. A run is for the waiting word, or for the word in use when
+  // nothing waits. A new word during a run for the word in use is queued, so that the result in
+  // flight is still loaded. Its own run then starts at most 23 clocks late and is ready before its
+  // apply.
   reg xnco_run_current_q;
   reg xnco_queued_q;
   wire xnco_ratio_busy;
   wire xnco_ratio_ready;
   wire xnco_current_busy = xnco_run_current_q & ~xnco_ratio_ready;
-  wire xnco_queue_start = xnco_queued_q & ((xnco_run_current_q & xnco_ratio_ready) | cpll_apply);
-  wire xnco_ratio_start = (cpll_freq_new & ~xnco_current_busy) | xnco_enter_coherent | xnco_queue_start;
+  wire xnco_request_word = cpll_freq_new & ~xnco_current_busy;
+  wire xnco_request_commit = xnco_enter_coherent;
+  wire xnco_request_queued = xnco_queued_q & ((xnco_run_current_q & xnco_ratio_ready) | cpll_apply);
+  wire xnco_ratio_start = xnco_request_word | xnco_request_commit | xnco_request_queued;
   wire xnco_ratio_waiting = cpll_freq_new | xnco_req_pending_q;
 
   always @(posedge clk or negedge rst_n) begin
