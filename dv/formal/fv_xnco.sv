@@ -144,9 +144,17 @@ module fv_xnco (
   end
 
 `ifdef XNCO_RETURN
-  // Return of the exact flag. Two commits that rerun the divider are assumed at least 25 clocks
-  // apart. Under that, every apply in coherent mode finds q and r ready, and xnco_exact holds from
-  // the first apply after a commit up to the next commit.
+  // Return of the exact flag, with commits at any clock: every apply in coherent mode finds q and r
+  // ready, and xnco_exact holds from the first apply after a commit up to the next commit.
+
+  // The reset control reloads in the clock after the core reset ends, or after the register-file
+  // reset alone, which leaves the reset configuration committed.
+  logic rst_last = 1'b0;
+  always @(posedge clk) rst_last <= rst_n;
+  always @(*) begin
+    if (cfg_reload) assume ((rst_n && !rst_last) || cfg_committed == RBX_XNCO_CFG_RESET);
+  end
+
   wire       rerun = u_xnco.xnco_enter_coherent;
   wire       changed = u_xnco.xnco_enter_coherent | u_xnco.xnco_leave_coherent;
   wire       ratio_run = u_xnco.u_ratio.model_run_q;
@@ -167,11 +175,8 @@ module fv_xnco (
   end
 
   always @(*) begin
-    if (rst_n && !first && rerun) assume (rerun_age >= 6'd24);
-  end
-
-  always @(*) begin
     if (rst_n && !first) begin
+      assert (rst_last || !(nco_outstanding || req_pending || model_busy || run_current));
       assert (!(cpll_apply && coherent) || (ratio_ready && !run_current));
       assert (!applied || xnco_exact);
 

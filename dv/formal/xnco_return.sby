@@ -1,4 +1,4 @@
-# Return of the turnaround exact flag after a commit, by induction, with the ratio unit ready within 24 clocks and commits 25 clocks apart
+# Return of the turnaround exact flag after a commit, by induction, with the ratio unit ready within 24 clocks and commits at any clock
 [options]
 mode prove
 depth 1
