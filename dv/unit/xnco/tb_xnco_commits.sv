@@ -1,5 +1,6 @@
 // rbx_xnco with the carrier NCO: two commits 1 to 30 clocks apart, exact from the first apply after
-// the second, or 26 clocks after it when no word waits
+// the second, or 26 clocks after it when no word waits. Also a commit that disables the unit late
+// in a held apply, followed 1 to 6 clocks later by one into coherent mode.
 module tb_xnco_commits;
 
   `include "rbx_defs.vh"
@@ -161,12 +162,12 @@ module tb_xnco_commits;
   integer ack_clock;
   reg ack_waiting;
 
-  task automatic commit(input bit coherent, input integer m, input integer n);
+  task automatic commit_words(input bit en, input bit coherent, input integer m, input integer n);
     reg [32*NCFG-1:0] words;
     integer k;
     begin
       words = '0;
-      words[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_EN] = 1'b1;
+      words[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_EN] = en;
       words[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT] = coherent;
       words[32*RBX_XNCO_W_M+:32] = m;
       words[32*RBX_XNCO_W_N+:32] = n;
@@ -185,6 +186,10 @@ module tb_xnco_commits;
       ack_clock   = cycles;
       ack_waiting = dut.xnco_req_pending_q | cpll_freq_new;
     end
+  endtask
+
+  task automatic commit(input bit coherent, input integer m, input integer n);
+    commit_words(1'b1, coherent, m, n);
   endtask
 
   // one carrier word request, issued by the NCO once it is free
@@ -226,6 +231,30 @@ module tb_xnco_commits;
   integer ratio_a_m, ratio_a_n, ratio_b_m, ratio_b_n;
   integer first_ack;
   string what;
+
+  // An M/N commit 8 clocks before the apply holds it for about 16 clocks. A commit that disables
+  // the unit at count `late` of the word ends the hold, and the commit into coherent mode `pair_gap`
+  // clocks later must still find the apply with its result, or wait until it has passed.
+  integer late;
+  integer disable_deferred = 0;
+  integer disable_held = 0;
+
+  task automatic disable_late(input integer pair_gap, input integer at_count);
+    integer disable_ack;
+    begin
+      request_word();
+      @(posedge cpll_freq_new);
+      repeat (RBX_APPLY_LATENCY - 8) @(posedge clk);
+      commit(1'b1, 880, 749);
+      while (u_nco.nco_count_q < at_count - 1) @(negedge clk);
+      if (u_nco.nco_outstanding_q && !cpll_apply) disable_held = disable_held + 1;
+      commit_words(1'b0, 1'b0, 880, 749);
+      disable_ack = ack_clock;
+      repeat (pair_gap - 1) @(negedge clk);
+      commit(1'b1, 240, 221);
+      if (ack_clock - disable_ack > pair_gap) disable_deferred = disable_deferred + 1;
+    end
+  endtask
 
   // first commit of a pair, then the second gap clocks after it
   task automatic commit_pair(input integer pair_kind, input integer pair_gap);
@@ -295,13 +324,27 @@ module tb_xnco_commits;
       end
     end
 
+    for (gap = 1; gap <= 6; gap = gap + 1) begin
+      for (late = 56; late <= 62; late = late + 3) begin
+        wait (!u_nco.nco_outstanding_q);
+        repeat (70) @(posedge clk);
+        disable_late(gap, late);
+        check_return($sformatf("disable at count %0d, coherent %0d clocks later", late, gap));
+        episodes = episodes + 1;
+      end
+    end
+
     if (u_turnaround_chk.fail_count != 0) fail("turnaround checker");
     if (u_turnaround_chk.check_count < 10000) fail("turnaround checker saw too few exact clocks");
     if (longest_hold > RBX_APPLY_HOLD_MAX) fail("apply held past its limit");
     if (deferred == 0) fail("no second commit had to wait for an apply");
+    if (disable_held < 15) fail("too few disabling commits found the apply held");
+    if (disable_deferred == 0) fail("no commit after a disabling one had to wait for an apply");
     $display("xnco_commits: %0d pairs, %0d second commits deferred, %0d applies checked", episodes,
              deferred, applies_checked);
     $display("xnco_commits: longest apply hold %0d clocks, %0d clocks", longest_hold, cycles);
+    $display("xnco_commits: %0d disabling commits in a held apply, %0d coherent commits after them deferred",
+             disable_held, disable_deferred);
     $display("TEST PASSED: xnco_commits");
     $finish;
   end
