@@ -3,7 +3,8 @@ Turnaround NCO registers
 
 The turnaround NCO block sits at block 5 of the register map. Configuration words 0 to 4 belong to
 commit group 4 and are written to the shadow copy, then committed. The NCO takes a commit on the
-next clock. Status words are read live.
+next clock, except on a carrier apply clock and late in a held apply, as the turnaround table of
+the Turnaround section gives. Status words are read live.
 
 After reset M and N read 240 and 221 and the NCO is disabled, with its phase at zero.
 
@@ -45,10 +46,9 @@ Configuration words
 
 A commit that enters coherent mode or changes M or N clears EXACT and reruns the divider. If a
 carrier word is waiting for its apply, the new q and r are loaded on that apply, which the carrier
-loop holds for up to 24 clocks when the commit lands less than 25 clocks before it. Otherwise they
-are loaded as soon as they are ready, and EXACT rises 25 clocks after the commit. EXACT rises with
-the load. A
-commit is never taken on the apply clock itself but one clock later.
+loop holds until they are ready. Otherwise they are loaded as soon as they are ready, and EXACT
+rises 25 clocks after the take. The turnaround table (rows T1 to T11) gives the take, the apply
+and the rise of EXACT for every case.
 
 Status words
 ------------
