@@ -748,7 +748,8 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
    * - ``commit``
      - One commit group (reset control, register-file group and the unit's active copy) with both reset pins free: out of
        both resets and outside the reload clock the unit runs with exactly the committed words, each copy changes only on
-       its own strobe, pending rises only on a commit request, and an idle unit takes a pending commit in the next clock.
+       its own strobe, pending rises only on a commit request, an idle unit takes a pending commit in the next clock
+       unless it defers it, and a reload finds either the core just out of reset or the reset configuration committed.
      - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
    * - ``xnco``
      - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration, and the apply hold connected
@@ -758,7 +759,8 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        move by the increment and remainder step of the status words, so no commit or apply makes the phase jump.
      - complete proof by induction over one clock. ``xnco_props`` runs the same checker with the real ratio unit.
    * - ``xnco_return``
-     - The ``xnco`` harness with the ratio unit ready at most 24 clocks after its start. Every apply in coherent mode
+     - The ``xnco`` harness with the ratio unit ready at most 24 clocks after its start, commits at any clock, and a
+       reload only where the ``commit`` proof allows one. Every apply in coherent mode
        finds q and r ready, and ``xnco_exact`` is set from the first apply after a commit until the next commit of M,
        N or the mode, so the relation of ``xnco`` holds over that whole stretch.
      - complete proof by induction over one clock. ``xnco_props`` checks the 24-clock latency of the real ratio unit.
@@ -815,13 +817,16 @@ and the divider and multiplier were not tried at full width.
 The ``xnco_return`` proof adds when ``xnco_exact`` comes back. A commit that enters coherent mode or changes M or N
 reruns the divider, and ``rbx_xnco`` holds the carrier NCO's due apply until the result is ready. The proof shows that
 every apply in coherent mode then loads q and r, so ``xnco_exact`` is set from the first apply after the commit on. It
-bounds the ratio unit's latency at 24 clocks, which ``xnco_props`` checks for the real unit on every start, and it
-assumes two such commits (the reload after a reset included) at least 25 clocks apart. The assumption matters, because
-the carrier NCO gives up the hold 32 clocks after the apply is due. In a directed simulation of the harness with the
-real ratio unit (run once, not kept as a test), new M values committed 39, 48 and 57 clocks after a word was issued left
-its apply at 80 clocks without a result. The unit now takes no commit 56 clocks or more after the word arrived until
-the apply has passed, and ``xnco_commits`` checks commits 1 to 30 clocks apart in simulation, but closer commits are
-still not proved. The proof also covers the queue of a word that arrives during a run for the word in use.
+bounds the ratio unit's latency at 24 clocks, which ``xnco_props`` checks for the real unit on every start. Commits
+come at any clock with any words, closer than the register file can make them. The one assumption on them is that a
+reload comes only in the clock after the core reset ends, or with the reset configuration committed, which the
+``commit`` proof shows for the reset control and the register-file group. Without it the induction step fails on a reload late
+in a held apply, which cannot happen in the block. The carrier NCO gives up the hold 32 clocks after the apply is due,
+so the unit takes no commit that reruns the divider 56 clocks or more after the word arrived until the apply has passed,
+and none on an apply clock. An earlier form of the proof assumed such commits at least 25 clocks apart, because a
+disabled unit took every commit at once: a commit that cleared EN late in a held apply, followed one clock later by
+one into coherent mode, left the apply without a result. The unit now defers those commits also while disabled. The
+proof also covers the queue of a word that arrives during a run for the word in use.
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
 phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the
