@@ -158,9 +158,13 @@ module tb_xnco_commits;
   end
 
   // A commit is written at a negative edge and counts from its acknowledge. Returns whether a word
-  // was waiting for its apply on that clock.
+  // was waiting for its apply on that clock. A commit not taken in its first clock must be taken in
+  // the clock after an apply (rows T6 and T7 of the turnaround table).
   integer ack_clock;
   reg ack_waiting;
+  integer apply_clock = -1;
+
+  always @(negedge clk) if (cpll_apply) apply_clock = cycles;
 
   task automatic commit_words(input bit en, input bit coherent, input integer m, input integer n);
     reg [32*NCFG-1:0] words;
@@ -185,6 +189,8 @@ module tb_xnco_commits;
       end
       ack_clock   = cycles;
       ack_waiting = dut.xnco_req_pending_q | cpll_freq_new;
+      if (k > 0 && apply_clock != ack_clock - 1)
+        fail($sformatf("commit waited %0d clocks and was not taken after an apply", k));
     end
   endtask
 
