@@ -43,6 +43,8 @@ logic [RBX_MN_W-1:0] xm_rem[XM_RING];
 logic [2*RBX_MN_W-1:0] xm_mn[XM_RING];
 bit xm_exact[XM_RING];
 bit xm_known[XM_RING];
+bit xm_ack[XM_RING];
+bit xm_applied[XM_RING];
 real xm_dac[XM_RING];
 longint xm_words[$];
 longint xm_access[$];
@@ -57,6 +59,8 @@ always @(negedge clk) begin
   xm_mn[slot] = {u_dut.xnco_m, u_dut.xnco_n};
   xm_exact[slot] = (u_dut.xnco_exact === 1'b1);
   xm_known[slot] = !$isunknown({u_dut.cpll_phase, u_dut.xnco_phase, u_dut.xnco_rem});
+  xm_ack[slot] = (u_dut.xnco_cfg_ack === 1'b1);
+  xm_applied[slot] = (u_dut.cpll_apply === 1'b1);
   if (xm_watch) begin
     if (u_dut.cpll_freq_new === 1'b1) xm_words.push_back(longint'(cycle));
     if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr == RBX_SYS_COMMIT &&
@@ -155,15 +159,11 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
   int planned;
   int m;
   int n;
-  int m0;
-  int n0;
   bit coherent;
   bit rerun;
   longint post;
   longint access;
   bit err;
-  m0 = xm_m;
-  n0 = xm_n;
   first_words = xm_shadow_count(ops[0], xm_m, xm_n, xm_coherent);
   post = access_at - 2 - 2 * longint'(first_words);
   @(negedge clk);
@@ -221,14 +221,13 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
   u_apb.write_burst(addrs, words, idles, err);
   u_ref.commits_taken(1 << RBX_GRP_XNCO);
 
-  // Each commit is taken in the clock after its access, one later on an apply clock, or later
-  // where the unit defers it. A new M or N shows on the clock after its take, so those takes are
-  // observed, and the others come from the model.
+  // Each commit is taken in the clock after its access, or in the clock after an apply that the
+  // unit defers it past. The takes are observed, and a burst with a refused word is dropped.
   foreach (ops[j]) begin
     longint access;
     longint take;
     access = xm_access[xm_access.size()-ops.size()+j];
-    if (!err && (ops[j].m != xm_m || ops[j].n != xm_n)) xm_observe_take(access, ops[j], take);
+    if (!err) xm_observe_take(access, ops[j], take);
     else begin
       take = access + 1;
       if (xm_apply_at(take)) take++;
@@ -263,14 +262,7 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
         commit_index++;
       end else if (u_apb.burst_err[k] && first) begin
         first = 1'b0;
-        if (commit_index > 0 && before_take == before_access + 1) begin
-          xm_op_t prior;
-          prior = ops[commit_index-1];
-          if (commit_index == 1 ? (prior.m != m0 || prior.n != n0) :
-              (prior.m != ops[commit_index-2].m || prior.n != ops[commit_index-2].n))
-            xm_observe_take(before_access, prior, before_take);
-          else if (prior.coherent && xm_held_at(before_access + 1)) before_take = leg_access;
-        end
+        if (commit_index > 0) xm_observe_take(before_access, ops[commit_index-1], before_take);
         if (commit_index == 0 || leg_access > before_take) begin
           foreach (ops[j])
           $display("  commit %0d of the burst: access at clock %0d, taken at %0d", j + 1,
@@ -293,23 +285,23 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
   end
 endtask
 
-// The clock that takes a commit of a new M or N, which the active M and N show a clock later
+// The clock that takes the commit requested at clock `access`, from the unit's acknowledge. It is
+// the clock after the access, or the clock after an apply where the unit deferred the commit, and
+// the active M and N show the commit's a clock later.
 task automatic xm_observe_take(input longint access, input xm_op_t op, output longint take);
   take = -1;
   for (longint t = access + 1; t <= access + 100 && take < 0; t++) begin
     while (longint'(cycle) <= t + 2) @(negedge clk);
-    if (xm_mn[xm_slot(t+1)] == {RBX_MN_W'(op.m), RBX_MN_W'(op.n)}) take = t;
+    if (xm_ack[xm_slot(t)]) take = t;
   end
-  if (take < 0) fail($sformatf("M/N %0d/%0d requested at clock %0d not in force 100 clocks later",
-                               op.m, op.n, access));
+  if (take < 0) fail($sformatf("commit requested at clock %0d not taken 100 clocks later", access));
+  check(take == access + 1 || xm_applied[xm_slot(take-1)], $sformatf(
+        "commit requested at clock %0d taken at %0d, neither the next clock nor after an apply",
+        access, take));
+  check(xm_mn[xm_slot(take+1)] == {RBX_MN_W'(op.m), RBX_MN_W'(op.n)}, $sformatf(
+        "M/N %0d/%0d requested at clock %0d not in force after its take at %0d", op.m, op.n,
+        access, take));
 endtask
-
-// an apply of a seen word waiting or held at this clock
-function automatic bit xm_held_at(input longint clock);
-  for (int k = xm_words.size() - 1; k >= 0 && xm_words[k] + XM_APPLY + XM_HOLD_MAX >= clock; k--)
-  if (xm_words[k] < clock && xm_apply_of(xm_words[k], 1'b0) >= clock) return 1'b1;
-  return 1'b0;
-endfunction
 
 task automatic xm_issue(input xm_op_t op, input longint access_at);
   xm_op_t ops[$];
