@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 43 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 45 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -327,7 +327,7 @@ were designed and verified, and were reviewed the same way.
      - ``xnco_commits`` (pairs of M/N and mode commits 1 to 30 clocks apart, on a waiting, a new and a held word, with
        the turnaround checker), the top-level tests ``xnco_pairs_track``, ``xnco_pairs_held``, ``xnco_apply_limit``,
        ``xnco_random`` and ``xnco_random_words`` (commit pairs, triples and random streams with the bound checker and a
-       model of the downlink NCO), ``xnco_return`` proof in ``make formal`` (commits at least 25 clocks apart)
+       model of the downlink NCO), ``xnco_return`` proof in ``make formal`` (commits at any clock since row 44)
    * - 43
      - A new carrier word that arrived while the divider worked on the word in use after a commit (possible 2 clocks after
        a held apply) restarted it, so the unit was not exact 26 clocks after the commit but only from that word's apply.
@@ -338,3 +338,32 @@ were designed and verified, and were reviewed the same way.
        late and is ready before its apply. The test's stand-in now waits for the apply before it issues a word.
      - ``xnco_commits`` (a new word between two commits), ``xnco_exact`` and its seeded runs ``xnco_exact_seed2``,
        ``xnco_exact_seed4`` and ``xnco_exact_seed5``, ``xnco`` and ``xnco_return`` proofs
+   * - 44
+     - A disabled turnaround NCO counted as idle and took a commit at any clock. A commit that cleared EN late in a
+       held apply released the apply, and a commit into coherent mode one clock later was taken at once, 56 clocks or
+       more after the word. Its divider run could not end before the apply came at its 32-clock limit, so that apply
+       had no q and r and ``xnco_exact`` returned only 25 clocks after the commit. The return proof found it once its
+       commit spacing was dropped. Through the register file the second commit comes at least four clocks after the
+       first take (a shadow write and a COMMIT write), after the released apply, so we expect no test of the block to
+       reach it. That is reasoned, not proved.
+     - low
+     - The active copy of every unit has a ``defer`` input that holds the acknowledge whatever the idle rule says, and
+       every unit but the turnaround NCO ties it low. The turnaround NCO defers every commit on an apply clock and a
+       commit that reruns the divider from 56 clocks after the word until the apply, enabled or not (rows T6, T7 and
+       T10 of the turnaround table).
+     - ``xnco_commits`` (a commit that clears EN 56 to 62 clocks after the word in a held apply, then one into coherent
+       mode 1 to 6 clocks later; the release RTL fails at one clock), ``xnco_return`` proof without commit spacing,
+       ``commit`` proof (the reload rule that the return proof assumes)
+   * - 45
+     - The Verilator run of ``xnco_random_long`` stopped where a shadow write of M in the clock after a commit's take
+       was refused. A commit of a new M and N, taken 42 clocks after a word, held that word's apply to 25 clocks after
+       the take. The next commit of the burst, pending 66 clocks after the word, was deferred past that apply and taken
+       in the clock after it (802,161), as the turnaround table asks. The test took it as taken a clock earlier, from
+       its own model of the applies, which counts an apply as either of two clocks. The register file clears the pending
+       bit on the acknowledge edge, as the specification says, so the refusal was right and the test was wrong.
+     - low
+     - The top-level commit tests read the take of every commit from the turnaround NCO's acknowledge and check that it
+       is the clock after the access or the clock after an apply. The unit commit test checks the same rule for every
+       commit that waits.
+     - ``xnco_random_long`` in both engines (``make test-long``), ``xnco_random``, ``xnco_random_words``,
+       ``xnco_pairs_track``, ``xnco_pairs_held``, ``xnco_apply_limit``, ``xnco_commits``

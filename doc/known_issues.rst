@@ -249,10 +249,7 @@ Weaknesses
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
-       passed, so it is exact 25 clocks after it is taken, not from that apply. A disabled unit takes a commit at any
-       clock, so a commit that disables the unit late in a held apply, followed on the next clock by one into coherent
-       mode, can still leave the apply without a result. ``xnco_exact`` then returns 25 clocks after the last commit.
-       This was found by the return proof without its commit spacing and is not covered by a kept test.
+       passed, so it is exact 25 clocks after it is taken, not from that apply (row T6 of the turnaround table).
        The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
        before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
@@ -286,11 +283,8 @@ Weaknesses
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a
        pad bit, both operands split in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
-       from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
-       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits are checked in simulation only
-       (``xnco_commits``, 1 to 30 clocks apart, and at the top level ``xnco_pairs_track``, ``xnco_pairs_held``,
-       ``xnco_apply_limit``, ``xnco_random`` and ``xnco_random_words``). Without the spacing the proof fails on the case of a disabled unit
-       given in the rbx_xnco row above.
+       from the first apply after a commit is proved for commits at any clock, with the ratio latency bounded at the 24
+       clocks that simulation checks and with a reload only where the commit proof allows one.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
