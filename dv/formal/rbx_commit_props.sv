@@ -1,9 +1,10 @@
 // Commit path properties: register-file group against the unit's active copy
 //
 // Out of both resets and outside the reload clock the unit runs with exactly the committed
-// words. Each copy changes only on its own strobe, pending rises only on a commit request, and
-// an idle unit takes a pending commit at once unless it defers it. A reload finds either the core
-// just out of reset or the reset configuration committed, which the turnaround proof assumes.
+// words. Each copy changes only on its own strobe, pending rises only on a commit request and
+// falls on the edge of the acknowledge, and an idle unit takes a pending commit at once unless it
+// defers it. A reload finds either the core just out of reset or the reset configuration
+// committed, which the turnaround proof assumes.
 module rbx_commit_props #(
     parameter integer NCFG = 2,
     parameter [32*NCFG-1:0] CFG_RESET = {32 * NCFG{1'b0}}
@@ -56,6 +57,7 @@ module rbx_commit_props #(
   logic progress_ok;
   logic write_ok;
   logic reload_ok;
+  logic clear_ok;
 
   assign agree_ok = !(both_run && !cfg_reload) || (cfg_active == cfg_committed);
   assign active_ok = !(both_run && both_last) || load_last || (cfg_active == active_last);
@@ -63,6 +65,7 @@ module rbx_commit_props #(
   assign pending_ok = !(both_run && both_last && cfg_pending && !pending_last) || request_last;
   assign progress_ok = !(both_run && both_last && idle_last) || !cfg_pending;
   assign write_ok = !(wr_en && cfg_pending);
+  assign clear_ok = !(both_run && both_last && take_last) || !cfg_pending;
   assign reload_ok = !cfg_reload || (core_rst_n && !core_last) || (cfg_committed == CFG_RESET);
 
 `ifdef FORMAL
@@ -74,6 +77,7 @@ module rbx_commit_props #(
       assert (committed_ok);
       assert (pending_ok);
       assert (progress_ok);
+      assert (clear_ok);
     end
     if (apb_rst_n || core_rst_n) assert (reload_ok);
   end
@@ -90,6 +94,8 @@ module rbx_commit_props #(
   assert property (@(posedge clk) disable iff (!both_run) progress_ok);
   a_write :
   assert property (@(posedge clk) write_ok);
+  a_clear :
+  assert property (@(posedge clk) disable iff (!both_run) clear_ok);
   a_reload :
   assert property (@(posedge clk) disable iff (!(apb_rst_n || core_rst_n)) reload_ok);
 `endif
