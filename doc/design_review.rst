@@ -366,4 +366,5 @@ were designed and verified, and were reviewed the same way.
        is the clock after the access or the clock after an apply. The unit commit test checks the same rule for every
        commit that waits.
      - ``xnco_random_long`` in both engines (``make test-long``), ``xnco_random``, ``xnco_random_words``,
-       ``xnco_pairs_track``, ``xnco_pairs_held``, ``xnco_apply_limit``, ``xnco_commits``
+       ``xnco_pairs_track``, ``xnco_pairs_held``, ``xnco_apply_limit``, ``xnco_commits``, and the ``commit`` proof
+       (pending falls on the edge of the acknowledge)
