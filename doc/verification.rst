@@ -749,8 +749,8 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - One commit group (reset control, register-file group and the unit's active copy) with both reset pins free: out of
        both resets and outside the reload clock the unit runs with exactly the committed words, each copy changes only on
        its own strobe, pending rises only on a commit request and falls on the edge of the acknowledge, an idle unit
-       takes a pending commit in the next clock
-       unless it defers it, and a reload finds either the core just out of reset or the reset configuration committed.
+       takes a pending commit in the next clock unless it defers it, and a reload finds either the core just out of
+       reset or the reset configuration committed.
      - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
    * - ``xnco``
      - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration, and the apply hold connected
