@@ -286,8 +286,8 @@ task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, inp
 endtask
 
 // The clock that takes the commit requested at clock `access`, from the unit's acknowledge. It is
-// the clock after the access, or the clock after an apply where the unit deferred the commit, and
-// the active M and N show the commit's a clock later.
+// the clock after the access, or the clock after an apply where the unit deferred the commit (rows
+// T6 and T7 of the turnaround table), and the active M and N show the commit's a clock later.
 task automatic xm_observe_take(input longint access, input xm_op_t op, output longint take);
   take = -1;
   for (longint t = access + 1; t <= access + 100 && take < 0; t++) begin

@@ -240,7 +240,8 @@ module tb_xnco_commits;
 
   // An M/N commit 8 clocks before the apply holds it for about 16 clocks. A commit that disables
   // the unit at count `late` of the word ends the hold, and the commit into coherent mode `pair_gap`
-  // clocks later must still find the apply with its result, or wait until it has passed.
+  // clocks later must still find the apply with its result, or wait until it has passed (row T10 of
+  // the turnaround table).
   integer late;
   integer disable_deferred = 0;
   integer disable_held = 0;
