@@ -22,9 +22,11 @@ Features not built yet
        waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
    * - Runs outside CI on the release tree
-     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
-       (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
-       not run. ``make mutants-full`` has not been run with the top-level tests.
+     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``,
+       whose fault was in the test (design review row 45). Both engines of that test pass since, from
+       ``make test-long TESTS=xnco_random_long``, and the other runs of ``make test-long`` have not been repeated.
+       Its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was not run.
+       ``make mutants-full`` has not been run with the top-level tests.
 
 Failing tests
 -------------
@@ -50,14 +52,6 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
-   * - ``xnco_random_long`` (Verilator run, ``make test-long``)
-     - Fails on the release tree in one burst of its Verilator run, whose start state and stimulus differ from the
-       simulator's run, which passes. A commit was taken two clocks after its access (802,158 and 802,160), two clocks
-       before a new carrier word, and a shadow write of M in the clock after the take (802,161) was refused with
-       PSLVERR, where the test expects shadow writes to be accepted from the clock after the take. Either the register
-       file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
-       take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
-       no downlink or exact-flag check had failed.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.

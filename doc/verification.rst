@@ -285,7 +285,8 @@ other seeds (5 to 8 at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.lis
 ``make test-long`` ran once on the release tree's RTL and tests: the Verilator runs of the 43 tests that carry
 ``long=vlt`` (227 CPU minutes, ``review_narrow_reacq`` alone 41) and both engines of the tests in
 ``dv/tests/long.list`` except ``tcd_lock_4``. All passed except the Verilator run of ``xnco_random_long``, where a
-shadow write in the clock after a late commit's take was refused (listed in the known issues). The two lists ran side by side rather than one after the
+shadow write in the clock after a late commit's take was refused. The test was at fault (design review row 45), and
+both engines of ``xnco_random_long`` pass since. The two lists ran side by side rather than one after the
 other, with the same settings as the make target. ``tcd_lock_4`` (64 bits at 4 bit/s, about 1.25e9 clocks) was not
 run: the simulator runs the telecommand unit testbench at about 170,000 clocks a second on this machine, so it needs
 about two hours, and it has run with 8 bits only.
