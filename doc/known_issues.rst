@@ -22,9 +22,11 @@ Features not built yet
        waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
    * - Runs outside CI on the release tree
-     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
-       (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
-       not run. ``make mutants-full`` has not been run with the top-level tests.
+     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``,
+       whose fault was in the test (design review row 45). Both engines of that test pass since, from
+       ``make test-long TESTS=xnco_random_long``, and the other runs of ``make test-long`` have not been repeated.
+       Its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was not run.
+       ``make mutants-full`` has not been run with the top-level tests.
 
 Failing tests
 -------------
@@ -50,14 +52,6 @@ Failing tests
        set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
        ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
        target plus three standard errors of 2.4 ns, seen -3.0 ns).
-   * - ``xnco_random_long`` (Verilator run, ``make test-long``)
-     - Fails on the release tree in one burst of its Verilator run, whose start state and stimulus differ from the
-       simulator's run, which passes. A commit was taken two clocks after its access (802,158 and 802,160), two clocks
-       before a new carrier word, and a shadow write of M in the clock after the take (802,161) was refused with
-       PSLVERR, where the test expects shadow writes to be accepted from the clock after the take. Either the register
-       file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
-       take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
-       no downlink or exact-flag check had failed.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -243,10 +237,7 @@ Weaknesses
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
-       passed, so it is exact 25 clocks after it is taken, not from that apply. A disabled unit takes a commit at any
-       clock, so a commit that disables the unit late in a held apply, followed on the next clock by one into coherent
-       mode, can still leave the apply without a result. ``xnco_exact`` then returns 25 clocks after the last commit.
-       This was found by the return proof without its commit spacing and is not covered by a kept test.
+       passed, so it is exact 25 clocks after it is taken, not from that apply (row T6 of the turnaround table).
        The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
        before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
@@ -280,11 +271,8 @@ Weaknesses
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a
        pad bit, both operands split in halves) but not the full-width carries and the unit's 18 steps. The one's-complement sign step is checked in
        simulation only, because a full-width proof of it did not finish within two minutes. That ``xnco_exact`` is set
-       from the first apply after a commit is proved only for commits of M, N or the mode at least 25 clocks apart, with
-       the ratio latency bounded at the 24 clocks that simulation checks. Closer commits are checked in simulation only
-       (``xnco_commits``, 1 to 30 clocks apart, and at the top level ``xnco_pairs_track``, ``xnco_pairs_held``,
-       ``xnco_apply_limit``, ``xnco_random`` and ``xnco_random_words``). Without the spacing the proof fails on the case of a disabled unit
-       given in the rbx_xnco row above.
+       from the first apply after a commit is proved for commits at any clock, with the ratio latency bounded at the 24
+       clocks that simulation checks and with a reload only where the commit proof allows one.
    * - hand-over proof, rbx_cpll_seq
      - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
        that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
