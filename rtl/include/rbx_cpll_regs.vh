@@ -50,6 +50,12 @@ localparam integer RBX_CPLL_K_MANT_W = 16;
 localparam integer RBX_CPLL_K_SHIFT_LSB = 16;
 localparam integer RBX_CPLL_K_SHIFT_W = 6;
 
+// commit limits of the K1 pair, K1 = mantissa 2^-shift: K1_track / 4 <= K1_wide <= 4^8 K1_track
+localparam integer RBX_CPLL_K1_WIDE_OVER_TRACK_LOG2 = 16;
+localparam integer RBX_CPLL_K1_WIDE_OVER_TRACK_MAX = 65536;
+localparam integer RBX_CPLL_K1_TRACK_OVER_WIDE_LOG2 = 2;
+localparam integer RBX_CPLL_K1_TRACK_OVER_WIDE_MAX = 4;
+
 // word 10: amplitude floor for the reciprocal
 localparam integer RBX_CPLL_W_AMP_FLOOR = 10;
 localparam integer RBX_CPLL_AMP_W = 24;
@@ -97,6 +103,7 @@ localparam integer RBX_CPLL_FLOOR_W = 16;
 localparam integer RBX_CPLL_W_HANDOVER = 20;
 localparam integer RBX_CPLL_SETTLE_LSB = 0;
 localparam integer RBX_CPLL_SETTLE_W = 8;
+localparam integer RBX_CPLL_SETTLE_MIN = 16;
 
 // hand-over steps and the time-constant count: 2^32 x 2.4 / (2 pi) per time constant
 localparam integer RBX_CPLL_STEP_W = 3;

@@ -18,6 +18,7 @@ localparam integer RBX_RDLL_CTRL_EN = 0;
 localparam integer RBX_RDLL_CTRL_QUARTER = 1;
 localparam integer RBX_RDLL_CTRL_AID_EN = 2;
 localparam integer RBX_RDLL_CTRL_RCLK_LSB = 4;
+localparam integer RBX_RDLL_RCLK_MAX = 5;
 localparam integer RBX_RDLL_CTRL_D_LSB = 8;
 localparam integer RBX_RDLL_D_W = 4;
 localparam integer RBX_RDLL_D_MIN = 3;

@@ -223,6 +223,8 @@ module rbx_regs (
       | ({{32 - RBX_ID_BUILD_W{1'b0}}, BUILD[RBX_ID_BUILD_W-1:0]} << RBX_ID_BUILD_LSB);
 
   localparam integer XNCO_MN_MSB = RBX_XNCO_MN_LSB + RBX_MN_W - 1;
+  localparam integer SETTLE_MSB = RBX_CPLL_SETTLE_LSB + RBX_CPLL_SETTLE_W - 1;
+  localparam integer RCLK_MSB = RBX_RDLL_CTRL_RCLK_LSB + RBX_RDLL_SEL_W - 1;
 
   // request decode, from the bus alone
   wire [3:0] addr_block = paddr[RBX_APB_AW-1:RBX_BLOCK_AW];
@@ -573,8 +575,55 @@ module rbx_regs (
   wire xnco_mn_zero = xnco_block && !addr_stat && xnco_mn_word &&
       (pwdata[XNCO_MN_MSB:RBX_XNCO_MN_LSB] == {RBX_MN_W{1'b0}});
 
+  // HANDOVER.SETTLE below 16 and RCLK 6 or 7 are refused at the write
+  wire cpll_settle_word = (addr_block == RBX_BLK_CPLL) && !addr_stat &&
+      ({1'b0, addr_index} == RBX_CPLL_W_HANDOVER[5:0]);
+  wire cpll_settle_short = cpll_settle_word &&
+      (pwdata[SETTLE_MSB:RBX_CPLL_SETTLE_LSB] < RBX_CPLL_SETTLE_MIN[RBX_CPLL_SETTLE_W-1:0]);
+  wire rdll_ctrl_word = (addr_block == RBX_BLK_RDLL) && !addr_stat &&
+      ({1'b0, addr_index} == RBX_RDLL_W_CTRL[5:0]);
+  wire rdll_rclk_bad = rdll_ctrl_word &&
+      (pwdata[RCLK_MSB:RBX_RDLL_CTRL_RCLK_LSB] > RBX_RDLL_RCLK_MAX[RBX_RDLL_SEL_W-1:0]);
+
+  // m_a <= m_b 2^e, exact for every e
+  function k1_at_most;
+    input [15:0] m_a;
+    input [15:0] m_b;
+    input signed [8:0] e;
+    reg [4:0] left;
+    reg [46:0] a_up;
+    reg [46:0] b_up;
+    begin
+      // five bits of e + 15 cover e from -15 to 15, the only values that reach the compare
+      left = e[4:0] + 5'd15;
+      a_up = {16'd0, m_a, 15'd0};
+      b_up = {31'd0, m_b} << left;
+      if (m_b == 16'd0 || e < -9'sd15) k1_at_most = (m_a == 16'd0);
+      else if (e > 9'sd15) k1_at_most = 1'b1;
+      else k1_at_most = (a_up <= b_up);
+    end
+  endfunction
+
+  // The K1 pair is checked when COMMIT asks for the carrier group, so the two words can be
+  // written in any order. The shadow cannot change between the setup and the access phase.
+  wire [RBX_CPLL_K_MANT_W-1:0] wide_mant =
+      cpll_cfg_shadow[32*RBX_CPLL_W_WIDE_K1+RBX_CPLL_K_MANT_LSB+:RBX_CPLL_K_MANT_W];
+  wire [RBX_CPLL_K_SHIFT_W-1:0] wide_shift =
+      cpll_cfg_shadow[32*RBX_CPLL_W_WIDE_K1+RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W];
+  wire [RBX_CPLL_K_MANT_W-1:0] track_mant =
+      cpll_cfg_shadow[32*RBX_CPLL_W_TRACK_K1+RBX_CPLL_K_MANT_LSB+:RBX_CPLL_K_MANT_W];
+  wire [RBX_CPLL_K_SHIFT_W-1:0] track_shift =
+      cpll_cfg_shadow[32*RBX_CPLL_W_TRACK_K1+RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W];
+  wire signed [8:0] wide_up_exp = $signed({3'd0, wide_shift}) - $signed({3'd0, track_shift}) +
+      $signed(RBX_CPLL_K1_WIDE_OVER_TRACK_LOG2[8:0]);
+  wire signed [8:0] track_up_exp = $signed({3'd0, track_shift}) - $signed({3'd0, wide_shift}) +
+      $signed(RBX_CPLL_K1_TRACK_OVER_WIDE_LOG2[8:0]);
+  wire cpll_k1_in_range = k1_at_most(wide_mant, track_mant, wide_up_exp) &&
+      k1_at_most(track_mant, wide_mant, track_up_exp);
+
   // errors known from the request, pending and core reset are added in the access phase
-  wire unit_cfg_error = !unit_cfg_valid || (pwrite && xnco_mn_zero);
+  wire unit_cfg_error = !unit_cfg_valid ||
+      (pwrite && (xnco_mn_zero || cpll_settle_short || rdll_rclk_bad));
   wire unit_stat_error = !unit_stat_valid || pwrite;
   wire unit_error = !unit_present || (addr_stat ? unit_stat_error : unit_cfg_error);
 
@@ -595,7 +644,9 @@ module rbx_regs (
     endcase
   end
 
-  wire sys_error = !sys_known || (pwrite && sys_read_only);
+  wire commit_k1_bad = pwrite && (addr_word == SYS_W_COMMIT) && pwdata[RBX_GRP_CPLL] &&
+      !cpll_k1_in_range;
+  wire sys_error = !sys_known || (pwrite && sys_read_only) || commit_k1_bad;
   wire req_error = addr_misaligned || strobe_bad ||
       (block_sys ? sys_error : (block_unit ? unit_error : 1'b1));
   wire sys_write_req = pwrite && block_sys;

@@ -299,6 +299,13 @@
 #define RBX_CPLL_K_SHIFT_LSB 16
 #define RBX_CPLL_K_SHIFT_W 6
 
+/* A COMMIT of the carrier group is refused unless K1_track / 4 <= K1_wide <= 4^8 K1_track, with
+   K1 = mantissa 2^-shift of WIDE_K1 and TRACK_K1 (both zero passes). */
+#define RBX_CPLL_K1_WIDE_OVER_TRACK_LOG2 16
+#define RBX_CPLL_K1_WIDE_OVER_TRACK_MAX 65536u
+#define RBX_CPLL_K1_TRACK_OVER_WIDE_LOG2 2
+#define RBX_CPLL_K1_TRACK_OVER_WIDE_MAX 4u
+
 /* word 10: amplitude floor for the reciprocal */
 #define RBX_CPLL_W_AMP_FLOOR 10
 #define RBX_CPLL_AMP_FLOOR_ADDR (RBX_CPLL_BASE + 4u * 10u)
@@ -354,6 +361,7 @@
 #define RBX_CPLL_HANDOVER_ADDR (RBX_CPLL_BASE + 4u * 20u)
 #define RBX_CPLL_SETTLE_LSB 0
 #define RBX_CPLL_SETTLE_W 8
+#define RBX_CPLL_SETTLE_MIN 16u /* smaller SETTLE is refused */
 
 /* reset values of the words that do not reset to zero */
 #define RBX_CPLL_LOCK_RESET 0x8000000Eu
@@ -660,6 +668,7 @@
 #define RBX_RDLL_CTRL_QUARTER 1
 #define RBX_RDLL_CTRL_AID_EN 2
 #define RBX_RDLL_CTRL_RCLK_LSB 4
+#define RBX_RDLL_RCLK_MAX 5u /* RCLK 6 and 7 are refused */
 #define RBX_RDLL_CTRL_D_LSB 8
 #define RBX_RDLL_D_W 4
 #define RBX_RDLL_D_MIN 3
