@@ -1,12 +1,23 @@
 // Test scenarios of tb_rbx_regs, selected by +TEST=<name>.
 
+// random settings within the limits that the register file checks
+function automatic logic [31:0] legal_word(input int g, input int k);
+  logic [31:0] data = $urandom;
+  if (data[RBX_MN_W-1:0] == '0) data[0] = 1'b1;
+  if (g == RBX_GRP_CPLL && k == RBX_CPLL_W_HANDOVER)
+    data[RBX_CPLL_SETTLE_LSB+:RBX_CPLL_SETTLE_W] = 8'($urandom_range(RBX_CPLL_SETTLE_MIN, 255));
+  if (g == RBX_GRP_CPLL && k == RBX_CPLL_W_TRACK_K1) data = m_shadow[g][RBX_CPLL_W_WIDE_K1];
+  if (g == RBX_GRP_RDLL && k == RBX_RDLL_W_CTRL)
+    data[RBX_RDLL_CTRL_RCLK_LSB+:RBX_RDLL_SEL_W] = 3'($urandom_range(0, RBX_RDLL_RCLK_MAX));
+  return data;
+endfunction
+
 // enable a group with random settings and wait for its commit
 task automatic commit_group(input int g, input bit enable);
   logic [31:0] data;
   for (int k = 0; k < ncfg[g]; k++) begin
-    data = $urandom;
+    data = legal_word(g, k);
     if (k == 0) data[0] = enable;
-    if (data[RBX_MN_W-1:0] == '0) data[0] = 1'b1;
     write_expect(cfg_addr(g, k), data, 1'b0);
   end
   write_expect(RBX_SYS_COMMIT, 32'd1 << g, 1'b0);
@@ -118,6 +129,118 @@ task automatic test_errors();
   read_expect(RBX_SYS_STATUS, 32'd0, 1'b0);
 endtask
 
+function automatic logic [31:0] k1_word(input int shift, input int mant);
+  return (32'(shift) << RBX_CPLL_K_SHIFT_LSB) | (32'(mant) << RBX_CPLL_K_MANT_LSB);
+endfunction
+
+// Writes a K1 pair in the given order and commits the carrier group, which the unit takes at once
+// while disabled. A refused COMMIT leaves the committed copy and the pending bit alone.
+task automatic commit_k1_pair(input logic [31:0] wide, input logic [31:0] track,
+                              input bit track_first, input bit exp_err);
+  logic [31:0] committed_wide = m_committed[RBX_GRP_CPLL][RBX_CPLL_W_WIDE_K1];
+  logic [31:0] committed_track = m_committed[RBX_GRP_CPLL][RBX_CPLL_W_TRACK_K1];
+  if (track_first) write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), track, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_WIDE_K1), wide, 1'b0);
+  if (!track_first) write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), track, 1'b0);
+  if (cpll_k1_legal(wide, track) == exp_err)
+    fail($sformatf("model and test disagree on K1 pair %h %h", wide, track));
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, exp_err);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_WIDE_K1), wide, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), track, 1'b0);
+  if (dut_committed[RBX_GRP_CPLL][RBX_CPLL_W_WIDE_K1] !== (exp_err ? committed_wide : wide) ||
+      dut_committed[RBX_GRP_CPLL][RBX_CPLL_W_TRACK_K1] !== (exp_err ? committed_track : track))
+    fail($sformatf("committed K1 pair after the COMMIT of %h %h", wide, track));
+endtask
+
+// the value limits: settling count, K1 pair and range-clock index
+task automatic test_limits();
+  logic [31:0] data;
+  int wide_shift;
+  int track_shift;
+  int wide_mant;
+  int track_mant;
+  bit legal;
+  bnd_period = 0;
+
+  // settling count, refused below 16 whatever the other bits
+  for (int v = 0; v < RBX_CPLL_SETTLE_MIN; v++) begin
+    write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'(v), 1'b1);
+    write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'hFFFF_FF00 | 32'(v), 1'b1);
+  end
+  read_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), RBX_CPLL_HANDOVER_RESET, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'd255, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'h0000_0100, 1'b1);
+  read_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'd255, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'(RBX_CPLL_SETTLE_MIN), 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'd17, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'h8000_0010, 1'b0);
+  read_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_HANDOVER), 32'h8000_0010, 1'b0);
+
+  // the K1 pair at reset, both zero, commits
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  if (dut_committed[RBX_GRP_CPLL][RBX_CPLL_W_HANDOVER] !== 32'h8000_0010)
+    fail("HANDOVER not committed");
+
+  // wide set exactly 4^8 times the tracking set, and one mantissa step beyond
+  commit_k1_pair(k1_word(0, 16'h8000), k1_word(16, 16'h8000), 1'b0, 1'b0);
+  commit_k1_pair(k1_word(0, 16'h8000), k1_word(16, 16'h7FFF), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(5, 16'hFFFF), k1_word(21, 16'hFFFF), 1'b1, 1'b0);
+  commit_k1_pair(k1_word(5, 16'hFFFF), k1_word(21, 16'hFFFE), 1'b1, 1'b1);
+  commit_k1_pair(k1_word(0, 16'h0002), k1_word(15, 16'h0001), 1'b0, 1'b0);
+  commit_k1_pair(k1_word(0, 16'h0002), k1_word(16, 16'h0001), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(63, 16'hFFFF), k1_word(63, 16'h0001), 1'b0, 1'b0);
+
+  // tracking set exactly four times the wide set, and one step beyond
+  commit_k1_pair(k1_word(2, 16'h8000), k1_word(0, 16'h8000), 1'b1, 1'b0);
+  commit_k1_pair(k1_word(2, 16'h8000), k1_word(0, 16'h8001), 1'b1, 1'b1);
+  commit_k1_pair(k1_word(3, 16'h8000), k1_word(0, 16'h4000), 1'b0, 1'b0);
+  commit_k1_pair(k1_word(4, 16'h8000), k1_word(0, 16'h4000), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(63, 16'h0001), k1_word(0, 16'hFFFF), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(0, 16'hFFFF), k1_word(0, 16'hFFFF), 1'b1, 1'b0);
+
+  // a zero K1 commits only with the other zero too
+  commit_k1_pair(k1_word(0, 0), k1_word(4, 16'h1234), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(7, 16'h1234), k1_word(63, 0), 1'b0, 1'b1);
+  commit_k1_pair(k1_word(7, 0), k1_word(63, 0), 1'b1, 1'b0);
+
+  // a refused COMMIT asks for no group at all, and a legal pair reached in any order commits
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), k1_word(0, 16'h4000), 1'b0);
+  write_expect(cfg_addr(RBX_GRP_AGC, 0), 32'd0, 1'b0);
+  write_expect(RBX_SYS_COMMIT, (32'd1 << RBX_GRP_AGC) | (32'd1 << RBX_GRP_CPLL), 1'b1);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_AGC, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_WIDE_K1), k1_word(2, 16'h4000), 1'b0);
+  write_expect(RBX_SYS_COMMIT, (32'd1 << RBX_GRP_AGC) | (32'd1 << RBX_GRP_CPLL), 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+
+  // random pairs around both limits, each checked against the exact ratio
+  for (int n = 0; n < 400; n++) begin
+    wide_shift = $urandom_range(0, 63);
+    track_shift = wide_shift + $urandom_range(0, 19) - 3;
+    if (track_shift < 0 || track_shift > 63) track_shift = $urandom_range(0, 63);
+    wide_mant = $urandom_range(0, 65535);
+    track_mant = $urandom_range(0, 65535);
+    if ($urandom_range(7) == 0) track_mant = wide_mant;
+    legal = cpll_k1_legal(k1_word(wide_shift, wide_mant), k1_word(track_shift, track_mant));
+    commit_k1_pair(k1_word(wide_shift, wide_mant), k1_word(track_shift, track_mant),
+                   $urandom_range(1), !legal);
+  end
+
+  // the range-clock index, refused above 5 in the build with the code DLL
+  if (present[RBX_GRP_RDLL]) begin
+    for (int r = 0; r < 8; r++) begin
+      data = 32'hFF00_FF0F | (32'(r) << RBX_RDLL_CTRL_RCLK_LSB);
+      write_expect(cfg_addr(RBX_GRP_RDLL, RBX_RDLL_W_CTRL), data, r > RBX_RDLL_RCLK_MAX);
+      read_expect(cfg_addr(RBX_GRP_RDLL, RBX_RDLL_W_CTRL),
+                  (r > RBX_RDLL_RCLK_MAX) ? 32'hFF00_FF0F | (32'(RBX_RDLL_RCLK_MAX) <<
+                  RBX_RDLL_CTRL_RCLK_LSB) : data, 1'b0);
+    end
+    write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_RDLL, 1'b0);
+  end
+endtask
+
 // commits through stand-in units that acknowledge after random delays
 task automatic test_commit();
   logic [31:0] mask;
@@ -129,6 +252,8 @@ task automatic test_commit();
     g = random_present_group();
     for (int k = 0; k < ncfg[g]; k++)
     if ($urandom_range(2) == 0) apb_write(cfg_addr(g, k), $urandom | 32'h1, err);
+    if (g == RBX_GRP_CPLL)
+      apb_write(cfg_addr(g, RBX_CPLL_W_TRACK_K1), m_shadow[g][RBX_CPLL_W_WIDE_K1], err);
     write_expect(RBX_SYS_COMMIT, 32'd1 << g, 1'b0);
     if ($urandom_range(1)) wait_not_pending(g, 400);
   end
@@ -544,6 +669,10 @@ task automatic run_test(input string name);
       watchdog = 20000;
       test_rst_both();
     end
+    "regs_limits": begin
+      watchdog = 200000;
+      test_limits();
+    end
     "regs_random": begin
       watchdog = 100000;
       test_random(8000);
@@ -552,12 +681,14 @@ task automatic run_test(input string name);
       watchdog = 100000;
       if (BUILD != RBX_BUILD_TRANSP) fail("regs_transp needs the transparent build");
       test_errors();
+      test_limits();
       test_random(3000);
     end
     "regs_cmdrx": begin
       watchdog = 100000;
       if (BUILD != RBX_BUILD_CMDRX) fail("regs_cmdrx needs the command-receiver build");
       test_errors();
+      test_limits();
       test_random(3000);
     end
     default: fail("unknown test");

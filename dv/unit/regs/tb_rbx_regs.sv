@@ -573,6 +573,18 @@ module tb_rbx_regs #(
     return -1;
   endfunction
 
+  // K1 pair of the carrier shadow within K1_track / 4 <= K1_wide <= 4^8 K1_track, in exact reals
+  function automatic real k1_value(input logic [31:0] word);
+    return real'(word[RBX_CPLL_K_MANT_LSB+:RBX_CPLL_K_MANT_W]) *
+        2.0 ** (-real'(word[RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W]));
+  endfunction
+
+  function automatic bit cpll_k1_legal(input logic [31:0] wide, input logic [31:0] track);
+    real w = k1_value(wide);
+    real t = k1_value(track);
+    return (w <= 65536.0 * t) && (t <= 4.0 * w);
+  endfunction
+
   function automatic logic [31:0] pending_word();
     logic [31:0] w = '0;
     for (int g = 0; g < GRPS; g++) w[g] = m_pending[g] & core_rst_n;
@@ -597,7 +609,9 @@ module tb_rbx_regs #(
           rdata = ID_EXPECT;
         end
         RBX_SYS_COMMIT: begin
-          err   = write && !core_rst_n;
+          err   = write && (!core_rst_n || (wdata[RBX_GRP_CPLL] &&
+              !cpll_k1_legal(m_shadow[RBX_GRP_CPLL][RBX_CPLL_W_WIDE_K1],
+                             m_shadow[RBX_GRP_CPLL][RBX_CPLL_W_TRACK_K1])));
           rdata = pending_word();
         end
         RBX_SYS_FLAGS: rdata = 32'(m_flags);
@@ -627,6 +641,12 @@ module tb_rbx_regs #(
         else if (write && m_pending[g] && core_rst_n) err = 1'b1;
         else if (write && g == RBX_GRP_XNCO && (k == RBX_XNCO_W_M || k == RBX_XNCO_W_N) &&
                  wdata[RBX_XNCO_MN_LSB+:RBX_MN_W] == '0)
+          err = 1'b1;
+        else if (write && g == RBX_GRP_CPLL && k == RBX_CPLL_W_HANDOVER &&
+                 wdata[RBX_CPLL_SETTLE_LSB+:RBX_CPLL_SETTLE_W] < RBX_CPLL_SETTLE_MIN)
+          err = 1'b1;
+        else if (write && g == RBX_GRP_RDLL && k == RBX_RDLL_W_CTRL &&
+                 wdata[RBX_RDLL_CTRL_RCLK_LSB+:RBX_RDLL_SEL_W] > RBX_RDLL_RCLK_MAX)
           err = 1'b1;
         else rdata = m_shadow[g][k];
       end
@@ -886,6 +906,16 @@ module tb_rbx_regs #(
   // random traffic
   int traffic_skip_group = -1;
 
+  // a K1 word within a few octaves of the limits against another
+  function automatic logic [31:0] k1_near(input logic [31:0] other, input bit track);
+    int shift = int'(other[RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W]);
+    int octaves = track ? $urandom_range(0, 18) : -$urandom_range(0, 4);
+    shift += octaves;
+    if (shift < 0) shift = 0;
+    if (shift > 63) shift = 63;
+    return {10'($urandom), 6'(shift), 16'($urandom)};
+  endfunction
+
   function automatic int random_present_group();
     int g;
     do g = $urandom_range(GRPS - 1); while (!present[g] || g == traffic_skip_group);
@@ -903,6 +933,12 @@ module tb_rbx_regs #(
       data = $urandom;
       if ($urandom_range(3) == 0) data[RBX_MN_W-1:0] = '0;
       if ($urandom_range(1) == 0) data[0] = 1'b1;
+      // a K1 near the other set's, so that commits of the carrier group meet both outcomes
+      if (g == RBX_GRP_CPLL && $urandom_range(1) == 0) begin
+        addr = cfg_addr(g, $urandom_range(1) ? RBX_CPLL_W_WIDE_K1 : RBX_CPLL_W_TRACK_K1);
+        data = k1_near(m_shadow[g][RBX_CPLL_W_WIDE_K1 + RBX_CPLL_W_TRACK_K1 - int'(addr[7:2])],
+                       addr[7:2] == RBX_CPLL_W_TRACK_K1);
+      end
       apb_write(addr, data, err);
     end else if (op < 45) begin
       data = $urandom & 32'hFFF;
