@@ -1,4 +1,4 @@
-# Hand-over proof of the carrier sequencer by 2-step induction, for one configuration in the stated range
+# Hand-over proof of the carrier sequencer by 2-step induction, for one configuration with a K1 pair that a commit accepts
 [options]
 mode prove
 depth 2

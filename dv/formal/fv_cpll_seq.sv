@@ -159,7 +159,8 @@ module fv_cpll_seq (
   endfunction
 
 `ifndef CPLL_ANY_RATIO
-  // the wide set from a quarter of the tracking set up to 4^8 times it
+  // Exactly the K1 pairs that a COMMIT may carry: K1_track / 4 <= K1_wide <= 4^8 K1_track, both
+  // limits included, or both zero. SETTLE is left free, as the steps hold for every count.
   always @(*) begin
     assume (u_props.k1_below(track_k1[15:0], track_exp, wide_k1[15:0], wide_exp + 9'sd2, 1'b0));
     assume (u_props.k1_below(wide_k1[15:0], wide_exp, track_k1[15:0], track_exp + 9'sd16, 1'b0));

@@ -61,14 +61,27 @@ module tb_cpll_seq_props;
   wire [2:0] level = u_fv.level;
 
   // A configuration in the proof's range: normalized mantissas, the wide set 4^-1 to 4^8 times
-  // the tracking set in bandwidth.
+  // the tracking set in bandwidth, and now and then exactly at one of the two limits.
   task automatic new_config();
     int shift;
     int octaves;
+    logic [15:0] mant;
     shift = $urandom_range(4, 40);
     octaves = $urandom_range(0, 15);
     track_k1 = {6'(shift + octaves), 16'($urandom_range(16'h8000, 16'hffff))};
     wide_k1 = {6'(shift), 16'($urandom_range(16'h8000, 16'hffff))};
+    mant = 16'($urandom_range(1, 16'hffff));
+    case ($urandom_range(0, 7))
+      0: begin
+        wide_k1 = {6'(shift), mant};
+        track_k1 = {6'(shift + 16), mant};
+      end
+      1: begin
+        wide_k1 = {6'(shift), mant};
+        track_k1 = {6'(shift - 2), mant};
+      end
+      default: ;
+    endcase
     wide_d = 4'($urandom_range(RBX_CPLL_D_MIN, 6));
     track_d = 4'($urandom_range(RBX_CPLL_D_MIN, RBX_CPLL_D_MAX));
     settle = 8'($urandom_range(0, 3));
