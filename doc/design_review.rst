@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 43 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 46 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -315,7 +315,8 @@ were designed and verified, and were reviewed the same way.
        tracking set: about 2^27 on the first step for a far wider pull-in set, and the ratio of the two on the last step
        for a tracking set wider than the pull-in set.
      - low
-     - No design change. The specification states the range of the two sets within which every step is at most four.
+     - At first no design change, only the range of the two sets in the specification. The register file now refuses a
+       commit outside it (row 45).
      - ``cpll_seq`` proof in ``make formal`` (every step at most four and only at a dump boundary, within that range)
    * - 42
      - Two commits of M, N or the turnaround mode less than 25 clocks apart can leave the held apply without a ratio
@@ -338,3 +339,33 @@ were designed and verified, and were reviewed the same way.
        late and is ready before its apply. The test's stand-in now waits for the apply before it issues a word.
      - ``xnco_commits`` (a new word between two commits), ``xnco_exact`` and its seeded runs ``xnco_exact_seed2``,
        ``xnco_exact_seed4`` and ``xnco_exact_seed5``, ``xnco`` and ``xnco_return`` proofs
+   * - 44
+     - A hand-over settling count (HANDOVER.SETTLE) below 16 lets the loop step while the set in use still rings, and
+       the narrower set inherits its rate error. With 4 the loop kept a phase error near 0.8 rad on its tracking set and
+       lost lock in the transparent tests.
+     - medium
+     - The register file refuses a HANDOVER write with SETTLE below 16 with PSLVERR and keeps the old value. The reset
+       value, 16, is the smallest count accepted.
+     - ``regs_limits`` (every SETTLE from 0 to 15 refused, with and without the upper bits set, and 16, 17 and 255
+       accepted), ``regs_transp`` and ``regs_cmdrx`` (the same in the other builds), ``regs_random`` against the
+       testbench's register model
+   * - 45
+     - The register description left the K1 ratio of the two sets to software, so a commit with a pull-in set more than
+       4^8 times the tracking set, or a tracking set more than four times the pull-in set, gave a hand-over step above
+       four (row 41).
+     - medium
+     - A COMMIT write that requests the carrier group is refused with PSLVERR unless the shadow's K1 pair satisfies
+       K1_track / 4 <= K1_wide <= 4^8 K1_track, both limits included, or both K1 are zero. The pair is checked at the
+       COMMIT rather than at the writes of the two words, so they can be written in any order, and a refused COMMIT
+       makes no group pending. The hand-over proof assumes exactly this range.
+     - ``regs_limits`` (pairs at each limit and one mantissa step beyond it, zero pairs, the extreme shifts, both write
+       orders, a COMMIT of two groups, and 400 random pairs around the limits checked against the exact ratio),
+       ``regs_transp``, ``regs_cmdrx``, ``regs_random``, the ``cpll_seq`` proof in ``make formal`` and
+       ``cpll_seq_props``
+   * - 46
+     - Mutant M48 (the range-clock bit default) survived, because it shows only with RCLK 6 or 7. The register
+       description gave the field's range as 0 to 5, but the register file accepted 6 and 7.
+     - low
+     - The register file refuses a ranging DLL CTRL write with RCLK 6 or 7 with PSLVERR and keeps the old value, so
+       the code generator is never given those indices. M48 is proved equivalent for every index it can be given.
+     - ``regs_limits`` (RCLK 0 to 7 in the regenerative build), ``make mutants-equiv`` (M48)

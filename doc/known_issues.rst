@@ -17,9 +17,9 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least six a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 88 are killed and 8 proved equivalent. The other
-       18 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
-       waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
+       unit tests of their files on the RTL before the last pipelining. 88 are killed and 9 proved equivalent (M48 only
+       for the range-clock indices that the register file accepts). The other 17 survive without a proof and are listed
+       under Failing tests with their reasons, which is more than the two waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
        them.
    * - Runs outside CI on the release tree
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
@@ -70,8 +70,9 @@ Failing tests
        ramp at reset, but no test checks the carrier phase against the clock count, because ``dlmod_model`` fits the
        ramp offset.
    * - mutant M48
-     - Survives because the changed default of the range-clock bit only shows with RCLK set to 6 or 7, outside the
-       register's range of 0 to 5.
+     - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
+       The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every
+       index the code generator can then be given. The two waivers allowed are used by M10 and M16.
    * - mutant M86
      - Survives because the multiplier valid it holds high is left unused. The equivalence proof fails on one
        partition and is not finished.
@@ -211,8 +212,7 @@ Weaknesses
        after the previous boundary, the lock flag or the level search, so the first dump after the lock flag may go
        uncounted. The lock floor assumes noise that is white at the ADC. The stepped hand-over assumes that the
        pull-in and tracking sets share one coefficient shape. The readout figures at 20 dB loop SNR come from a dump-rate model
-       with a fixed lock time over 200 runs. A settling count (HANDOVER.SETTLE) below the reset value of 16 is not covered,
-       and with 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in the transparent tests.
+       with a fixed lock time over 200 runs.
    * - rbx_tcd
      - 45,844 cells and 5,631 registers (``make synth-cmdrx``). Before the depth paths were pipelined and the two loops
        came to share their multiplier it was 48,324 cells and 5,214 registers, with 270 endpoints failing before repair
@@ -292,12 +292,12 @@ Weaknesses
        ``xnco_apply_limit``, ``xnco_random`` and ``xnco_random_words``). Without the spacing the proof fails on the case of a disabled unit
        given in the rbx_xnco row above.
    * - hand-over proof, rbx_cpll_seq
-     - The factor of four is proved for a wide set between a quarter of and 4^8 times the tracking set in K1 only. Outside
-       that range the sequencer takes a larger step. A wide set above 4^8 times the tracking set gives a first step of
-       K1_wide / (K1_track 4^7), above four (about 2^27 in a bounded run), because the level search starts at level 7, and a tracking set more
-       than four times wider than the wide set gives a last step of their ratio (77 in a bounded run). The register
-       description does not bound the ratio. The shift clamp in ``rbx_cpll`` lies outside the proof, which
-       takes K1 as K1_track 4^k.
+     - The factor of four is proved for the K1 pairs that a commit accepts (a wide set from a quarter of to 4^8 times the
+       tracking set in K1, or both zero), and the register file refuses a COMMIT with any other pair. The sequencer itself
+       was left as it was, so a pair outside that range would still give a larger step (about 2^27 and 77 in bounded runs
+       of the proof without its range), should one reach the unit by another path than the register file. The proof holds
+       K1 fixed through a run, so a commit of new sets in lock is a step that software takes. The shift clamp in
+       ``rbx_cpll`` lies outside the proof, which takes K1 as K1_track 4^k.
    * - layout
      - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
        A denser floorplan has not been tried, so the die (9.1 mm2 in the regenerative build) is larger than the cells

@@ -107,9 +107,9 @@ Test plan
      - ``rng_delay_*``, ``rng_phase_sweep`` (the other combinations in ``dv/bench/rdll/full.list``)
    * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while ranging
      - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``
-   * - register file: errors, commit, collisions, flags, random traffic, each build's map
-     - ``regs_errors``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``, ``regs_transp``, ``regs_cmdrx``,
-       ``regs_top``
+   * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
+     - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
+       ``regs_transp``, ``regs_cmdrx``, ``regs_top``
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
@@ -543,8 +543,8 @@ time on two jobs.
    * - rdll
      - 6
      - 4
-     - 1
-     - 1
+     - 2
+     - 0
    * - regs
      - 6
      - 6
@@ -573,11 +573,12 @@ time on two jobs.
    * - total
      - 115
      - 88
-     - 8
-     - 19
+     - 9
+     - 18
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
-passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL). The proofs of M10 and M19 had stopped
+passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL, and M48, proved later for the range-clock
+indices that the register file accepts). The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
 
@@ -620,8 +621,9 @@ named differently, and were brought up to date. The table below gives every row 
      - listed
    * - M48
      - rdll
-     - Range-clock bit default of 1. It only shows with RCLK 6 or 7, outside the register's range of 0 to 5.
-     - listed
+     - Range-clock bit default of 1. It only shows with RCLK 6 or 7, which the register file refuses, and its eqy proof
+       folds those two indices onto 5.
+     - equivalent, listed
    * - M62, M64
      - mul
      - Operand register reset values, overwritten on the first clock. The product is read on its valid or

@@ -65,11 +65,12 @@ Configuration words
    * - 4, 5, 6
      - WIDE_K1, WIDE_K2, WIDE_K3
      - 15:0, 21:16
-     - Pull-in set coefficients, mantissa in 15:0 and shift in 21:16.
+     - Pull-in set coefficients, mantissa m in 15:0 and shift s in 21:16, so K = m 2^-s.
    * - 7, 8, 9
      - TRACK_K1, TRACK_K2, TRACK_K3
      - 15:0, 21:16
-     - Tracking set coefficients, same layout.
+     - Tracking set coefficients, same layout. A COMMIT of the group is refused unless
+       K1_track / 4 <= K1_wide <= 4^8 K1_track (see Operation).
    * - 10
      - AMP_FLOOR
      - 23:0
@@ -123,10 +124,9 @@ Configuration words
    * - 20
      - HANDOVER
      - 7:0
-     - SETTLE. Settling wait before each hand-over step, in loop time constants of the set in use.
-       Zero steps at every dump boundary. Reset value 16. Smaller values are not covered by the
-       figures of the numerics section: a step taken while the pull-in set still rings hands its
-       rate error to the narrower set, which holds it as a phase error of up to radians.
+     - SETTLE. Settling wait before each hand-over step, in loop time constants of the set in use,
+       from 16 to 255. A write with SETTLE below 16 is refused with PSLVERR and the word keeps its
+       old value. Reset value 16.
 
 Status words
 ------------
@@ -231,10 +231,7 @@ evt_timeout is raised and the search starts again.
 
 In lock the loop narrows step by step through levels of the tracking set widened by 4^k, from
 the widest level that is still narrower than the pull-in set (K1_track 4^k < K1_wide) down to the
-tracking set itself, so no step changes the bandwidth by more than four. This holds only while
-K1_track / 4 <= K1_wide <= 4^8 K1_track (pull-in bandwidth from a quarter of the tracking bandwidth
-up to 65536 times it), because the levels end at k = 7. Outside that range the first or the last
-step is larger, and software must keep the two sets within it. Each step is taken at a
+tracking set itself, so no step changes the bandwidth by more than four. Each step is taken at a
 dump boundary once the set in use has run for SETTLE of its loop time constants, and the step onto
 the tracking set raises STATE.TRACK_SET. The dump length doubles at each step from WIDE_D up to
 TRACK_D. The numerics section gives the coefficient words of each level. For example, a 1 kHz
@@ -285,3 +282,45 @@ Any saturation of the phase error, the frequency integrator, the rate integrator
 raises evt_sat. The phase error saturates at 128 rad, which a carrier can reach only while the
 amplitude estimate is far below it, for example on the first updates after a preset with
 AMP_FLOOR well below the carrier.
+
+Hand-over limits
+----------------
+
+The factor of four holds only while K1_track / 4 <= K1_wide <= 4^8 K1_track, that is for a pull-in
+bandwidth from a quarter of the tracking bandwidth up to 65536 times it, because the levels end at
+k = 7. A wider pull-in set would make the first step K1_wide / (K1_track 4^7), and a tracking set
+more than four times wider than the pull-in set would take one step of their whole ratio. The
+register file therefore keeps the two sets in this range, and it keeps SETTLE at 16 or more,
+because a step taken while the set in use still rings hands its rate error to the narrower set.
+With SETTLE at 4 the loop kept a phase error near 0.8 rad on its tracking set and lost lock in
+the transparent tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - limit
+     - accepted
+     - refused with PSLVERR
+   * - SETTLE, checked on the write of HANDOVER
+     - 16 to 255 (16 is the reset value)
+     - 0 to 15, and the word keeps its old value
+   * - K1 pair, checked on a COMMIT write that sets the group's bit
+     - K1_track / 4 <= K1_wide <= 4^8 K1_track, both limits included, and both K1 zero
+     - any other pair, and nothing becomes pending
+
+K1 is compared exactly as m 2^-s of WIDE_K1 and TRACK_K1, with bits 31:22 ignored. The K1 words
+themselves are accepted whatever they hold and read back as written, so they can be written in any
+order and may pass through an illegal pair on the way to a legal one. Only the COMMIT is refused,
+which then makes no group pending, not even another group that the same write asks for. The
+committed copy and the loop keep their old sets, the shadow keeps the new words, and software
+can correct either word and commit again. While the group is pending its shadow cannot change,
+so a repeated COMMIT of a pending group is never refused for its K1 pair. The reset state, with
+both K1 zero, is within the range. A single zero K1 is not.
+
+At the upper limit (for example WIDE_K1 0x00008000 and TRACK_K1 0x00108000, a ratio of exactly
+65536) the first step goes from the pull-in set to level 7 by exactly four. At the lower limit
+(WIDE_K1 0x00028000 and TRACK_K1 0x00008000, a tracking set exactly four times the pull-in set)
+no level is used and the single step widens the loop by exactly four. Because K1 is proportional
+to the loop bandwidth for the coefficient shape of the numerics section, a 1 kHz pull-in set can
+hand over to any tracking set from 15.3 mHz to 4 kHz.

@@ -37,7 +37,8 @@ Configuration words
    * -
      -
      - 6:4
-     - RCLK. Index of the range-clock component (0 to 5).
+     - RCLK. Index of the range-clock component, 0 to 5. A CTRL write with RCLK 6 or 7 is
+       refused with PSLVERR and the word keeps its old value.
    * -
      -
      - 11:8
