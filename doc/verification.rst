@@ -835,15 +835,16 @@ out the value at a chip change (the edge interpolation, which ``rgen`` checks) a
 *Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
 acquisition results and enable. The false-lock decision is free too, with no tie to the detection, so it covers every
 order of the two. It assumes one configuration for the whole run, because a commit of new coefficients is a step that
-software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
-a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
+software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, both limits
+included, or both K1 to be zero, which are exactly the pairs that the register file lets a COMMIT through. SETTLE is
+left free. It also assumes a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
 2^14 samples is longer than the longest dump of 2^13. The checker takes K1 of the set in use as the sequencer's outputs
 define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The level search tests one level every
 two clocks from a registered test, and one more invariant says that this test belongs to the level held whenever the
 sequencer marks it current. The shift clamp to 0 and 63 and the
 coefficient register in ``rbx_cpll`` are outside the harness. Without the range assumption, a bounded run finds a first
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
-step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.
+step of about 77 up to a tracking set wider than the wide set. The register file refuses both at the COMMIT.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
