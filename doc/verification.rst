@@ -108,9 +108,9 @@ Test plan
      - ``rng_delay_*``, ``rng_phase_sweep`` (the other combinations in ``dv/bench/rdll/full.list``)
    * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while ranging
      - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``
-   * - register file: errors, commit, collisions, flags, random traffic, each build's map
-     - ``regs_errors``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``, ``regs_transp``, ``regs_cmdrx``,
-       ``regs_top``
+   * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
+     - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
+       ``regs_transp``, ``regs_cmdrx``, ``regs_top``
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
@@ -568,8 +568,8 @@ M10, M16 and M19. Before M40 and M91 joined it, it took 3.3 CPU minutes in ``mak
    * - rdll
      - 6
      - 4
-     - 1
-     - 1
+     - 2
+     - 0
    * - regs
      - 6
      - 6
@@ -598,11 +598,12 @@ M10, M16 and M19. Before M40 and M91 joined it, it took 3.3 CPU minutes in ``mak
    * - total
      - 115
      - 90
-     - 8
-     - 17
+     - 9
+     - 16
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
-passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL). The proofs of M10 and M19 had stopped
+passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL, and M48, proved later for the range-clock
+indices that the register file accepts). The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
 
@@ -640,8 +641,9 @@ named differently, and were brought up to date. The table below gives every row 
      - listed
    * - M48
      - rdll
-     - Range-clock bit default of 1. It only shows with RCLK 6 or 7, outside the register's range of 0 to 5.
-     - listed
+     - Range-clock bit default of 1. It only shows with RCLK 6 or 7, which the register file refuses, and its eqy proof
+       folds those two indices onto 5.
+     - equivalent, listed
    * - M62, M64
      - mul
      - Operand register reset values, overwritten on the first clock. The product is read on its valid or
@@ -854,15 +856,16 @@ out the value at a chip change (the edge interpolation, which ``rgen`` checks) a
 *Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
 acquisition results and enable. The false-lock decision is free too, with no tie to the detection, so it covers every
 order of the two. It assumes one configuration for the whole run, because a commit of new coefficients is a step that
-software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, and
-a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
+software takes. It assumes the wide set to lie between a quarter of and 4^8 times the tracking set in K1, both limits
+included, or both K1 to be zero, which are exactly the pairs that the register file lets a COMMIT through. SETTLE is
+left free. It also assumes a lock decision in pull-in to come only after a dump boundary in pull-in, which holds because the lock window of at least
 2^14 samples is longer than the longest dump of 2^13. The checker takes K1 of the set in use as the sequencer's outputs
 define it, K1_wide or K1_track 4^k, and compares mantissa and shift exactly. The level search tests one level every
 two clocks from a registered test, and one more invariant says that this test belongs to the level held whenever the
 sequencer marks it current. The shift clamp to 0 and 63 and the
 coefficient register in ``rbx_cpll`` are outside the harness. Without the range assumption, a bounded run finds a first
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
-step of about 77 up to a tracking set wider than the wide set. Both are listed in the known issues.
+step of about 77 up to a tracking set wider than the wide set. The register file refuses both at the COMMIT.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
