@@ -9,6 +9,7 @@ rtl/common/rbx_sincos_table.v
 rtl/common/rbx_sincos.v
 rtl/common/rbx_cfg_active.v
 rtl/common/rbx_cordic.v
+rtl/common/rbx_strobe.v
 rtl/units/rbx_regs_group.v
 rtl/units/rbx_regs.v
 rtl/units/rbx_ddc_cic.v

@@ -272,6 +272,15 @@ module rbx_top #(
       .meas_stat_rd_index (meas_stat_rd_index)
   );
 
+  // 8 Msps strobe phase
+  wire [2:0] strobe_phase;
+
+  rbx_strobe u_strobe (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .strobe_phase(strobe_phase)
+  );
+
   // uplink front end
   wire        ddc_valid;
   wire [15:0] ddc_i;
@@ -293,6 +302,7 @@ module rbx_top #(
       .cfg_pending  (ddc_cfg_pending),
       .cfg_ack      (ddc_cfg_ack),
       .stat_data    (ddc_stat_data),
+      .strobe_phase (strobe_phase),
       .adc_data     (adc_data),
       .agc_valid    (agc_valid),
       .agc_i        (agc_i),

@@ -2,8 +2,10 @@
 //
 // The registered ADC sample loses its leaky-mean DC estimate, is mixed down by fs/4 with the
 // sequences 1,0,-1,0 and 0,-1,0,1, and decimated by a CIC5 (by 2) and two halfbands (by 2 each).
-// The acquisition branch takes the AGC output through a CIC4 (by 8) and a third halfband. The strobes
-// run from reset whatever the configuration, and a disabled unit feeds zeros and outputs zeros.
+// The acquisition branch takes the AGC output through a CIC4 (by 8) and a third halfband. The mixer
+// and the main chain are phased by strobe_phase, which the block counts once from the core reset, so
+// every DDC of the block decimates on the same clocks. The strobes run whatever the configuration, and
+// a disabled unit feeds zeros and outputs zeros.
 module rbx_ddc #(
     parameter integer NCFG  = 2,
     parameter integer NSTAT = 4
@@ -16,6 +18,7 @@ module rbx_ddc #(
     input  wire                cfg_pending,
     output wire                cfg_ack,
     output wire [32*NSTAT-1:0] stat_data,
+    input  wire [         2:0] strobe_phase,
     input  wire [        13:0] adc_data,
     input  wire                agc_valid,
     input  wire [        15:0] agc_i,
@@ -149,18 +152,15 @@ module rbx_ddc #(
   end
 
   // fs/4 mixer
-  reg [1:0] ddc_mix_phase_q;
   reg signed [MIX_W-1:0] ddc_mix_i_s2;
   reg signed [MIX_W-1:0] ddc_mix_q_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ddc_mix_phase_q <= 2'd0;
-      ddc_mix_i_s2    <= {MIX_W{1'b0}};
-      ddc_mix_q_s2    <= {MIX_W{1'b0}};
+      ddc_mix_i_s2 <= {MIX_W{1'b0}};
+      ddc_mix_q_s2 <= {MIX_W{1'b0}};
     end else begin
-      ddc_mix_phase_q <= ddc_mix_phase_q + 2'd1;
-      case (ddc_mix_phase_q)
+      case (strobe_phase[1:0])
         2'd0: begin
           ddc_mix_i_s2 <= ddc_clean_s1;
           ddc_mix_q_s2 <= {MIX_W{1'b0}};
@@ -181,7 +181,8 @@ module rbx_ddc #(
     end
   end
 
-  // main chain, the mixer leaves I zero on even clocks and Q zero on odd ones
+  // Main chain. The mixer leaves I zero on even phases and Q zero on odd ones, and each CIC is told
+  // which clocks carry its live samples.
   wire                   ddc_cic_valid_i;
   wire                   ddc_cic_valid_q;
   wire signed [HB_W-1:0] ddc_cic_i;
@@ -200,7 +201,7 @@ module rbx_ddc #(
   ) u_cic_i (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (1'b1),
+      .in_valid (strobe_phase[0]),
       .in_data  (ddc_mix_i_s2),
       .out_valid(ddc_cic_valid_i),
       .out_data (ddc_cic_i),
@@ -218,12 +219,16 @@ module rbx_ddc #(
   ) u_cic_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (1'b1),
+      .in_valid (!strobe_phase[0]),
       .in_data  (ddc_mix_q_s2),
       .out_valid(ddc_cic_valid_q),
       .out_data (ddc_cic_q),
       .out_sat  (ddc_cic_sat_q)
   );
+
+  // even samples of the halfbands, at fixed strobe phases
+  wire                   ddc_hb1_even = (strobe_phase[1:0] == 2'd0);
+  wire                   ddc_hb2_even = (strobe_phase == 3'd2);
 
   wire                   ddc_hb1_valid_i;
   wire                   ddc_hb1_valid_q;
@@ -242,6 +247,7 @@ module rbx_ddc #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ddc_cic_valid_i),
+      .in_even  (ddc_hb1_even),
       .in_data  (ddc_cic_i),
       .out_valid(ddc_hb1_valid_i),
       .out_data (ddc_hb1_i),
@@ -258,6 +264,7 @@ module rbx_ddc #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ddc_cic_valid_q),
+      .in_even  (ddc_hb1_even),
       .in_data  (ddc_cic_q),
       .out_valid(ddc_hb1_valid_q),
       .out_data (ddc_hb1_q),
@@ -284,6 +291,7 @@ module rbx_ddc #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ddc_hb1_valid_i),
+      .in_even  (ddc_hb2_even),
       .in_data  (ddc_hb1_i),
       .out_valid(ddc_hb2_valid_i),
       .out_data (ddc_hb2_i),
@@ -300,6 +308,7 @@ module rbx_ddc #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ddc_hb1_valid_q),
+      .in_even  (ddc_hb2_even),
       .in_data  (ddc_hb1_q),
       .out_valid(ddc_hb2_valid_q),
       .out_data (ddc_hb2_q),
@@ -357,6 +366,17 @@ module rbx_ddc #(
       .out_sat  (ddc_cic4_sat_q)
   );
 
+  // the branch halfband counts its own input samples
+  reg                        ddc_hb3_even_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ddc_hb3_even_q <= 1'b1;
+    end else if (ddc_cic4_valid_i) begin
+      ddc_hb3_even_q <= !ddc_hb3_even_q;
+    end
+  end
+
   wire                       ddc_hb3_valid;
   wire signed [RBX_IQ_W-1:0] ddc_hb3_i;
   wire signed [RBX_IQ_W-1:0] ddc_hb3_q;
@@ -374,6 +394,7 @@ module rbx_ddc #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ddc_cic4_valid_i),
+      .in_even  (ddc_hb3_even_q),
       .in_data  ({ddc_cic4_q, ddc_cic4_i}),
       .out_valid(ddc_hb3_valid),
       .out_data ({ddc_hb3_q, ddc_hb3_i}),

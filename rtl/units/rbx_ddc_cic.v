@@ -4,9 +4,10 @@
 // RATE-th, one comb per clock on a shared subtractor, so RATE must exceed ORDER. The integrators
 // wrap on purpose, and with ACC_W = IN_W + ORDER*log2(RATE) the comb output is exact in two's
 // complement. The output drops DROP bits with convergent rounding and saturates. With LIVE_PHASE set
-// (RATE 2, in_valid always high) the input must be zero on every clock whose count since reset differs
-// from LIVE_PHASE modulo 2, as behind the fs/4 mixer, and the filter is built in its non-recursive form
-// (1 + z^-1)^ORDER on the live samples alone, with the same outputs on the same clocks.
+// (RATE 2) in_valid marks the live clocks, which alternate with clocks of zero input, as behind the
+// fs/4 mixer. The filter is then built in its non-recursive form (1 + z^-1)^ORDER on the live samples
+// alone, and an output is taken on the clock after a live sample with LIVE_PHASE 1 and after a zero
+// with LIVE_PHASE 0, which gives the same outputs on the same clocks as the recursive form.
 module rbx_ddc_cic #(
     parameter integer ORDER      = 5,
     parameter integer RATE       = 2,
@@ -52,7 +53,8 @@ module rbx_ddc_cic #(
       cic_count_q <= {COUNT_W{1'b0}};
       cic_take_q  <= 1'b0;
     end else begin
-      cic_take_q <= in_valid && (cic_count_q == COUNT_LAST);
+      cic_take_q <= (LIVE_PHASE < 0) ? in_valid && (cic_count_q == COUNT_LAST) :
+          (in_valid == (LIVE_PHASE == 1));
       if (in_valid) begin
         cic_count_q <= (cic_count_q == COUNT_LAST) ? {COUNT_W{1'b0}} : cic_count_q + 1'b1;
       end
@@ -153,17 +155,14 @@ module rbx_ddc_cic #(
       localparam integer DEPTH = (NEWEST + 2 * ORDER) / 2 + 1;
 
       reg signed  [ IN_W-1:0] cic_line_q [0:DEPTH-1];
-      reg                     cic_live_q;
       wire signed [ACC_W-1:0] cic_partial[0:ORDER+1];
       genvar j;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cic_live_q <= (LIVE_PHASE == 0);
           for (k = 0; k < DEPTH; k = k + 1) cic_line_q[k] <= {IN_W{1'b0}};
         end else begin
-          cic_live_q <= !cic_live_q;
-          if (cic_live_q) begin
+          if (in_valid) begin
             cic_line_q[0] <= in_data;
             for (k = 1; k < DEPTH; k = k + 1) cic_line_q[k] <= cic_line_q[k-1];
           end

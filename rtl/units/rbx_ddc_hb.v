@@ -1,11 +1,12 @@
 // Halfband decimator by two on one shared multiplier, for one or two lanes (I and Q)
 //
-// Input samples alternate between an even and an odd delay line per lane. Each even sample starts
-// one output per lane. The COUNT symmetric pairs of the even line are pre-added and multiplied by the
-// side coefficients, one pair per clock and lane after lane, and the centre tap (one half) of the odd
-// line is added with the first product. LANES x COUNT must not exceed the clocks between even
-// samples, which must be at least four, and with two lanes COUNT must be at least four, because the
-// centre sample is held in one register from the first pre-add of a lane until its product.
+// Input samples alternate between an even and an odd delay line per lane, and the caller marks the
+// even ones with in_even. Each even sample starts one output per lane. The COUNT symmetric pairs of
+// the even line are pre-added and multiplied by the side coefficients, one pair per clock and lane
+// after lane, and the centre tap (one half) of the odd line is added with the first product.
+// LANES x COUNT must not exceed the clocks between even samples, which must be at least four, and
+// with two lanes COUNT must be at least four, because the centre sample is held in one register from
+// the first pre-add of a lane until its product.
 module rbx_ddc_hb #(
     parameter integer FILTER = 1,
     parameter integer COUNT  = 4,
@@ -17,6 +18,7 @@ module rbx_ddc_hb #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   in_valid,
+    input  wire                   in_even,
     input  wire [ LANES*IN_W-1:0] in_data,
     output wire                   out_valid,
     output wire [LANES*OUT_W-1:0] out_data,
@@ -40,16 +42,7 @@ module rbx_ddc_hb #(
   localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (OUT_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] OUT_MIN = -(1 <<< (OUT_W - 1));
 
-  reg  hb_phase_q;
-  wire hb_start = in_valid && !hb_phase_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hb_phase_q <= 1'b0;
-    end else if (in_valid) begin
-      hb_phase_q <= !hb_phase_q;
-    end
-  end
+  wire hb_start = in_valid && in_even;
 
   // pair schedule
   reg              hb_run_q;
@@ -100,7 +93,7 @@ module rbx_ddc_hb #(
           hb_odd_q    <= {(COUNT * IN_W) {1'b0}};
           hb_center_q <= {IN_W{1'b0}};
         end else if (in_valid) begin
-          if (hb_phase_q) begin
+          if (!in_even) begin
             hb_odd_q <= {hb_odd_q[(COUNT-1)*IN_W-1:0], in_data[lane*IN_W+:IN_W]};
           end else begin
             hb_even_q   <= {hb_even_q[(TAPS_EVEN-1)*IN_W-1:0], in_data[lane*IN_W+:IN_W]};

@@ -49,6 +49,14 @@ module tb_agc_ddc;
   wire signed [15:0] agc_q;
   wire [7:0] agc_gain;
 
+  wire [2:0] strobe_phase;
+
+  rbx_strobe u_strobe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .strobe_phase(strobe_phase)
+  );
+
   rbx_ddc u_ddc (
       .clk(clk),
       .rst_n(rst_n),
@@ -58,6 +66,7 @@ module tb_agc_ddc;
       .cfg_pending(1'b0),
       .cfg_ack(ddc_ack),
       .stat_data(ddc_stat),
+      .strobe_phase(strobe_phase),
       .adc_data(adc_data),
       .agc_valid(agc_valid),
       .agc_i(agc_i),

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/rbx_mul.v
 rtl/common/rbx_cfg_active.v
+rtl/common/rbx_strobe.v
 rtl/units/rbx_ddc_hb_rom.v
 rtl/units/rbx_ddc_hb.v
 rtl/units/rbx_ddc_cic.v

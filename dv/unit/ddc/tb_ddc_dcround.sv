@@ -32,6 +32,14 @@ module tb_ddc_dcround;
   wire signed [15:0] acq_q;
   wire evt_sat;
 
+  wire [2:0] strobe_phase;
+
+  rbx_strobe u_strobe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .strobe_phase(strobe_phase)
+  );
+
   rbx_ddc #(
       .NCFG (RBX_DDC_NCFG),
       .NSTAT(RBX_DDC_NSTAT)
@@ -44,6 +52,7 @@ module tb_ddc_dcround;
       .cfg_pending(cfg_pending),
       .cfg_ack(cfg_ack),
       .stat_data(stat_data),
+      .strobe_phase(strobe_phase),
       .adc_data(adc_data),
       .agc_valid(1'b0),
       .agc_i(16'd0),
