@@ -41,4 +41,5 @@ rtl/units/rbx_tcd_dttl.v
 rtl/units/rbx_tcd_lock.v
 rtl/units/rbx_tcd_out.v
 rtl/units/rbx_tcd.v
+rtl/units/rbx_rx.v
 rtl/units/rbx_meas.v

@@ -1,7 +1,8 @@
 // Ratchaburi-XPDR top level
 
 module rbx_top #(
-    parameter integer BUILD = 0
+    parameter integer BUILD    = 0,
+    parameter integer CHANNELS = 1
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -28,7 +29,15 @@ module rbx_top #(
     output wire        tc_lock,
     input  wire        tm_data,
     output wire        tm_clk,
-    input  wire        pps
+    input  wire        pps,
+    input  wire [13:0] adc1_data,
+    output wire [ 7:0] agc1_gain,
+    output wire [ 7:0] tc1_tdata,
+    output wire        tc1_tvalid,
+    input  wire        tc1_tready,
+    output wire        tc1_bit,
+    output wire        tc1_clk,
+    output wire        tc1_lock
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -50,6 +59,10 @@ module rbx_top #(
 
   localparam integer HAS_DOWNLINK = (BUILD != RBX_BUILD_CMDRX) ? 1 : 0;
   localparam integer HAS_PN_RANGING = (BUILD == RBX_BUILD_REGEN) ? 1 : 0;
+
+  // A CHANNELS other than 1 or 2 stops elaboration here on a negative replication.
+  localparam integer CHANNELS_OK = ((CHANNELS == 1) || (CHANNELS == 2)) ? 1 : 0;
+  wire channels_must_be_1_or_2 = |{(2 * CHANNELS_OK - 1) {1'b0}};
 
   // resets
   wire core_rst_n;
@@ -272,7 +285,7 @@ module rbx_top #(
       .meas_stat_rd_index (meas_stat_rd_index)
   );
 
-  // 8 Msps strobe phase
+  // 8 Msps strobe phase, shared by every channel
   wire [2:0] strobe_phase;
 
   rbx_strobe u_strobe (
@@ -281,89 +294,7 @@ module rbx_top #(
       .strobe_phase(strobe_phase)
   );
 
-  // uplink front end
-  wire        ddc_valid;
-  wire [15:0] ddc_i;
-  wire [15:0] ddc_q;
-  wire        ddc_fullscale;
-  wire        agc_valid;
-  wire [15:0] agc_i;
-  wire [15:0] agc_q;
-  wire        acq_valid;
-  wire [15:0] acq_i;
-  wire [15:0] acq_q;
-
-  rbx_ddc u_ddc (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .cfg_shadow   (ddc_cfg_shadow),
-      .cfg_committed(ddc_cfg_committed),
-      .cfg_reload   (cfg_reload),
-      .cfg_pending  (ddc_cfg_pending),
-      .cfg_ack      (ddc_cfg_ack),
-      .stat_data    (ddc_stat_data),
-      .strobe_phase (strobe_phase),
-      .adc_data     (adc_data),
-      .agc_valid    (agc_valid),
-      .agc_i        (agc_i),
-      .agc_q        (agc_q),
-      .ddc_valid    (ddc_valid),
-      .ddc_i        (ddc_i),
-      .ddc_q        (ddc_q),
-      .ddc_fullscale(ddc_fullscale),
-      .acq_valid    (acq_valid),
-      .acq_i        (acq_i),
-      .acq_q        (acq_q),
-      .evt_sat      (ddc_evt_sat)
-  );
-
-  rbx_agc u_agc (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .cfg_shadow   (agc_cfg_shadow),
-      .cfg_committed(agc_cfg_committed),
-      .cfg_reload   (cfg_reload),
-      .cfg_pending  (agc_cfg_pending),
-      .cfg_ack      (agc_cfg_ack),
-      .stat_data    (agc_stat_data),
-      .ddc_valid    (ddc_valid),
-      .ddc_i        (ddc_i),
-      .ddc_q        (ddc_q),
-      .ddc_fullscale(ddc_fullscale),
-      .agc_valid    (agc_valid),
-      .agc_i        (agc_i),
-      .agc_q        (agc_q),
-      .agc_gain     (agc_gain),
-      .evt_fullscale(agc_evt_fullscale),
-      .evt_sat      (agc_evt_sat)
-  );
-
-  // acquisition and carrier loop
-  wire        acq_start;
-  wire        acq_done;
-  wire        acq_found;
-  wire [39:0] acq_freq;
-
-  rbx_acq u_acq (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .cfg_shadow   (acq_cfg_shadow),
-      .cfg_committed(acq_cfg_committed),
-      .cfg_reload   (cfg_reload),
-      .cfg_pending  (acq_cfg_pending),
-      .cfg_ack      (acq_cfg_ack),
-      .stat_data    (acq_stat_data),
-      .acq_valid    (acq_valid),
-      .acq_i        (acq_i),
-      .acq_q        (acq_q),
-      .acq_start    (acq_start),
-      .acq_done     (acq_done),
-      .acq_found    (acq_found),
-      .acq_freq     (acq_freq),
-      .evt_done     (acq_evt_done),
-      .evt_fail     (acq_evt_fail)
-  );
-
+  // uplink channel 0
   wire [39:0] cpll_phase;
   wire [39:0] cpll_freq;
   wire [39:0] cpll_freq_next;
@@ -375,37 +306,79 @@ module rbx_top #(
   wire [15:0] wo_i;
   wire [15:0] wo_q;
 
-  rbx_cpll u_cpll (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .cfg_shadow    (cpll_cfg_shadow),
-      .cfg_committed (cpll_cfg_committed),
-      .cfg_reload    (cfg_reload),
-      .cfg_pending   (cpll_cfg_pending),
-      .cfg_ack       (cpll_cfg_ack),
-      .stat_data     (cpll_stat_data),
-      .agc_valid     (agc_valid),
-      .agc_i         (agc_i),
-      .agc_q         (agc_q),
-      .acq_done      (acq_done),
-      .acq_found     (acq_found),
-      .acq_freq      (acq_freq),
-      .acq_start     (acq_start),
-      .apply_hold    (xnco_apply_hold),
-      .cpll_phase    (cpll_phase),
-      .cpll_freq     (cpll_freq),
-      .cpll_freq_next(cpll_freq_next),
-      .cpll_freq_new (cpll_freq_new),
-      .cpll_apply    (cpll_apply),
-      .wo_valid      (wo_valid),
-      .wo_i          (wo_i),
-      .wo_q          (wo_q),
-      .cpll_lock     (cpll_lock),
-      .evt_lock      (cpll_evt_lock),
-      .evt_loss      (cpll_evt_loss),
-      .evt_timeout   (cpll_evt_timeout),
-      .evt_false_lock(cpll_evt_false_lock),
-      .evt_sat       (cpll_evt_sat)
+  rbx_rx #(
+      .DDC_NCFG  (RBX_DDC_NCFG),
+      .DDC_NSTAT (RBX_DDC_NSTAT),
+      .AGC_NCFG  (RBX_AGC_NCFG),
+      .AGC_NSTAT (RBX_AGC_NSTAT),
+      .ACQ_NCFG  (RBX_ACQ_NCFG),
+      .ACQ_NSTAT (RBX_ACQ_NSTAT),
+      .CPLL_NCFG (RBX_CPLL_NCFG),
+      .CPLL_NSTAT(RBX_CPLL_NSTAT),
+      .TCD_NCFG  (RBX_TCD_NCFG),
+      .TCD_NSTAT (RBX_TCD_NSTAT)
+  ) u_rx0 (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .cfg_reload         (cfg_reload),
+      .strobe_phase       (strobe_phase),
+      .adc_data           (adc_data),
+      .agc_gain           (agc_gain),
+      .ddc_cfg_shadow     (ddc_cfg_shadow),
+      .ddc_cfg_committed  (ddc_cfg_committed),
+      .ddc_cfg_pending    (ddc_cfg_pending),
+      .ddc_cfg_ack        (ddc_cfg_ack),
+      .ddc_stat_data      (ddc_stat_data),
+      .agc_cfg_shadow     (agc_cfg_shadow),
+      .agc_cfg_committed  (agc_cfg_committed),
+      .agc_cfg_pending    (agc_cfg_pending),
+      .agc_cfg_ack        (agc_cfg_ack),
+      .agc_stat_data      (agc_stat_data),
+      .acq_cfg_shadow     (acq_cfg_shadow),
+      .acq_cfg_committed  (acq_cfg_committed),
+      .acq_cfg_pending    (acq_cfg_pending),
+      .acq_cfg_ack        (acq_cfg_ack),
+      .acq_stat_data      (acq_stat_data),
+      .cpll_cfg_shadow    (cpll_cfg_shadow),
+      .cpll_cfg_committed (cpll_cfg_committed),
+      .cpll_cfg_pending   (cpll_cfg_pending),
+      .cpll_cfg_ack       (cpll_cfg_ack),
+      .cpll_stat_data     (cpll_stat_data),
+      .tcd_cfg_shadow     (tcd_cfg_shadow),
+      .tcd_cfg_committed  (tcd_cfg_committed),
+      .tcd_cfg_pending    (tcd_cfg_pending),
+      .tcd_cfg_ack        (tcd_cfg_ack),
+      .tcd_stat_data      (tcd_stat_data),
+      .ddc_evt_sat        (ddc_evt_sat),
+      .agc_evt_fullscale  (agc_evt_fullscale),
+      .agc_evt_sat        (agc_evt_sat),
+      .acq_evt_done       (acq_evt_done),
+      .acq_evt_fail       (acq_evt_fail),
+      .cpll_evt_lock      (cpll_evt_lock),
+      .cpll_evt_loss      (cpll_evt_loss),
+      .cpll_evt_timeout   (cpll_evt_timeout),
+      .cpll_evt_false_lock(cpll_evt_false_lock),
+      .cpll_evt_sat       (cpll_evt_sat),
+      .tcd_evt_lock       (tcd_evt_lock),
+      .tcd_evt_loss       (tcd_evt_loss),
+      .tcd_evt_fifo_ovf   (tcd_evt_fifo_ovf),
+      .tcd_evt_sat        (tcd_evt_sat),
+      .apply_hold         (xnco_apply_hold),
+      .cpll_phase         (cpll_phase),
+      .cpll_freq          (cpll_freq),
+      .cpll_freq_next     (cpll_freq_next),
+      .cpll_freq_new      (cpll_freq_new),
+      .cpll_apply         (cpll_apply),
+      .cpll_lock          (cpll_lock),
+      .wo_valid           (wo_valid),
+      .wo_i               (wo_i),
+      .wo_q               (wo_q),
+      .tc_tdata           (tc_tdata),
+      .tc_tvalid          (tc_tvalid),
+      .tc_tready          (tc_tready),
+      .tc_bit             (tc_bit),
+      .tc_clk             (tc_clk),
+      .tc_lock            (tc_lock)
   );
 
   // ranging channel
@@ -654,31 +627,113 @@ module rbx_top #(
   assign dac_data = dlmod_dac_data;
   assign tm_clk = dlmod_tm_clk;
 
-  // telecommand demodulator
-  rbx_tcd u_tcd (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .cfg_shadow   (tcd_cfg_shadow),
-      .cfg_committed(tcd_cfg_committed),
-      .cfg_reload   (cfg_reload),
-      .cfg_pending  (tcd_cfg_pending),
-      .cfg_ack      (tcd_cfg_ack),
-      .stat_data    (tcd_stat_data),
-      .wo_valid     (wo_valid),
-      .wo_q         (wo_q),
-      .cpll_freq    (cpll_freq),
-      .cpll_lock    (cpll_lock),
-      .tc_tdata     (tc_tdata),
-      .tc_tvalid    (tc_tvalid),
-      .tc_tready    (tc_tready),
-      .tc_bit       (tc_bit),
-      .tc_clk       (tc_clk),
-      .tc_lock      (tc_lock),
-      .evt_lock     (tcd_evt_lock),
-      .evt_loss     (tcd_evt_loss),
-      .evt_fifo_ovf (tcd_evt_fifo_ovf),
-      .evt_sat      (tcd_evt_sat)
-  );
+  // Uplink channel 1. Its register pages do not exist yet, so its units run on the reset
+  // configuration, which leaves every one of them disabled.
+  generate
+    if (CHANNELS == 2) begin : g_rx1
+      // verilator lint_off UNUSEDSIGNAL
+      // nothing reads the second channel's status, events or carrier yet
+      wire [32*RBX_DDC_NSTAT-1:0] rx1_ddc_stat_data;
+      wire [32*RBX_AGC_NSTAT-1:0] rx1_agc_stat_data;
+      wire [32*RBX_ACQ_NSTAT-1:0] rx1_acq_stat_data;
+      wire [32*RBX_CPLL_NSTAT-1:0] rx1_cpll_stat_data;
+      wire [32*RBX_TCD_NSTAT-1:0] rx1_tcd_stat_data;
+      wire [4:0] rx1_cfg_ack;
+      wire [13:0] rx1_evt;
+      wire [39:0] rx1_cpll_phase;
+      wire [39:0] rx1_cpll_freq;
+      wire [39:0] rx1_cpll_freq_next;
+      wire rx1_cpll_freq_new;
+      wire rx1_cpll_apply;
+      wire rx1_cpll_lock;
+      wire rx1_wo_valid;
+      wire [15:0] rx1_wo_i;
+      wire [15:0] rx1_wo_q;
+      // verilator lint_on UNUSEDSIGNAL
+
+      rbx_rx #(
+          .DDC_NCFG  (RBX_DDC_NCFG),
+          .DDC_NSTAT (RBX_DDC_NSTAT),
+          .AGC_NCFG  (RBX_AGC_NCFG),
+          .AGC_NSTAT (RBX_AGC_NSTAT),
+          .ACQ_NCFG  (RBX_ACQ_NCFG),
+          .ACQ_NSTAT (RBX_ACQ_NSTAT),
+          .CPLL_NCFG (RBX_CPLL_NCFG),
+          .CPLL_NSTAT(RBX_CPLL_NSTAT),
+          .TCD_NCFG  (RBX_TCD_NCFG),
+          .TCD_NSTAT (RBX_TCD_NSTAT)
+      ) u_rx1 (
+          .clk                (clk),
+          .rst_n              (core_rst_n),
+          .cfg_reload         (cfg_reload),
+          .strobe_phase       (strobe_phase),
+          .adc_data           (adc1_data),
+          .agc_gain           (agc1_gain),
+          .ddc_cfg_shadow     (RBX_DDC_CFG_RESET),
+          .ddc_cfg_committed  (RBX_DDC_CFG_RESET),
+          .ddc_cfg_pending    (1'b0),
+          .ddc_cfg_ack        (rx1_cfg_ack[0]),
+          .ddc_stat_data      (rx1_ddc_stat_data),
+          .agc_cfg_shadow     (RBX_AGC_CFG_RESET),
+          .agc_cfg_committed  (RBX_AGC_CFG_RESET),
+          .agc_cfg_pending    (1'b0),
+          .agc_cfg_ack        (rx1_cfg_ack[1]),
+          .agc_stat_data      (rx1_agc_stat_data),
+          .acq_cfg_shadow     (RBX_ACQ_CFG_RESET),
+          .acq_cfg_committed  (RBX_ACQ_CFG_RESET),
+          .acq_cfg_pending    (1'b0),
+          .acq_cfg_ack        (rx1_cfg_ack[2]),
+          .acq_stat_data      (rx1_acq_stat_data),
+          .cpll_cfg_shadow    (RBX_CPLL_CFG_RESET),
+          .cpll_cfg_committed (RBX_CPLL_CFG_RESET),
+          .cpll_cfg_pending   (1'b0),
+          .cpll_cfg_ack       (rx1_cfg_ack[3]),
+          .cpll_stat_data     (rx1_cpll_stat_data),
+          .tcd_cfg_shadow     (RBX_TCD_CFG_RESET),
+          .tcd_cfg_committed  (RBX_TCD_CFG_RESET),
+          .tcd_cfg_pending    (1'b0),
+          .tcd_cfg_ack        (rx1_cfg_ack[4]),
+          .tcd_stat_data      (rx1_tcd_stat_data),
+          .ddc_evt_sat        (rx1_evt[0]),
+          .agc_evt_fullscale  (rx1_evt[1]),
+          .agc_evt_sat        (rx1_evt[2]),
+          .acq_evt_done       (rx1_evt[3]),
+          .acq_evt_fail       (rx1_evt[4]),
+          .cpll_evt_lock      (rx1_evt[5]),
+          .cpll_evt_loss      (rx1_evt[6]),
+          .cpll_evt_timeout   (rx1_evt[7]),
+          .cpll_evt_false_lock(rx1_evt[8]),
+          .cpll_evt_sat       (rx1_evt[9]),
+          .tcd_evt_lock       (rx1_evt[10]),
+          .tcd_evt_loss       (rx1_evt[11]),
+          .tcd_evt_fifo_ovf   (rx1_evt[12]),
+          .tcd_evt_sat        (rx1_evt[13]),
+          .apply_hold         (1'b0),
+          .cpll_phase         (rx1_cpll_phase),
+          .cpll_freq          (rx1_cpll_freq),
+          .cpll_freq_next     (rx1_cpll_freq_next),
+          .cpll_freq_new      (rx1_cpll_freq_new),
+          .cpll_apply         (rx1_cpll_apply),
+          .cpll_lock          (rx1_cpll_lock),
+          .wo_valid           (rx1_wo_valid),
+          .wo_i               (rx1_wo_i),
+          .wo_q               (rx1_wo_q),
+          .tc_tdata           (tc1_tdata),
+          .tc_tvalid          (tc1_tvalid),
+          .tc_tready          (tc1_tready),
+          .tc_bit             (tc1_bit),
+          .tc_clk             (tc1_clk),
+          .tc_lock            (tc1_lock)
+      );
+    end else begin : g_no_rx1
+      assign agc1_gain  = 8'd0;
+      assign tc1_tdata  = 8'd0;
+      assign tc1_tvalid = 1'b0;
+      assign tc1_bit    = 1'b0;
+      assign tc1_clk    = 1'b0;
+      assign tc1_lock   = 1'b0;
+    end
+  endgenerate
 
   // verilator lint_off UNUSEDSIGNAL
   // The regenerated chip count goes to no unit in this block yet. The other signals are unused only in the
@@ -690,6 +745,9 @@ module rbx_top #(
                           racq_cfg_shadow, racq_cfg_committed, racq_cfg_pending, rgen_cfg_shadow, rgen_cfg_committed,
                           rgen_cfg_pending, xnco_phase, rng_data, rng_enable, rdll_code_phase, rdll_code_freq,
                           rdll_chip_end, rdll_chip, rdll_chip_next, rdll_code_lock};
+
+  // the second channel's inputs are left open in the one-channel build
+  wire unused_channel1 = &{1'b0, adc1_data, tc1_tready, channels_must_be_1_or_2};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -6,7 +6,8 @@
 // released. The internal nets that the tests read, and the checkers that dv/chk/rbx_top_bind.sv binds
 // in an RTL run, come from the RTL copy, which the output comparison ties to the netlist.
 module rbx_top #(
-    parameter integer BUILD = 0
+    parameter integer BUILD    = 0,
+    parameter integer CHANNELS = 1
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -33,39 +34,55 @@ module rbx_top #(
     output wire        tc_lock,
     input  wire        tm_data,
     output wire        tm_clk,
-    input  wire        pps
+    input  wire        pps,
+    input  wire [13:0] adc1_data,
+    output wire [ 7:0] agc1_gain,
+    output wire [ 7:0] tc1_tdata,
+    output wire        tc1_tvalid,
+    input  wire        tc1_tready,
+    output wire        tc1_bit,
+    output wire        tc1_clk,
+    output wire        tc1_lock
 );
 
   `include "rbx_rgen_regs.vh"
 
   // netlist
   gate_rbx_top u_netlist (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .adc_data (adc_data),
-      .dac_data (dac_data),
-      .agc_gain (agc_gain),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
-      .tc_tdata (tc_tdata),
-      .tc_tvalid(tc_tvalid),
-      .tc_tready(tc_tready),
-      .tc_bit   (tc_bit),
-      .tc_clk   (tc_clk),
-      .tc_lock  (tc_lock),
-      .tm_data  (tm_data),
-      .tm_clk   (tm_clk),
-      .pps      (pps)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .adc_data  (adc_data),
+      .dac_data  (dac_data),
+      .agc_gain  (agc_gain),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .tc_tdata  (tc_tdata),
+      .tc_tvalid (tc_tvalid),
+      .tc_tready (tc_tready),
+      .tc_bit    (tc_bit),
+      .tc_clk    (tc_clk),
+      .tc_lock   (tc_lock),
+      .tm_data   (tm_data),
+      .tm_clk    (tm_clk),
+      .pps       (pps),
+      .adc1_data (adc1_data),
+      .agc1_gain (agc1_gain),
+      .tc1_tdata (tc1_tdata),
+      .tc1_tvalid(tc1_tvalid),
+      .tc1_tready(tc1_tready),
+      .tc1_bit   (tc1_bit),
+      .tc1_clk   (tc1_clk),
+      .tc1_lock  (tc1_lock)
   );
 
   // RTL copy
@@ -81,36 +98,51 @@ module rbx_top #(
   wire        rtl_tc_clk;
   wire        rtl_tc_lock;
   wire        rtl_tm_clk;
+  wire [ 7:0] rtl_agc1_gain;
+  wire [ 7:0] rtl_tc1_tdata;
+  wire        rtl_tc1_tvalid;
+  wire        rtl_tc1_bit;
+  wire        rtl_tc1_clk;
+  wire        rtl_tc1_lock;
 
   rbx_top_rtl #(
-      .BUILD(BUILD)
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
   ) u_rtl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .adc_data (adc_data),
-      .dac_data (rtl_dac_data),
-      .agc_gain (rtl_agc_gain),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (rtl_prdata),
-      .pready   (rtl_pready),
-      .pslverr  (rtl_pslverr),
-      .irq      (rtl_irq),
-      .tc_tdata (rtl_tc_tdata),
-      .tc_tvalid(rtl_tc_tvalid),
-      .tc_tready(tc_tready),
-      .tc_bit   (rtl_tc_bit),
-      .tc_clk   (rtl_tc_clk),
-      .tc_lock  (rtl_tc_lock),
-      .tm_data  (tm_data),
-      .tm_clk   (rtl_tm_clk),
-      .pps      (pps)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .adc_data  (adc_data),
+      .dac_data  (rtl_dac_data),
+      .agc_gain  (rtl_agc_gain),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (rtl_prdata),
+      .pready    (rtl_pready),
+      .pslverr   (rtl_pslverr),
+      .irq       (rtl_irq),
+      .tc_tdata  (rtl_tc_tdata),
+      .tc_tvalid (rtl_tc_tvalid),
+      .tc_tready (tc_tready),
+      .tc_bit    (rtl_tc_bit),
+      .tc_clk    (rtl_tc_clk),
+      .tc_lock   (rtl_tc_lock),
+      .tm_data   (tm_data),
+      .tm_clk    (rtl_tm_clk),
+      .pps       (pps),
+      .adc1_data (adc1_data),
+      .agc1_gain (rtl_agc1_gain),
+      .tc1_tdata (rtl_tc1_tdata),
+      .tc1_tvalid(rtl_tc1_tvalid),
+      .tc1_tready(tc1_tready),
+      .tc1_bit   (rtl_tc1_bit),
+      .tc1_clk   (rtl_tc1_clk),
+      .tc1_lock  (rtl_tc1_lock)
   );
 
   // internal nets that the tests read
@@ -176,7 +208,7 @@ module rbx_top #(
   );
 
   // output comparison
-  localparam int OUT_W = 14 + 8 + 32 + 1 + 1 + 1 + 8 + 1 + 1 + 1 + 1 + 1;
+  localparam int OUT_W = 14 + 8 + 32 + 1 + 1 + 1 + 8 + 1 + 1 + 1 + 1 + 1 + 8 + 8 + 1 + 1 + 1 + 1;
 
   wire [OUT_W-1:0] gate_out = {
     dac_data,
@@ -190,7 +222,13 @@ module rbx_top #(
     tc_bit,
     tc_clk,
     tc_lock,
-    tm_clk
+    tm_clk,
+    agc1_gain,
+    tc1_tdata,
+    tc1_tvalid,
+    tc1_bit,
+    tc1_clk,
+    tc1_lock
   };
   wire [OUT_W-1:0] rtl_out = {
     rtl_dac_data,
@@ -204,7 +242,13 @@ module rbx_top #(
     rtl_tc_bit,
     rtl_tc_clk,
     rtl_tc_lock,
-    rtl_tm_clk
+    rtl_tm_clk,
+    rtl_agc1_gain,
+    rtl_tc1_tdata,
+    rtl_tc1_tvalid,
+    rtl_tc1_bit,
+    rtl_tc1_clk,
+    rtl_tc1_lock
   };
 
   int unsigned compare_settle = 0;

@@ -8,6 +8,11 @@ module tb_top;
 `else
   localparam int BUILD = 0;
 `endif
+`ifdef RBX_CHANNELS
+  localparam int CHANNELS = `RBX_CHANNELS;
+`else
+  localparam int CHANNELS = 1;
+`endif
 
   `include "rbx_defs.vh"
   `include "rbx_regmap.vh"
@@ -56,6 +61,16 @@ module tb_top;
   logic tm_clk;
   logic pps;
 
+  // second uplink channel, inputs tied low
+  logic [RBX_ADC_W-1:0] adc1_data = '0;
+  logic [RBX_GAIN_W-1:0] agc1_gain;
+  logic [RBX_TC_TDATA_W-1:0] tc1_tdata;
+  logic tc1_tvalid;
+  logic tc1_tready = 1'b0;
+  logic tc1_bit;
+  logic tc1_clk;
+  logic tc1_lock;
+
   real if_sample;
   real bb_i;
   real bb_q;
@@ -63,34 +78,43 @@ module tb_top;
   real code_phase;
 
   rbx_top #(
-      .BUILD(BUILD)
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .adc_data (adc_data),
-      .dac_data (dac_data),
-      .agc_gain (agc_gain),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
-      .tc_tdata (tc_tdata),
-      .tc_tvalid(tc_tvalid),
-      .tc_tready(tc_tready),
-      .tc_bit   (tc_bit),
-      .tc_clk   (tc_clk),
-      .tc_lock  (tc_lock),
-      .tm_data  (tm_data),
-      .tm_clk   (tm_clk),
-      .pps      (pps)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .adc_data  (adc_data),
+      .dac_data  (dac_data),
+      .agc_gain  (agc_gain),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .tc_tdata  (tc_tdata),
+      .tc_tvalid (tc_tvalid),
+      .tc_tready (tc_tready),
+      .tc_bit    (tc_bit),
+      .tc_clk    (tc_clk),
+      .tc_lock   (tc_lock),
+      .tm_data   (tm_data),
+      .tm_clk    (tm_clk),
+      .pps       (pps),
+      .adc1_data (adc1_data),
+      .agc1_gain (agc1_gain),
+      .tc1_tdata (tc1_tdata),
+      .tc1_tvalid(tc1_tvalid),
+      .tc1_tready(tc1_tready),
+      .tc1_bit   (tc1_bit),
+      .tc1_clk   (tc1_clk),
+      .tc1_lock  (tc1_lock)
   );
 
   rbx_uplink_gen #(
@@ -193,11 +217,20 @@ module tb_top;
     end
   endtask
 
+  // the second channel's outputs must stay at zero in a one-channel build
+  longint unsigned channel1_busy = 0;
+
+  always @(posedge clk) begin
+    if (CHANNELS == 1 && {agc1_gain, tc1_tdata, tc1_tvalid, tc1_bit, tc1_clk, tc1_lock} !== '0)
+      channel1_busy <= channel1_busy + 1;
+  end
+
   task automatic finish_test();
     int unsigned checker_errors;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
         u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors;
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
+    if (channel1_busy != 0) fail($sformatf("channel 1 outputs not zero in %0d clocks", channel1_busy));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));
     $display("%0d clocks, %0d turnaround checks, %0d chip-count checks in code lock", cycle,
              u_dut.u_turnaround_chk.check_count, u_dut.u_rgen_chk.check_count);

@@ -1,0 +1,247 @@
+// Uplink receive chain of one channel
+//
+// The ADC samples are down-converted, gain controlled and searched by the FFT, and the carrier loop
+// locks onto the result. Its wipe-off stream feeds the telecommand demodulator here and the ranging
+// units in rbx_top. The decimators take their phase from the block's strobe phase, not from this
+// chain's reset, so every channel delivers its 8 Msps samples on the same clocks.
+module rbx_rx #(
+    parameter integer DDC_NCFG   = 2,
+    parameter integer DDC_NSTAT  = 4,
+    parameter integer AGC_NCFG   = 8,
+    parameter integer AGC_NSTAT  = 5,
+    parameter integer ACQ_NCFG   = 3,
+    parameter integer ACQ_NSTAT  = 5,
+    parameter integer CPLL_NCFG  = 24,
+    parameter integer CPLL_NSTAT = 16,
+    parameter integer TCD_NCFG   = 16,
+    parameter integer TCD_NSTAT  = 12
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         cfg_reload,
+    input  wire [                  2:0] strobe_phase,
+    input  wire [                 13:0] adc_data,
+    output wire [                  7:0] agc_gain,
+
+    input  wire [ 32*DDC_NCFG-1:0] ddc_cfg_shadow,
+    input  wire [ 32*DDC_NCFG-1:0] ddc_cfg_committed,
+    input  wire                         ddc_cfg_pending,
+    output wire                         ddc_cfg_ack,
+    output wire [32*DDC_NSTAT-1:0] ddc_stat_data,
+
+    input  wire [ 32*AGC_NCFG-1:0] agc_cfg_shadow,
+    input  wire [ 32*AGC_NCFG-1:0] agc_cfg_committed,
+    input  wire                         agc_cfg_pending,
+    output wire                         agc_cfg_ack,
+    output wire [32*AGC_NSTAT-1:0] agc_stat_data,
+
+    input  wire [ 32*ACQ_NCFG-1:0] acq_cfg_shadow,
+    input  wire [ 32*ACQ_NCFG-1:0] acq_cfg_committed,
+    input  wire                         acq_cfg_pending,
+    output wire                         acq_cfg_ack,
+    output wire [32*ACQ_NSTAT-1:0] acq_stat_data,
+
+    input  wire [ 32*CPLL_NCFG-1:0] cpll_cfg_shadow,
+    input  wire [ 32*CPLL_NCFG-1:0] cpll_cfg_committed,
+    input  wire                          cpll_cfg_pending,
+    output wire                          cpll_cfg_ack,
+    output wire [32*CPLL_NSTAT-1:0] cpll_stat_data,
+
+    input  wire [ 32*TCD_NCFG-1:0] tcd_cfg_shadow,
+    input  wire [ 32*TCD_NCFG-1:0] tcd_cfg_committed,
+    input  wire                         tcd_cfg_pending,
+    output wire                         tcd_cfg_ack,
+    output wire [32*TCD_NSTAT-1:0] tcd_stat_data,
+
+    output wire        ddc_evt_sat,
+    output wire        agc_evt_fullscale,
+    output wire        agc_evt_sat,
+    output wire        acq_evt_done,
+    output wire        acq_evt_fail,
+    output wire        cpll_evt_lock,
+    output wire        cpll_evt_loss,
+    output wire        cpll_evt_timeout,
+    output wire        cpll_evt_false_lock,
+    output wire        cpll_evt_sat,
+    output wire        tcd_evt_lock,
+    output wire        tcd_evt_loss,
+    output wire        tcd_evt_fifo_ovf,
+    output wire        tcd_evt_sat,
+
+    input  wire        apply_hold,
+    output wire [39:0] cpll_phase,
+    output wire [39:0] cpll_freq,
+    output wire [39:0] cpll_freq_next,
+    output wire        cpll_freq_new,
+    output wire        cpll_apply,
+    output wire        cpll_lock,
+    output wire        wo_valid,
+    output wire [15:0] wo_i,
+    output wire [15:0] wo_q,
+
+    output wire [ 7:0] tc_tdata,
+    output wire        tc_tvalid,
+    input  wire        tc_tready,
+    output wire        tc_bit,
+    output wire        tc_clk,
+    output wire        tc_lock
+);
+
+  // front end
+  wire        ddc_valid;
+  wire [15:0] ddc_i;
+  wire [15:0] ddc_q;
+  wire        ddc_fullscale;
+  wire        agc_valid;
+  wire [15:0] agc_i;
+  wire [15:0] agc_q;
+  wire        acq_valid;
+  wire [15:0] acq_i;
+  wire [15:0] acq_q;
+
+  rbx_ddc #(
+      .NCFG (DDC_NCFG),
+      .NSTAT(DDC_NSTAT)
+  ) u_ddc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (ddc_cfg_shadow),
+      .cfg_committed(ddc_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (ddc_cfg_pending),
+      .cfg_ack      (ddc_cfg_ack),
+      .stat_data    (ddc_stat_data),
+      .strobe_phase (strobe_phase),
+      .adc_data     (adc_data),
+      .agc_valid    (agc_valid),
+      .agc_i        (agc_i),
+      .agc_q        (agc_q),
+      .ddc_valid    (ddc_valid),
+      .ddc_i        (ddc_i),
+      .ddc_q        (ddc_q),
+      .ddc_fullscale(ddc_fullscale),
+      .acq_valid    (acq_valid),
+      .acq_i        (acq_i),
+      .acq_q        (acq_q),
+      .evt_sat      (ddc_evt_sat)
+  );
+
+  rbx_agc #(
+      .NCFG (AGC_NCFG),
+      .NSTAT(AGC_NSTAT)
+  ) u_agc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (agc_cfg_shadow),
+      .cfg_committed(agc_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (agc_cfg_pending),
+      .cfg_ack      (agc_cfg_ack),
+      .stat_data    (agc_stat_data),
+      .ddc_valid    (ddc_valid),
+      .ddc_i        (ddc_i),
+      .ddc_q        (ddc_q),
+      .ddc_fullscale(ddc_fullscale),
+      .agc_valid    (agc_valid),
+      .agc_i        (agc_i),
+      .agc_q        (agc_q),
+      .agc_gain     (agc_gain),
+      .evt_fullscale(agc_evt_fullscale),
+      .evt_sat      (agc_evt_sat)
+  );
+
+  // acquisition and carrier loop
+  wire        acq_start;
+  wire        acq_done;
+  wire        acq_found;
+  wire [39:0] acq_freq;
+
+  rbx_acq #(
+      .NCFG (ACQ_NCFG),
+      .NSTAT(ACQ_NSTAT)
+  ) u_acq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (acq_cfg_shadow),
+      .cfg_committed(acq_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (acq_cfg_pending),
+      .cfg_ack      (acq_cfg_ack),
+      .stat_data    (acq_stat_data),
+      .acq_valid    (acq_valid),
+      .acq_i        (acq_i),
+      .acq_q        (acq_q),
+      .acq_start    (acq_start),
+      .acq_done     (acq_done),
+      .acq_found    (acq_found),
+      .acq_freq     (acq_freq),
+      .evt_done     (acq_evt_done),
+      .evt_fail     (acq_evt_fail)
+  );
+
+  rbx_cpll #(
+      .NCFG (CPLL_NCFG),
+      .NSTAT(CPLL_NSTAT)
+  ) u_cpll (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_shadow    (cpll_cfg_shadow),
+      .cfg_committed (cpll_cfg_committed),
+      .cfg_reload    (cfg_reload),
+      .cfg_pending   (cpll_cfg_pending),
+      .cfg_ack       (cpll_cfg_ack),
+      .stat_data     (cpll_stat_data),
+      .agc_valid     (agc_valid),
+      .agc_i         (agc_i),
+      .agc_q         (agc_q),
+      .acq_done      (acq_done),
+      .acq_found     (acq_found),
+      .acq_freq      (acq_freq),
+      .acq_start     (acq_start),
+      .apply_hold    (apply_hold),
+      .cpll_phase    (cpll_phase),
+      .cpll_freq     (cpll_freq),
+      .cpll_freq_next(cpll_freq_next),
+      .cpll_freq_new (cpll_freq_new),
+      .cpll_apply    (cpll_apply),
+      .wo_valid      (wo_valid),
+      .wo_i          (wo_i),
+      .wo_q          (wo_q),
+      .cpll_lock     (cpll_lock),
+      .evt_lock      (cpll_evt_lock),
+      .evt_loss      (cpll_evt_loss),
+      .evt_timeout   (cpll_evt_timeout),
+      .evt_false_lock(cpll_evt_false_lock),
+      .evt_sat       (cpll_evt_sat)
+  );
+
+  // telecommand demodulator
+  rbx_tcd #(
+      .NCFG (TCD_NCFG),
+      .NSTAT(TCD_NSTAT)
+  ) u_tcd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (tcd_cfg_shadow),
+      .cfg_committed(tcd_cfg_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (tcd_cfg_pending),
+      .cfg_ack      (tcd_cfg_ack),
+      .stat_data    (tcd_stat_data),
+      .wo_valid     (wo_valid),
+      .wo_q         (wo_q),
+      .cpll_freq    (cpll_freq),
+      .cpll_lock    (cpll_lock),
+      .tc_tdata     (tc_tdata),
+      .tc_tvalid    (tc_tvalid),
+      .tc_tready    (tc_tready),
+      .tc_bit       (tc_bit),
+      .tc_clk       (tc_clk),
+      .tc_lock      (tc_lock),
+      .evt_lock     (tcd_evt_lock),
+      .evt_loss     (tcd_evt_loss),
+      .evt_fifo_ovf (tcd_evt_fifo_ovf),
+      .evt_sat      (tcd_evt_sat)
+  );
+
+endmodule
