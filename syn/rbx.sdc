@@ -5,12 +5,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 set_clock_transition 0.15 [get_clocks clk]
 
-# ADC samples
-set_input_delay -clock clk -max 5.0 [get_ports {adc_data[*]}]
-set_input_delay -clock clk -min 1.0 [get_ports {adc_data[*]}]
+# ADC samples of both uplink channels
+set adc_in [get_ports {adc_data[*] adc1_data[*]}]
+set_input_delay -clock clk -max 5.0 $adc_in
+set_input_delay -clock clk -min 1.0 $adc_in
 
 # APB requests and AXI4-Stream ready
-set apb_in [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*] tc_tready}]
+set apb_in [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*] tc_tready tc1_tready}]
 set_input_delay -clock clk -max 6.0 $apb_in
 set_input_delay -clock clk -min 0.5 $apb_in
 
@@ -25,7 +26,8 @@ set_output_delay -clock clk -max 4.0 [get_ports {dac_data[*]}]
 set_output_delay -clock clk -min -0.5 [get_ports {dac_data[*]}]
 
 # APB responses, AXI4-Stream and slow outputs
-set other_out [get_ports {prdata[*] pready pslverr irq tc_tdata[*] tc_tvalid tc_bit tc_clk tc_lock tm_clk agc_gain[*]}]
+set other_out [get_ports {prdata[*] pready pslverr irq tc_tdata[*] tc_tvalid tc_bit tc_clk tc_lock tm_clk agc_gain[*]
+    tc1_tdata[*] tc1_tvalid tc1_bit tc1_clk tc1_lock agc1_gain[*]}]
 set_output_delay -clock clk -max 6.0 $other_out
 set_output_delay -clock clk -min -0.5 $other_out
 
