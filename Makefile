@@ -24,8 +24,8 @@ export JOBS TEST_TIMEOUT
 
 help:
 	@echo "make ci            check-tools, lint, elab, test, coverage, formal, mutants and model-check with one summary"
-	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS))"
-	@echo "make elab          synthesis lint of each build"
+	@echo "make lint          Verilator -Wall and slang on each of BUILDS ($(BUILDS)), with one and two uplink channels"
+	@echo "make elab          synthesis lint of each build, with one and two uplink channels"
 	@echo "make test          dv/tests/tests.list in the simulator and Verilator (TESTS=names)"
 	@echo "make mutants       the rows of dv/mutants/ci.list against the tests that their rows name"
 	@echo "make mutants-full  every mutant against its unit's tests and the top-level tests (MUTANT_SCOPE=unit: unit tests only; outside CI)"
@@ -65,24 +65,30 @@ check-tools:
 	done; \
 	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi
 
-lint: $(addprefix lint-,$(BUILDS))
+# Lint and elaboration run each build with one uplink channel (lint-regen) and with two
+# (lint-regen2, CHANNELS=2).
+LINT_BUILDS := $(BUILDS) $(addsuffix 2,$(BUILDS))
+build_of = $(patsubst %2,%,$(1))
+channels_of = $(if $(filter %2,$(1)),2,1)
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
 
 lint-%:
-	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }
 	@rm -f $(RESULTS)/lint-$*.txt; status=0; \
 	{ $(call check,lint-$*,lint Verilator $*,$(BUILD_DIR)/lint/$*.verilator.log,\
-	  $(call LINT_VERILATOR,rtl/rbx_$*.f,$(TOP),$(build_code.$*))); } || status=1; \
+	  $(call LINT_VERILATOR,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(call channels_of,$*))); } || status=1; \
 	{ $(call check,lint-$*,lint slang $*,$(BUILD_DIR)/lint/$*.slang.log,\
-	  $(call LINT_SLANG,rtl/rbx_$*.f,$(TOP),$(build_code.$*))); } || status=1; \
+	  $(call LINT_SLANG,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(call channels_of,$*))); } || status=1; \
 	exit $$status
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(LINT_BUILDS))
 
 elab-%:
-	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }
 	@rm -f $(RESULTS)/elab-$*.txt
 	@$(call check,elab-$*,elab $*,$(BUILD_DIR)/elab/$*.log,\
-	  $(call ELAB_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*)))
+	  $(call ELAB_CMD,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(call channels_of,$*)))
 
 test:
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/test.txt
