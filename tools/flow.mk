@@ -5,14 +5,17 @@ FLOW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 FLOW_TOOLS := poppy gatesyn laypnr eqcheck
 OPEN_TOOLS := verilator slang verible-verilog-format sby
 
-# lint: $(1) file list, $(2) top, $(3) BUILD value
-LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top-module $(2) -GBUILD=$(3)
-LINT_SLANG = slang -q -Wextra -Werror -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top $(2) -G BUILD=$(3)
+# lint: $(1) file list, $(2) top, $(3) BUILD value, $(4) CHANNELS value
+LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top-module $(2) \
+  -GBUILD=$(3) -GCHANNELS=$(4)
+LINT_SLANG = slang -q -Wextra -Werror -Irtl/include -f rtl/rbx_ram_models.f -f $(1) --top $(2) \
+  -G BUILD=$(3) -G CHANNELS=$(4)
 
-# synthesis lint: refuses latches, loops, undriven and multiply driven nets
+# synthesis lint: refuses latches, loops, undriven and multiply driven nets; same arguments as lint
 ELAB_BLACKBOX ?= $(shell grep -rhoE '^\s*module\s+RM_IHPSG13_[A-Za-z0-9_]+' rtl 2>/dev/null | awk '{print $$2}' | sort -u)
 ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches \
-  $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -f rtl/rbx_ram_models.f -f $(1)
+  $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -G CHANNELS=$(4) \
+  -f rtl/rbx_ram_models.f -f $(1)
 
 # synthesis: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder, $(5) build name.
 # The folder is cleared first, so that a report that the run did not write is missing, not stale.
