@@ -25,6 +25,15 @@ Features not built yet
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
        (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
        not run. ``make mutants-full`` has not been run with the top-level tests.
+   * - Second uplink channel
+     - Only the structure and the ports are built. With ``CHANNELS = 2`` the second receive chain is instanced, but
+       its register pages at offset 0x1000 do not exist yet, so its units are tied to their reset configuration and
+       stay disabled. The reference selection and switch between the channels, a reset of one channel alone and
+       rbx_meas taking the carrier of both channels are not built, and no test in ``dv/tests/tests.list`` drives
+       the second channel. Lint and elaboration cover ``CHANNELS = 2`` in every build, and in the simulator only
+       ``regs_top``, ``meas_sw_transp`` and ``meas_sw_cmdrx`` have run with it, with the channel-1 inputs tied low.
+       Synthesis, the layout, the equivalence proofs and the gate-level test have not been run since rbx_rx was
+       introduced, with either value of ``CHANNELS``.
 
 Failing tests
 -------------

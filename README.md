@@ -17,6 +17,7 @@ adc_data ─► rbx_ddc ──8 Msps I/Q──► rbx_agc ──┬──► rbx
                                             dac_data ◄── rbx_dlmod ◄─────┼── ranging, telemetry ◄── tm_data, ─► tm_clk
                                                          PM, sin/cos     └──► rbx_tcd ─► tc_tdata, tc_bit, tc_clk, tc_lock
 rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live phases     rbx_rst_ctrl: core and APB resets
+rbx_rx: one uplink channel, rbx_ddc to rbx_tcd  (CHANNELS=2 adds a second on adc1_data, not yet configurable)
 ```
 
 ## Features
@@ -49,7 +50,9 @@ rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live ph
   C header in `sw/include/rbx_regs.h`.
 
 The builds are the regenerative transponder (`BUILD=0`), the transparent-ranging transponder (`BUILD=1`) and the command
-receiver (`BUILD=2`). Every failing test, every missed or unmeasured target and every known weakness is listed in
+receiver (`BUILD=2`). The parameter `CHANNELS` (default 1) prepares a second uplink channel for cross-strapped
+receivers. With `CHANNELS=2` its receive chain and ports are present, but it has no registers yet and stays disabled.
+Every failing test, every missed or unmeasured target and every known weakness is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Release 1.0
@@ -126,9 +129,9 @@ their multiplier).
 
 ## Using it
 
-`make ci` is the test command. It runs lint (Verilator and slang on each of the three builds), elaboration of each build by
-the synthesis lint with the chip rules, every self-checking test in `dv/tests/tests.list` in the simulator and in Verilator from
-a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
+`make ci` is the test command. It runs lint (Verilator and slang on each of the three builds, with one and with two uplink
+channels), elaboration of the same six combinations by the synthesis lint with the chip rules, every self-checking test
+in `dv/tests/tests.list` in the simulator and in Verilator from a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
 what CI needs and calls it. A full `.ci/run` of the release tree took 70 minutes on two cores (`taskset -c 0,1`) while the other six cores of the machine ran layouts and long tests (see the verification plan). The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
@@ -137,7 +140,7 @@ which one runs each step are in [tools/README.rst](tools/README.rst).
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, include files in `rtl/include/`, file lists `rbx_regen.f`, `rbx_transp.f` and `rbx_cmdrx.f` (built from `rbx_core.f`, `rbx_downlink.f` and `rbx_ranging.f`), `rbx_ram_models.f` (SRAM simulation models) |
+| `rtl/` | the RTL (`rbx_top.v`, with `rtl/units/rbx_rx.v` instanced once per uplink channel), include files in `rtl/include/`, file lists `rbx_regen.f`, `rbx_transp.f` and `rbx_cmdrx.f` (built from `rbx_core.f`, `rbx_downlink.f` and `rbx_ranging.f`), `rbx_ram_models.f` (SRAM simulation models) |
 | `dv/` | unit and top-level testbenches, bound checkers, the uplink generator, the reference model, the NumPy model, benches, mutants, formal proofs, the gate-level wrapper and the coverage report |
 | `doc/` | the [interface specification](doc/interface.rst), [numerics and error budget](doc/numerics.rst), [verification plan](doc/verification.rst), [design review](doc/design_review.rst) and [known issues](doc/known_issues.rst) |
 | `syn/` | timing constraints, and the layout settings of each build in `syn/layout/` |
