@@ -32,8 +32,10 @@ Features not built yet
        rbx_meas taking the carrier of both channels are not built, and no test in ``dv/tests/tests.list`` drives
        the second channel. Lint and elaboration cover ``CHANNELS = 2`` in every build, and in the simulator only
        ``regs_top``, ``meas_sw_transp`` and ``meas_sw_cmdrx`` have run with it, with the channel-1 inputs tied low.
-       Synthesis, the layout, the equivalence proofs and the gate-level test have not been run since rbx_rx was
-       introduced, with either value of ``CHANNELS``.
+       Since rbx_rx was introduced, only the regenerative build with ``CHANNELS = 1`` has been synthesized
+       (``make synth-regen``, 234,804 cells against 234,644 on the release tree). The layout, the equivalence proofs
+       and the gate-level test have not been run since, and synthesis and the layout have no way yet to set
+       ``CHANNELS``, so they always build one channel.
 
 Failing tests
 -------------
