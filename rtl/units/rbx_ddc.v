@@ -367,7 +367,7 @@ module rbx_ddc #(
   );
 
   // the branch halfband counts its own input samples
-  reg                        ddc_hb3_even_q;
+  reg ddc_hb3_even_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,12 +42,12 @@ module rbx_ddc_hb #(
   localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (OUT_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] OUT_MIN = -(1 <<< (OUT_W - 1));
 
-  wire hb_start = in_valid && in_even;
+  wire              hb_start = in_valid && in_even;
 
   // pair schedule
-  reg              hb_run_q;
-  reg [SLOT_W-1:0] hb_slot_q;
-  reg [LANE_W-1:0] hb_lane_q;
+  reg               hb_run_q;
+  reg  [SLOT_W-1:0] hb_slot_q;
+  reg  [LANE_W-1:0] hb_lane_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

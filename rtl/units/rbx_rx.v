@@ -2,8 +2,8 @@
 //
 // The ADC samples are down-converted, gain controlled and searched by the FFT, and the carrier loop
 // locks onto the result. Its wipe-off stream feeds the telecommand demodulator here and the ranging
-// units in rbx_top. The decimators take their phase from the block's strobe phase, not from this
-// chain's reset, so every channel delivers its 8 Msps samples on the same clocks.
+// units in rbx_top. The DDC's main chain takes its phase from the block's strobe count, not from
+// this chain's reset, so every channel delivers its 8 Msps samples on the same clocks.
 module rbx_rx #(
     parameter integer DDC_NCFG   = 2,
     parameter integer DDC_NSTAT  = 4,
@@ -16,57 +16,57 @@ module rbx_rx #(
     parameter integer TCD_NCFG   = 16,
     parameter integer TCD_NSTAT  = 12
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         cfg_reload,
-    input  wire [                  2:0] strobe_phase,
-    input  wire [                 13:0] adc_data,
-    output wire [                  7:0] agc_gain,
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        cfg_reload,
+    input  wire [ 2:0] strobe_phase,
+    input  wire [13:0] adc_data,
+    output wire [ 7:0] agc_gain,
 
     input  wire [ 32*DDC_NCFG-1:0] ddc_cfg_shadow,
     input  wire [ 32*DDC_NCFG-1:0] ddc_cfg_committed,
-    input  wire                         ddc_cfg_pending,
-    output wire                         ddc_cfg_ack,
+    input  wire                    ddc_cfg_pending,
+    output wire                    ddc_cfg_ack,
     output wire [32*DDC_NSTAT-1:0] ddc_stat_data,
 
     input  wire [ 32*AGC_NCFG-1:0] agc_cfg_shadow,
     input  wire [ 32*AGC_NCFG-1:0] agc_cfg_committed,
-    input  wire                         agc_cfg_pending,
-    output wire                         agc_cfg_ack,
+    input  wire                    agc_cfg_pending,
+    output wire                    agc_cfg_ack,
     output wire [32*AGC_NSTAT-1:0] agc_stat_data,
 
     input  wire [ 32*ACQ_NCFG-1:0] acq_cfg_shadow,
     input  wire [ 32*ACQ_NCFG-1:0] acq_cfg_committed,
-    input  wire                         acq_cfg_pending,
-    output wire                         acq_cfg_ack,
+    input  wire                    acq_cfg_pending,
+    output wire                    acq_cfg_ack,
     output wire [32*ACQ_NSTAT-1:0] acq_stat_data,
 
     input  wire [ 32*CPLL_NCFG-1:0] cpll_cfg_shadow,
     input  wire [ 32*CPLL_NCFG-1:0] cpll_cfg_committed,
-    input  wire                          cpll_cfg_pending,
-    output wire                          cpll_cfg_ack,
+    input  wire                     cpll_cfg_pending,
+    output wire                     cpll_cfg_ack,
     output wire [32*CPLL_NSTAT-1:0] cpll_stat_data,
 
     input  wire [ 32*TCD_NCFG-1:0] tcd_cfg_shadow,
     input  wire [ 32*TCD_NCFG-1:0] tcd_cfg_committed,
-    input  wire                         tcd_cfg_pending,
-    output wire                         tcd_cfg_ack,
+    input  wire                    tcd_cfg_pending,
+    output wire                    tcd_cfg_ack,
     output wire [32*TCD_NSTAT-1:0] tcd_stat_data,
 
-    output wire        ddc_evt_sat,
-    output wire        agc_evt_fullscale,
-    output wire        agc_evt_sat,
-    output wire        acq_evt_done,
-    output wire        acq_evt_fail,
-    output wire        cpll_evt_lock,
-    output wire        cpll_evt_loss,
-    output wire        cpll_evt_timeout,
-    output wire        cpll_evt_false_lock,
-    output wire        cpll_evt_sat,
-    output wire        tcd_evt_lock,
-    output wire        tcd_evt_loss,
-    output wire        tcd_evt_fifo_ovf,
-    output wire        tcd_evt_sat,
+    output wire ddc_evt_sat,
+    output wire agc_evt_fullscale,
+    output wire agc_evt_sat,
+    output wire acq_evt_done,
+    output wire acq_evt_fail,
+    output wire cpll_evt_lock,
+    output wire cpll_evt_loss,
+    output wire cpll_evt_timeout,
+    output wire cpll_evt_false_lock,
+    output wire cpll_evt_sat,
+    output wire tcd_evt_lock,
+    output wire tcd_evt_loss,
+    output wire tcd_evt_fifo_ovf,
+    output wire tcd_evt_sat,
 
     input  wire        apply_hold,
     output wire [39:0] cpll_phase,
@@ -79,12 +79,12 @@ module rbx_rx #(
     output wire [15:0] wo_i,
     output wire [15:0] wo_q,
 
-    output wire [ 7:0] tc_tdata,
-    output wire        tc_tvalid,
-    input  wire        tc_tready,
-    output wire        tc_bit,
-    output wire        tc_clk,
-    output wire        tc_lock
+    output wire [7:0] tc_tdata,
+    output wire       tc_tvalid,
+    input  wire       tc_tready,
+    output wire       tc_bit,
+    output wire       tc_clk,
+    output wire       tc_lock
 );
 
   // front end
