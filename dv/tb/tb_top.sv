@@ -847,6 +847,10 @@ module tb_top;
   `RBX_TEST("xnco_apply_limit", test_xnco_apply_limit())
   `RBX_TEST("xnco_random_words", test_xnco_random_words(300))
   `RBX_TEST_IF(test_name == "xnco_random" || test_name == "xnco_random_long", test_xnco_random(test_name == "xnco_random_long" ? 10000 : 1000))
+  // commit orders around a held apply
+  `include "xnco_order.svh"
+  `RBX_TEST("xnco_disable_held", test_xnco_disable_held())
+  `RBX_TEST("xnco_write_after_take", test_xnco_write_after_take())
 `endif
 
   // The processes above claim their test in the first time step, and a name that none of them
