@@ -851,6 +851,11 @@ module tb_top;
   `include "xnco_order.svh"
   `RBX_TEST("xnco_disable_held", test_xnco_disable_held())
   `RBX_TEST("xnco_write_after_take", test_xnco_write_after_take())
+  // carrier loop register limits and the hand-over at them
+  `include "cpll_limits.svh"
+  `RBX_TEST("cpll_settle_min", test_cpll_settle_min())
+  `RBX_TEST("cpll_ratio_max", test_cpll_ratio_max())
+  `RBX_TEST("regs_cpll_limits", test_regs_cpll_limits())
 `endif
 
   // The processes above claim their test in the first time step, and a name that none of them
