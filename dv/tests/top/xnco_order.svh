@@ -211,6 +211,64 @@ task automatic xo_disable_trial(input int distance, input int late, input int st
   xo_disable_trials++;
 endtask
 
+// The same commit with EN cleared, accessed in the clock before the apply that A releases, and
+// COMMIT read in the very next transfer. The read falls in the clock after the one that may take
+// the commit, so a clear bit there means the commit was taken on the apply clock.
+task automatic xo_disable_on_apply(input int distance, input int step);
+  logic [11:0] addrs[$];
+  logic [31:0] words[$];
+  int idles[$];
+  longint word;
+  longint access_a;
+  longint access_b;
+  longint take_a;
+  longint apply;
+  logic [31:0] data;
+  xm_op_t op;
+  bit err;
+  bit read_err;
+
+  op.m = xm_next_m(step, xm_m);
+  op.n = xm_n;
+  op.coherent = 1'b1;
+  xo_next_word(word);
+  access_a = word + XM_APPLY - distance - 1;
+  while (access_a - 4 <= longint'(cycle)) begin
+    access_a += XM_DUMP;
+    word += XM_DUMP;
+  end
+  access_b = access_a + xo_hold_latency;
+
+  addrs = '{u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_M), RBX_SYS_COMMIT,
+            u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_CTRL)};
+  words = '{32'(op.m), 32'd1 << RBX_GRP_XNCO, 32'd0};
+  idles = '{0, 0, 8};
+  while (longint'(cycle) < access_a - 4) @(negedge clk);
+  u_apb.write_burst(addrs, words, idles, err);
+  check(!err, $sformatf("M %0d taken %0d before the apply: a shadow word refused", op.m,
+                        distance));
+  while (longint'(cycle) < access_b - 2) @(negedge clk);
+  u_apb.write_then_read(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_XNCO, RBX_SYS_COMMIT, err, data,
+                        read_err);
+  u_ref.commits_taken(1 << RBX_GRP_XNCO);
+  xm_observe_take(access_a, op, take_a);
+  xo_apply_seen(word, apply);
+  $display("EN cleared with its access at clock %0d, apply at %0d: COMMIT reads %0d at %0d",
+           xm_access[xm_access.size()-1], apply, data[RBX_GRP_XNCO], access_b + 2);
+  check(xm_access[xm_access.size()-1] == access_b && apply == access_b + 1, $sformatf(
+        "EN-clear commit accessed at %0d, apply at %0d, planned %0d and %0d", xm_access[
+        xm_access.size()-1], apply, access_b, access_b + 1));
+  check(data[RBX_GRP_XNCO], $sformatf(
+        "EN-clear commit accessed at clock %0d no longer pending at %0d, so taken on the apply clock %0d",
+        access_b, access_b + 2, apply));
+
+  xm_m = op.m;
+  wait_clocks(200);
+  xnco_write(1'b1, 1'b1, xm_m, xm_n, XM_NONCOHERENT_HZ);
+  commit(1 << RBX_GRP_XNCO, 100);
+  wait_clocks(400);
+endtask
+
 task automatic test_xnco_disable_held();
   longint unsigned checks_before;
   int step;
@@ -226,6 +284,7 @@ task automatic test_xnco_disable_held();
       xo_disable_trial(XO_DISTANCES[k], late, step++);
     end
   end
+  foreach (XO_DISTANCES[k]) if (k % 2 == 0) xo_disable_on_apply(XO_DISTANCES[k], step++);
   xm_watch = 1'b0;
   $display("%0d sequences, %0d with EN cleared before the held apply, %0d coherent commits left pending, %0d failed",
            xo_disable_trials, xo_disable_late, xo_disable_deferred, xm_fail_groups);
