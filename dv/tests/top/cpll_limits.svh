@@ -11,8 +11,11 @@ localparam int CL_POLL_CLOCKS = 32;
 
 // K1 as a loop gain, mantissa times 2^(16 - shift)
 function automatic real cl_k1(input logic [31:0] word);
-  return $itor(word[RBX_CPLL_K_MANT_W-1:0]) *
-      (2.0 ** (16 - int'(word[RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W])));
+  int shift;
+  real mantissa;
+  shift = int'(word[RBX_CPLL_K_SHIFT_LSB+:RBX_CPLL_K_SHIFT_W]);
+  mantissa = $itor(word[RBX_CPLL_K_MANT_W-1:0]);
+  return mantissa * (2.0 ** (16 - shift));
 endfunction
 
 // one loop time constant 2.4 / (K1 kn) of a set, in clocks
