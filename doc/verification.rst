@@ -115,6 +115,11 @@ Test plan
        ``review_reset_assert``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
+   * - carrier loop limits: SETTLE below 16 and a pull-in K1 above 4^8 times the tracking K1 refused with the old word
+       kept, both limits themselves accepted; lock and the first hand-over steps at SETTLE 16 (4 kHz at d = 3 to
+       300 Hz at d = 5) and at a ratio of exactly 4^8 (the first two of its eight steps), each step against SETTLE time
+       constants of the set in use, with the step count, d and TRACK_SET of STATE and the lock held
+     - ``regs_cpll_limits``, ``cpll_settle_min``, ``cpll_ratio_max``
    * - narrow tracking bandwidth and re-acquisition, false lock on an idle-pattern sideband
      - ``review_narrow_reacq``, ``review_false_lock_idle``
    * - carrier lock floor on noise alone, stepped hand-over, rate average, readout after lock
@@ -169,6 +174,18 @@ Test plan
        words included), each burst checked as above and by the status word
      - ``xnco_random`` (1000 commits), ``xnco_random_words`` (300 bursts), ``xnco_random_long`` (10,000 commits) in
        ``make test-long``
+   * - an M commit that holds the apply (taken 2 to 21 clocks before it), then a commit that clears EN from 8 clocks
+       before that apply to one clock after it, and a commit back into coherent mode with its CTRL word in the clock
+       after the disable's take; after the last commit EXACT, the model of the NCO and the DAC phase as above. Three
+       more disables are accessed in the clock before the apply, with COMMIT read in the next transfer, which must
+       still show them pending
+     - ``xnco_disable_held``
+   * - an N commit that holds the apply by 11 to 15 clocks, a second N commit accessed from two clocks before that apply
+       to the apply clock, and a shadow write of M in the clock after the second take, which must be accepted and
+       taken by the commit that follows. With a 13-clock hold and the access a clock before the apply, the take comes
+       two clocks after the access and two clocks before the next carrier word. The apply is read from the step of
+       the uplink NCO and each take from the ratio in force
+     - ``xnco_write_after_take``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,
        and the output-stage checker bound in every telecommand test
