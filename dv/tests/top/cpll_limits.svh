@@ -1,5 +1,6 @@
 // cpll_settle_min, cpll_ratio_max: lock and hand-over at the smallest SETTLE and the widest ratio
-// regs_cpll_limits: SETTLE below 16 and a wide K1 above 4^8 times the tracking K1 refused
+// regs_cpll_limits: SETTLE below 16 refused on its write, and a carrier COMMIT refused unless
+// K1_track / 4 <= K1_wide <= 4^8 K1_track
 
 localparam real CL_OFFSET_HZ = 120.0e3;
 localparam real CL_WIDE_BL_HZ = 4000.0;
@@ -207,6 +208,41 @@ task automatic cl_expect_taken(input int word, input logic [31:0] data, input st
   check(now == data, $sformatf("%s: word %0d reads 0x%08h, 0x%08h written", what, word, now, data));
 endtask
 
+int cl_xnco_m = 240;
+
+// Both K1 words, then a COMMIT of the carrier group together with the XNCO group, whose shadow M
+// differs from the M in force. A refused COMMIT leaves both groups idle, so the disabled XNCO keeps
+// its M.
+task automatic cl_k1_commit(input logic [31:0] wide, input logic [31:0] track, input bit refused,
+                            input string what);
+  logic [31:0] data;
+  logic [11:0] m_before;
+  bit err;
+  cl_expect_taken(RBX_CPLL_W_WIDE_K1, wide, what);
+  cl_expect_taken(RBX_CPLL_W_TRACK_K1, track, what);
+  cl_xnco_m = (cl_xnco_m == 880) ? 240 : 880;
+  cfg_write(RBX_BLK_XNCO, RBX_XNCO_W_M, 32'(cl_xnco_m));
+  m_before = u_dut.xnco_m;
+  u_apb.write(RBX_SYS_COMMIT, (32'd1 << RBX_GRP_CPLL) | (32'd1 << RBX_GRP_XNCO), err);
+  check(err == refused, $sformatf("%s: COMMIT PSLVERR %0d, expected %0d", what, err, refused));
+  reg_read(RBX_SYS_COMMIT, data);
+  check(!data[RBX_GRP_CPLL] && !data[RBX_GRP_XNCO], $sformatf(
+        "%s: COMMIT reads 0x%08h after the write", what, data));
+  wait_clocks(8);
+  if (err) begin
+    check(u_dut.xnco_m == m_before, $sformatf(
+          "%s: XNCO M in force %0d after a refused COMMIT, %0d before", what, u_dut.xnco_m, m_before));
+  end else begin
+    u_ref.commits_taken((1 << RBX_GRP_CPLL) | (1 << RBX_GRP_XNCO));
+    check(u_dut.xnco_m == 12'(cl_xnco_m), $sformatf("%s: XNCO M in force %0d, %0d committed", what,
+                                                     u_dut.xnco_m, cl_xnco_m));
+  end
+  reg_read(u_ref.cfg_addr(RBX_BLK_CPLL, RBX_CPLL_W_WIDE_K1), data);
+  check(data == wide, $sformatf("%s: WIDE_K1 reads 0x%08h after the COMMIT", what, data));
+  reg_read(u_ref.cfg_addr(RBX_BLK_CPLL, RBX_CPLL_W_TRACK_K1), data);
+  check(data == track, $sformatf("%s: TRACK_K1 reads 0x%08h after the COMMIT", what, data));
+endtask
+
 function automatic logic [31:0] cl_k_word(input int mantissa, input int shift);
   return (32'(shift) << RBX_CPLL_K_SHIFT_LSB) | 32'(mantissa);
 endfunction
@@ -227,20 +263,23 @@ task automatic test_regs_cpll_limits();
   cl_expect_taken(RBX_CPLL_W_HANDOVER, 32'd16, "SETTLE 16");
   cl_expect_taken(RBX_CPLL_W_HANDOVER, 32'd17, "SETTLE 17");
 
-  // K1 ratio, tracking word first while the pull-in K1 is still zero
-  cl_expect_taken(RBX_CPLL_W_TRACK_K1, cl_k_word(40000, 30), "tracking K1");
-  cl_expect_taken(RBX_CPLL_W_WIDE_K1, cl_k_word(40000, 14), "wide K1 exactly 4^8 times");
-  cl_expect_refused(RBX_CPLL_W_WIDE_K1, cl_k_word(40001, 14), "wide K1 one LSB above 4^8 times");
-  cl_expect_refused(RBX_CPLL_W_WIDE_K1, cl_k_word(40000, 13), "wide K1 2 x 4^8 times");
-  cl_expect_taken(RBX_CPLL_W_WIDE_K1, cl_k_word(20000, 13), "wide K1 exactly 4^8 times, shift 13");
-  cl_expect_taken(RBX_CPLL_W_WIDE_K1, cl_k_word(39999, 14), "wide K1 below 4^8 times");
-  cl_expect_refused(RBX_CPLL_W_TRACK_K1, cl_k_word(39998, 30),
-                    "tracking K1 that leaves the wide K1 above 4^8 times");
-  cl_expect_taken(RBX_CPLL_W_TRACK_K1, cl_k_word(39999, 30), "tracking K1 at exactly 4^8");
-  cl_expect_taken(RBX_CPLL_W_WIDE_K1, cl_k_word(1000, 14), "narrow wide K1");
+  // K1 pair, checked on the COMMIT, K1 = mantissa 2^-shift
+  cl_k1_commit(32'h0000_0000, 32'h0000_0000, 1'b0, "both K1 zero");
+  cl_k1_commit(32'h0000_0000, 32'h0010_8000, 1'b1, "pull-in K1 zero");
+  cl_k1_commit(32'h0000_8000, 32'h0000_0000, 1'b1, "tracking K1 zero");
+  cl_k1_commit(32'h0000_8000, 32'h0010_8000, 1'b0, "pull-in K1 exactly 4^8 times");
+  cl_k1_commit(cl_k_word(20000, 13), cl_k_word(40000, 30), 1'b0,
+               "pull-in K1 exactly 4^8 times, other shifts");
+  cl_k1_commit(32'h0000_8001, 32'h0010_8000, 1'b1, "pull-in K1 one LSB above 4^8 times");
+  cl_k1_commit(cl_k_word(40000, 13), cl_k_word(40000, 30), 1'b1, "pull-in K1 2 x 4^8 times");
+  cl_k1_commit(32'h0002_8000, 32'h0000_8000, 1'b0, "tracking K1 exactly 4 times");
+  cl_k1_commit(32'h0002_8000, 32'h0000_8001, 1'b1, "tracking K1 one LSB above 4 times");
+  cl_k1_commit(32'hFFC2_8000, 32'hFFC0_8000, 1'b0, "bits 31:22 of both K1 words set");
+  cl_k1_commit(cl_k_word(39999, 14), cl_k_word(40000, 30), 1'b0, "pull-in K1 below 4^8 times");
 
-  // the group still commits with the words kept
-  commit(1 << RBX_GRP_CPLL, 100);
+  // after a refused COMMIT the shadow can be corrected and committed
+  cl_k1_commit(32'h0000_8000, 32'h0000_0000, 1'b1, "tracking K1 zero again");
+  cl_k1_commit(32'h0000_8000, 32'h0000_2000, 1'b0, "tracking K1 corrected");
   reg_read(u_ref.cfg_addr(RBX_BLK_CPLL, RBX_CPLL_W_HANDOVER), data);
-  check(data == 32'd17, $sformatf("HANDOVER reads 0x%08h after the commit", data));
+  check(data == 32'd17, $sformatf("HANDOVER reads 0x%08h at the end", data));
 endtask
