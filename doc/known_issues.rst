@@ -58,6 +58,20 @@ Failing tests
        file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
        take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
        no downlink or exact-flag check had failed.
+   * - ``xnco_disable_held``
+     - Fails in both engines. An M commit is taken 2, 13 and 21 clocks before an apply, which it holds until its q and
+       r are ready. A commit that clears EN is then accessed in the clock before that apply, and COMMIT is read in the
+       next transfer. The read returns 0, so the disable was taken on the apply clock itself. The turnaround NCO
+       section says that a commit is never taken on the apply clock but one clock later, while the section on
+       commits says that a commit that clears EN is taken in the clock after the pending bit sets. Either the unit
+       or the turnaround NCO section must change. The 60 sequences of the test (disable 8 clocks before to one clock
+       after the held apply, then a commit into coherent mode with its CTRL word in the clock after the disable's
+       take) pass every check of EXACT, the turnaround checker, the NCO model and the DAC phase.
+   * - ``regs_cpll_limits``
+     - The register file of this tree still accepts SETTLE below 16 and a carrier COMMIT with any K1 pair, so the
+       test fails in both engines. It was run in the simulator against the register file that adds the limits of the
+       carrier register section, where it passed. The lock tests at the limits (``cpll_settle_min``,
+       ``cpll_ratio_max``) pass with either register file.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
@@ -278,6 +292,19 @@ Weaknesses
        deadline of the two readings. The deadlines
        carry two clocks of slack, and a held apply is taken to go up to one clock after the modelled one. The DAC phase is
        checked only where the downlink is within 1 MHz of its carrier, and the integer model covers the rest.
+   * - held-apply commit tests
+     - The take of a commit that changes only CTRL shows nowhere but in COMMIT, so ``xnco_disable_held`` models it as
+       the clock after the access (one later on the apply clock) and moves it to the latest clock that the COMMIT
+       reads allow when they still show it pending. The apply is read from the uplink NCO's step, whose offset from
+       the apply is measured once on an apply that nothing holds. ``xnco_write_after_take`` makes the case of the
+       failing Verilator run of ``xnco_random_long`` (take two clocks after the access, two clocks before a new word,
+       M written in the next clock) three times and the shadow write is accepted in both engines, so that failure
+       is not reproduced by this directed order.
+   * - carrier loop limit tests
+     - ``cpll_ratio_max`` watches only the first two of the eight steps that a ratio of exactly 4^8 takes, because
+       the narrower levels would need seconds of signal. The STATE step count has three bits, so it cannot show the
+       eighth step of such a hand-over. The K1 in force is in no status word, so the tests check the step count, d,
+       TRACK_SET and the time of each step, not the bandwidth of each level.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
