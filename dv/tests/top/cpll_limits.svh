@@ -1,6 +1,4 @@
-// cpll_settle_min, cpll_ratio_max: lock and hand-over at the smallest SETTLE and the widest ratio
-// regs_cpll_limits: SETTLE below 16 refused on its write, and a carrier COMMIT refused unless
-// K1_track / 4 <= K1_wide <= 4^8 K1_track
+// cpll_settle_min, cpll_ratio_max, regs_cpll_limits: the carrier loop's SETTLE and K1 limits
 
 localparam real CL_OFFSET_HZ = 120.0e3;
 localparam real CL_WIDE_BL_HZ = 4000.0;

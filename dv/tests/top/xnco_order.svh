@@ -1,8 +1,4 @@
-// xnco_disable_held: an M commit holds the apply, a commit that clears EN lands late in the hold,
-// and a commit back into coherent mode follows as soon as the shadow takes a word again
-// xnco_write_after_take: a commit taken a clock late on a held apply, two clocks before a new
-// carrier word, and a shadow write of M in the clock after that take
-// Both run on the tracking loop of xnco_multi.svh and its checks.
+// xnco_disable_held, xnco_write_after_take: commit orders around a held apply
 
 // distances of commit A to the apply that it holds
 localparam int XO_DISTANCES[6] = '{2, 5, 9, 13, 17, 21};
