@@ -115,8 +115,9 @@ Test plan
        ``review_reset_assert``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
-   * - carrier loop limits: SETTLE below 16 and a pull-in K1 above 4^8 times the tracking K1 refused with the old word
-       kept, both limits themselves accepted; lock and the first hand-over steps at SETTLE 16 (4 kHz at d = 3 to
+   * - carrier loop limits: a write of SETTLE below 16 refused with the old word kept, and a carrier COMMIT refused,
+       with no group left pending, for a K1 pair outside K1_track / 4 to 4^8 K1_track or with a single zero K1, both
+       limits and both K1 zero accepted; lock and the first hand-over steps at SETTLE 16 (4 kHz at d = 3 to
        300 Hz at d = 5) and at a ratio of exactly 4^8 (the first two of its eight steps), each step against SETTLE time
        constants of the set in use, with the step count, d and TRACK_SET of STATE and the lock held
      - ``regs_cpll_limits``, ``cpll_settle_min``, ``cpll_ratio_max``
