@@ -69,9 +69,9 @@ Failing tests
        take) pass every check of EXACT, the turnaround checker, the NCO model and the DAC phase.
    * - ``regs_cpll_limits``
      - The register file of this tree still accepts SETTLE below 16 and a carrier COMMIT with any K1 pair, so the
-       test fails in both engines. It was run in the simulator against the register file that adds the limits of the
-       carrier register section, where it passed. The lock tests at the limits (``cpll_settle_min``,
-       ``cpll_ratio_max``) pass with either register file.
+       test fails in both engines. Against the register file that adds the limits of the carrier register section
+       it passed in both engines. The lock tests at the limits (``cpll_settle_min``, ``cpll_ratio_max``) pass with
+       either register file.
    * - mutant M19
      - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
        zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
