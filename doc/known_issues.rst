@@ -277,6 +277,19 @@ Weaknesses
        deadline of the two readings. The deadlines
        carry two clocks of slack, and a held apply is taken to go up to one clock after the modelled one. The DAC phase is
        checked only where the downlink is within 1 MHz of its carrier, and the integer model covers the rest.
+   * - held-apply commit tests
+     - The take of a commit that changes only CTRL shows nowhere but in COMMIT, so ``xnco_disable_held`` models it as
+       the clock after the access (one later on the apply clock) and moves it to the latest clock that the COMMIT
+       reads allow when they still show it pending. The apply is read from the uplink NCO's step, whose offset from
+       the apply is measured once on an apply that nothing holds. ``xnco_write_after_take`` makes the case of the
+       failing Verilator run of ``xnco_random_long`` (take two clocks after the access, two clocks before a new word,
+       M written in the next clock) three times and the shadow write is accepted in both engines, so that failure
+       is not reproduced by this directed order.
+   * - carrier loop limit tests
+     - ``cpll_ratio_max`` watches only the first two of the eight steps that a ratio of exactly 4^8 takes, because
+       the narrower levels would need seconds of signal. The STATE step count has three bits, so it cannot show the
+       eighth step of such a hand-over. The K1 in force is in no status word, so the tests check the step count, d,
+       TRACK_SET and the time of each step, not the bandwidth of each level.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
