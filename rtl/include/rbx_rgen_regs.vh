@@ -34,7 +34,15 @@ localparam integer RBX_RGEN_STATE_GATE = 1;
 localparam integer RBX_RGEN_STATE_SAT = 2;
 localparam integer RBX_RGEN_STATE_BUILD_LSB = 4;
 
-// transparent turnaround: phase, FIR at 8 Msps, gain, CIC interpolator to 64 Msps
+// transparent turnaround: I/Q interpolated by 4, phase at 32 Msps, decimated by 4, FIR at 8 Msps,
+// gain, CIC interpolator to 64 Msps
+localparam integer RBX_RGEN_T_UP1_W = 18;
+localparam integer RBX_RGEN_T_UP1_FRAC = 1;
+localparam integer RBX_RGEN_T_UP2_W = 19;
+localparam integer RBX_RGEN_T_UP2_FRAC = 0;
+localparam integer RBX_RGEN_T_DOWN1_W = 19;
+localparam integer RBX_RGEN_T_DOWN1_FRAC = 2;
+localparam integer RBX_RGEN_T_DOWN2_FRAC = -2;
 localparam integer RBX_RGEN_T_PHASE_W = 16;
 localparam integer RBX_RGEN_T_CORDIC_ITER = 16;
 localparam integer RBX_RGEN_T_TAPS = 47;
@@ -46,6 +54,7 @@ localparam integer RBX_RGEN_T_CIC_IN_W = 16;
 localparam integer RBX_RGEN_T_CIC_GUARD = 4;
 localparam integer RBX_RGEN_T_CIC_ORDER = 6;
 localparam integer RBX_RGEN_T_CIC_RATE_LOG2 = 3;
-// wipe-off sample to rng_data: pipeline, and pipeline plus both group delays
-localparam integer RBX_RGEN_T_LAT = 47;
-localparam integer RBX_RGEN_T_DELAY = 252;
+// wipe-off sample to the 8 Msps phase, to rng_data, and to rng_data with every group delay
+localparam integer RBX_RGEN_T_FRONT_LAT = 72;
+localparam integer RBX_RGEN_T_LAT = 101;
+localparam integer RBX_RGEN_T_DELAY = 448;

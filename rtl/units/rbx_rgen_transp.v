@@ -1,10 +1,12 @@
 // Transparent turnaround: phase of the wipe-off output, filtered, scaled and sent on at 64 MHz
 //
-// A CORDIC takes the angle of every 8 Msps wipe-off sample. A 47-tap symmetric FIR, run on three
-// multipliers over the eight clocks of a sample, limits it to the ranging band and undoes the
-// droop of the sixth-order CIC that interpolates it by 8 after the gain. Every step has a fixed
-// latency, so the delay from wo_valid to rng_data never moves. Samples taken without carrier lock
-// enter the filter as zero, and the output is muted while their gate is low.
+// The wipe-off I/Q is interpolated by 4 in two halfbands, and four CORDICs in turn take the angle
+// at 32 Msps, where a chip edge is no longer drawn toward the nearest 8 Msps sample. Two halfbands
+// bring the phase back to 8 Msps. A 47-tap symmetric FIR, run on three multipliers over the eight
+// clocks of a sample, limits it to the ranging band and undoes the droop of the sixth-order CIC
+// that interpolates it by 8 after the gain. Every step has a fixed latency, so the delay from
+// wo_valid to rng_data never moves. Samples taken without carrier lock enter the FIR as zero, and
+// the output is muted while their gate is low.
 module rbx_rgen_transp (
     input  wire        clk,
     input  wire        rst_n,
@@ -22,6 +24,7 @@ module rbx_rgen_transp (
   // verilator lint_off UNUSEDPARAM
   // the include defines more names than this module uses
   `include "rbx_rgen_regs.vh"
+  `include "rbx_rgen_hb_coef.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer PH_W = RBX_RGEN_T_PHASE_W;
@@ -42,27 +45,207 @@ module rbx_rgen_transp (
   localparam integer CIC_W = CIC_IN_W + CIC_GROWTH;
   localparam integer OUT_DROP = CIC_GROWTH + RBX_RGEN_T_CIC_GUARD;
   localparam integer CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER + 2;
+  localparam integer UP1_W = RBX_RGEN_T_UP1_W;
+  localparam integer UP2_W = RBX_RGEN_T_UP2_W;
+  localparam integer DOWN1_W = RBX_RGEN_T_DOWN1_W;
+  localparam integer CORDICS = 4;
   localparam integer GATE_N = RBX_RGEN_T_LAT - 2;
   localparam integer SCALED_W = GAIN_PROD_W - RBX_RGEN_T_GAIN_SHIFT;
   localparam [31:0] CIC_LIMIT_VALUE = RBX_RGEN_FULL * (1 << RBX_RGEN_T_CIC_GUARD);
   localparam signed [SCALED_W-1:0] CIC_LIMIT = CIC_LIMIT_VALUE[SCALED_W-1:0];
 
-  // phase of each sample
-  wire cordic_valid;
-  wire [PH_W-1:0] cordic_phase;
+  // interpolation by 4
+  wire up1_valid;
+  wire signed [UP1_W-1:0] up1_i;
+  wire signed [UP1_W-1:0] up1_q;
+  wire up2_valid;
+  wire signed [UP2_W-1:0] up2_i;
+  wire signed [UP2_W-1:0] up2_q;
 
-  rbx_cordic #(
-      .IN_W   (16),
-      .PHASE_W(PH_W),
-      .ITER   (RBX_RGEN_T_CORDIC_ITER)
-  ) u_cordic (
+  rbx_rgen_hb #(
+      .INTERP  (1),
+      .COUNT   (RBX_RGEN_T_UP1_COUNT),
+      .IN_W    (16),
+      .OUT_W   (UP1_W),
+      .OUT_FRAC(RBX_RGEN_T_UP1_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_UP1_COEFS)
+  ) u_up1_i (
       .clk      (clk),
       .rst_n    (rst_n),
+      .enable   (enable),
       .in_valid (wo_valid),
-      .x        (wo_i),
-      .y        (wo_q),
-      .out_valid(cordic_valid),
-      .phase    (cordic_phase)
+      .in_data  (wo_i),
+      .out_valid(up1_valid),
+      .out_data (up1_i)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  // the I rail's valid serves both rails
+  rbx_rgen_hb #(
+      .INTERP  (1),
+      .COUNT   (RBX_RGEN_T_UP1_COUNT),
+      .IN_W    (16),
+      .OUT_W   (UP1_W),
+      .OUT_FRAC(RBX_RGEN_T_UP1_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_UP1_COEFS)
+  ) u_up1_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (wo_valid),
+      .in_data  (wo_q),
+      .out_valid(),
+      .out_data (up1_q)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  rbx_rgen_hb #(
+      .INTERP  (1),
+      .COUNT   (RBX_RGEN_T_UP2_COUNT),
+      .IN_W    (UP1_W),
+      .OUT_W   (UP2_W),
+      .OUT_FRAC(RBX_RGEN_T_UP2_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_UP2_COEFS)
+  ) u_up2_i (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (up1_valid),
+      .in_data  (up1_i),
+      .out_valid(up2_valid),
+      .out_data (up2_i)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  // the I rail's valid serves both rails
+  rbx_rgen_hb #(
+      .INTERP  (1),
+      .COUNT   (RBX_RGEN_T_UP2_COUNT),
+      .IN_W    (UP1_W),
+      .OUT_W   (UP2_W),
+      .OUT_FRAC(RBX_RGEN_T_UP2_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_UP2_COEFS)
+  ) u_up2_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (up1_valid),
+      .in_data  (up1_q),
+      .out_valid(),
+      .out_data (up2_q)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Angles at 32 Msps. Each CORDIC takes every fourth vector, one every eight clocks, which is
+  // its full rate.
+  reg [CORDICS-1:0] tr_turn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_turn_q <= {{(CORDICS - 1) {1'b0}}, 1'b1};
+    end else if (!enable) begin
+      tr_turn_q <= {{(CORDICS - 1) {1'b0}}, 1'b1};
+    end else if (up2_valid) begin
+      tr_turn_q <= {tr_turn_q[CORDICS-2:0], tr_turn_q[CORDICS-1]};
+    end
+  end
+
+  wire [CORDICS-1:0] tr_angle_each_valid;
+  wire [PH_W*CORDICS-1:0] tr_angle_each;
+
+  genvar a;
+  generate
+    for (a = 0; a < CORDICS; a = a + 1) begin : g_cordic
+      rbx_cordic #(
+          .IN_W   (UP2_W),
+          .PHASE_W(PH_W),
+          .ITER   (RBX_RGEN_T_CORDIC_ITER)
+      ) u_cordic (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (up2_valid & tr_turn_q[a]),
+          .x        (up2_i),
+          .y        (up2_q),
+          .out_valid(tr_angle_each_valid[a]),
+          .phase    (tr_angle_each[PH_W*a+:PH_W])
+      );
+    end
+  endgenerate
+
+  reg [PH_W-1:0] tr_angle;
+  integer n;
+
+  always @(*) begin
+    tr_angle = {PH_W{1'b0}};
+    for (n = 0; n < CORDICS; n = n + 1) begin
+      if (tr_angle_each_valid[n]) tr_angle = tr_angle_each[PH_W*n+:PH_W];
+    end
+  end
+
+  // An angle counts only if the unit was enabled for its whole time in a CORDIC. A vector still
+  // in flight across a short disable would otherwise shift the decimators by one sample.
+  reg [CORDIC_LAT-1:0] tr_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_live_q <= {CORDIC_LAT{1'b0}};
+    end else begin
+      tr_live_q <= {tr_live_q[CORDIC_LAT-2:0], enable};
+    end
+  end
+
+  wire tr_angle_valid = (|tr_angle_each_valid) && (&tr_live_q);
+
+  // decimation by 4
+  wire down1_valid;
+  wire signed [DOWN1_W-1:0] down1_phase;
+  wire phase_valid;
+  wire [PH_W-1:0] phase;
+
+  rbx_rgen_hb #(
+      .INTERP  (0),
+      .COUNT   (RBX_RGEN_T_DOWN1_COUNT),
+      .IN_W    (PH_W),
+      .OUT_W   (DOWN1_W),
+      .OUT_FRAC(RBX_RGEN_T_DOWN1_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_DOWN1_COEFS)
+  ) u_down1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (tr_angle_valid),
+      .in_data  (tr_angle),
+      .out_valid(down1_valid),
+      .out_data (down1_phase)
+  );
+
+  rbx_rgen_hb #(
+      .INTERP  (0),
+      .COUNT   (RBX_RGEN_T_DOWN2_COUNT),
+      .IN_W    (DOWN1_W),
+      .OUT_W   (PH_W),
+      .OUT_FRAC(RBX_RGEN_T_DOWN2_FRAC),
+      .COEF_W  (RBX_RGEN_T_HB_COEF_W),
+      .COEF_FRAC(RBX_RGEN_T_HB_COEF_FRAC),
+      .COEFS   (RBX_RGEN_T_DOWN2_COEFS)
+  ) u_down2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (down1_valid),
+      .in_data  (down1_phase),
+      .out_valid(phase_valid),
+      .out_data (phase)
   );
 
   // Gate of each sample, taken with it and delayed to the FIR input and to the output.
@@ -82,7 +265,7 @@ module rbx_rgen_transp (
     end
   end
 
-  wire tr_gate_fir = tr_gate_dl_q[CORDIC_LAT-2];
+  wire tr_gate_fir = tr_gate_dl_q[RBX_RGEN_T_FRONT_LAT-2];
   wire tr_gate_out = tr_gate_dl_q[GATE_N-1];
 
   // FIR delay line
@@ -94,8 +277,8 @@ module rbx_rgen_transp (
       for (k = 0; k < TAPS; k = k + 1) tr_tap_q[k] <= {PH_W{1'b0}};
     end else if (!enable) begin
       for (k = 0; k < TAPS; k = k + 1) tr_tap_q[k] <= {PH_W{1'b0}};
-    end else if (cordic_valid) begin
-      tr_tap_q[0] <= tr_gate_fir ? cordic_phase : {PH_W{1'b0}};
+    end else if (phase_valid) begin
+      tr_tap_q[0] <= tr_gate_fir ? phase : {PH_W{1'b0}};
       for (k = 1; k < TAPS; k = k + 1) tr_tap_q[k] <= tr_tap_q[k-1];
     end
   end
@@ -108,7 +291,7 @@ module rbx_rgen_transp (
     if (!rst_n) begin
       tr_slot_q <= 3'd0;
       tr_busy_q <= 1'b0;
-    end else if (cordic_valid) begin
+    end else if (phase_valid) begin
       tr_slot_q <= 3'd0;
       tr_busy_q <= 1'b1;
     end else if (tr_busy_q) begin

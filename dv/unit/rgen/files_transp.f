@@ -5,6 +5,7 @@ rtl/common/rbx_divu.v
 rtl/common/rbx_cfg_active.v
 rtl/common/rbx_cordic.v
 rtl/units/rbx_rgen_fir_rom.v
+rtl/units/rbx_rgen_hb.v
 rtl/units/rbx_rgen_transp.v
 rtl/units/rbx_rgen.v
 dv/chk/rbx_cordic_chk.sv

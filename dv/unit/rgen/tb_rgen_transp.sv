@@ -11,7 +11,7 @@ module tb_rgen_transp;
   localparam int NSTAT = RBX_RGEN_NSTAT;
   localparam int LAT = RBX_RGEN_T_LAT;
   localparam int DELAY = RBX_RGEN_T_DELAY;
-  localparam int CORDIC_LAT = RBX_RGEN_T_CORDIC_ITER + 2;
+  localparam int FRONT_LAT = RBX_RGEN_T_FRONT_LAT;
   localparam real TWO_PI = 6.283185307179586;
   localparam real LSB_PER_RAD = 65536.0 / TWO_PI;
   localparam int AMPLITUDE = 20000;
@@ -72,9 +72,15 @@ module tb_rgen_transp;
       .rgen_chip_count(rgen_chip_count)
   );
 
-  // The CORDIC output is the model's input, so its own check comes first.
-  wire cordic_valid = dut.g_transp.u_transp.cordic_valid;
-  wire [15:0] cordic_phase = dut.g_transp.u_transp.cordic_phase;
+  // The 8 Msps phase is the model's input. The CORDICs behind it are checked against atan2 of the
+  // interpolated vectors that they take.
+  wire cordic_in_valid = dut.g_transp.u_transp.up2_valid;
+  wire signed [18:0] cordic_in_i = dut.g_transp.u_transp.up2_i;
+  wire signed [18:0] cordic_in_q = dut.g_transp.u_transp.up2_q;
+  wire cordic_valid = dut.g_transp.u_transp.tr_angle_valid;
+  wire [15:0] cordic_phase = dut.g_transp.u_transp.tr_angle;
+  wire phase_valid = dut.g_transp.u_transp.phase_valid;
+  wire [15:0] phase_8m = dut.g_transp.u_transp.phase;
 
   int failures = 0;
   task automatic check(input bit ok, input string what);
@@ -109,8 +115,8 @@ module tb_rgen_transp;
   end
 
   // CORDIC against atan2, within 1 LSB of the rounded angle
-  int cordic_in_i[$];
-  int cordic_in_q[$];
+  int cordic_vec_i[$];
+  int cordic_vec_q[$];
   int cordic_checked = 0;
   int cordic_worst = 0;
   always @(posedge clk) begin
@@ -118,14 +124,17 @@ module tb_rgen_transp;
     int cq;
     int want;
     int diff;
-    if (rst_n && wo_valid) begin
-      cordic_in_i.push_back(wo_i);
-      cordic_in_q.push_back(wo_q);
+    if (!dut.g_transp.u_transp.enable) begin
+      cordic_vec_i.delete();
+      cordic_vec_q.delete();
+    end else if (rst_n && cordic_in_valid) begin
+      cordic_vec_i.push_back(cordic_in_i);
+      cordic_vec_q.push_back(cordic_in_q);
     end
-    if (rst_n && cordic_valid) begin
-      ci = cordic_in_i.pop_front();
-      cq = cordic_in_q.pop_front();
-      if (ci * ci + cq * cq >= 65536) begin
+    if (rst_n && cordic_valid && dut.g_transp.u_transp.enable) begin
+      ci = cordic_vec_i.pop_front();
+      cq = cordic_vec_q.pop_front();
+      if ($itor(ci) * ci + $itor(cq) * cq >= 65536.0) begin
         want = $rtoi($floor($atan2(cq, ci) * LSB_PER_RAD + 0.5));
         diff = 16'(cordic_phase - 16'(want));
         if (diff > 32767) diff = 65536 - diff;
@@ -255,7 +264,7 @@ module tb_rgen_transp;
 
       // the gain meets the FIR result 12 clocks after the angle
       for (int n = 0; n < fir_value.size(); n++) begin
-        if (scaled_clock[n] - LAT + CORDIC_LAT + 12 == tick) begin
+        if (scaled_clock[n] - LAT + FRONT_LAT + 12 == tick) begin
           value = round_even(fir_value[n] * longint'(m_gain), RBX_RGEN_T_GAIN_SHIFT);
           if (value > 32752 || value < -32752) sat_count++;
           if (value > 32752) value = 32752;
@@ -271,20 +280,20 @@ module tb_rgen_transp;
       end
 
       // a sample taken while the unit was disabled enters as zero
-      if (cordic_valid) begin
+      if (phase_valid) begin
         gate = 1'b0;
-        if (gate_clock.size() > 0 && gate_clock[0] == tick - CORDIC_LAT) begin
+        if (gate_clock.size() > 0 && gate_clock[0] == tick - FRONT_LAT) begin
           gate = gate_of_sample.pop_front();
           void'(gate_clock.pop_front());
         end
-        x_hist.push_front(gate ? $signed(cordic_phase) : 0);
+        x_hist.push_front(gate ? $signed(phase_8m) : 0);
         void'(x_hist.pop_back());
         acc = 0;
         for (int k = 0; k < TRANSP_TAPS; k++) acc += longint'(TRANSP_COEF[k]) * x_hist[k];
         fir_value.push_back(round_even(acc, RBX_RGEN_T_COEF_FRAC - RBX_RGEN_T_FIR_FRAC));
         scaled_done.push_back(1'b0);
         scaled_gate.push_back(gate);
-        scaled_clock.push_back(tick - CORDIC_LAT + LAT);
+        scaled_clock.push_back(tick - FRONT_LAT + LAT);
       end
     end
   end
@@ -353,11 +362,13 @@ module tb_rgen_transp;
     repeat (2000) @(posedge clk);
     check(!rng_enable && rng_data === 12'd0, "output not muted without carrier lock");
 
-    // tones at a quarter radian peak
+    // Passband tones at 0.1 rad peak, as in the top-level sweep, stopband tones at 0.25 rad. The
+    // angle is taken after the first interpolator, which stops the second sideband of a 2 MHz tone
+    // at 4 MHz, so at 0.25 rad that tone comes out 0.5% low.
     cpll_lock <= 1'b1;
-    tone_rad = 0.25;
     for (int i = 0; i < TRANSP_TONES; i++) begin
-      tone_hz = TRANSP_TONE_HZ[i];
+      tone_hz  = TRANSP_TONE_HZ[i];
+      tone_rad = (TRANSP_TONE_GAIN[i] > 0.5) ? 0.1 : 0.25;
       // 4096 clocks hold whole periods of every test tone and of its 8 MHz images
       repeat (600) @(posedge clk);
       measure_tone(i, 4096);
