@@ -5,7 +5,7 @@
 `endif
 
 // nominal turnaround delay of the transparent build, from the interface specification
-localparam real TRANSP_NOMINAL_CLOCKS = 396.5;
+localparam real TRANSP_NOMINAL_CLOCKS = 592.5;
 
 // GAIN puts the 0.7 rad uplink code at 456 LSB of rng_data. Twice that reached the limit at
 // +-200 kHz, where the phase at lock, the filter's overshoot and the code add up.

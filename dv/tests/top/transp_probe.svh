@@ -1,19 +1,19 @@
 // transp_probe_*: code delay at each step of the transparent turnaround, from one recording
 //
-// The uplink code phase, the angle of the wipe-off output, the CORDIC angle, the FIR output, the
+// The uplink code phase, the angle of the wipe-off output, the 8 Msps phase, the FIR output, the
 // interpolator output (rng_data) and the demodulated downlink are recorded on the same clocks and
 // each is correlated against the uplink code as the delay tests do. The 8 Msps probes are held
 // between their strobes, which adds 3.5 clocks to their delay. About 1.0 M clocks.
 
 localparam int TRANSP_PROBES = 5;
 localparam int TRANSP_PROBE_WO = 0;
-localparam int TRANSP_PROBE_CORDIC = 1;
+localparam int TRANSP_PROBE_PHASE = 1;
 localparam int TRANSP_PROBE_FIR = 2;
 localparam int TRANSP_PROBE_RNG = 3;
 localparam int TRANSP_PROBE_DAC = 4;
 localparam string TRANSP_PROBE_NAME[TRANSP_PROBES] = '{
     "wipe-off",
-    "CORDIC",
+    "phase",
     "FIR",
     "interpolator",
     "DAC"
@@ -44,9 +44,9 @@ always @(posedge clk) begin
   if (u_dut.wo_valid === 1'b1)
     transp_probe_held[TRANSP_PROBE_WO] =
         $atan2($itor($signed(u_dut.wo_q)), $itor($signed(u_dut.wo_i))) / TWO_PI;
-  if (u_dut.g_rgen.u_rgen.g_transp.u_transp.cordic_valid === 1'b1)
-    transp_probe_held[TRANSP_PROBE_CORDIC] =
-        $itor($signed(u_dut.g_rgen.u_rgen.g_transp.u_transp.cordic_phase)) / 65536.0;
+  if (u_dut.g_rgen.u_rgen.g_transp.u_transp.phase_valid === 1'b1)
+    transp_probe_held[TRANSP_PROBE_PHASE] =
+        $itor($signed(u_dut.g_rgen.u_rgen.g_transp.u_transp.phase)) / 65536.0;
   if (u_dut.g_rgen.u_rgen.g_transp.u_transp.tr_acc_done_q === 1'b1)
     transp_probe_held[TRANSP_PROBE_FIR] =
         $itor(u_dut.g_rgen.u_rgen.g_transp.u_transp.tr_fir) / 262144.0;
@@ -330,22 +330,33 @@ task automatic test_transp_delay_long(input real doppler_hz, input real chip_rat
 endtask
 
 // transp_arrival_sweep: at zero Doppler and 2 Mchip/s every chip edge keeps one phase against the
-// 8 Msps samples, so the code is stepped by one clock eight times to cover a whole sample. Each
-// delay must hold the target. About 2.6 M clocks.
+// 8 Msps samples, so the code is stepped by one clock eight times to cover a whole sample. About
+// 2.6 M clocks. transp_arrival_sweep_100k does the same at 100 kchip/s with the 100 Hz tracking
+// set, where the loop's phase wander needs the long measurement, 2 M clocks a step (about 21 M
+// clocks in all).
 localparam int TRANSP_SWEEP_STEPS = 8;
+localparam longint TRANSP_SWEEP_LONG_CLOCKS = 2_000_000;
 
-task automatic test_transp_arrival_sweep();
+task automatic test_transp_arrival_sweep(input real chip_rate);
   real delay_ns[TRANSP_SWEEP_STEPS];
   real mean;
   real low;
   real high;
+  real coarse_ns;
+  real spread_ns;
+  real sigma_ns;
+  bit  long_record;
+  long_record = chip_rate < 300.0e3;
   rng_set_code(5, 7, 11, 15, 19, 23, 0, 1);
-  rng_rate_settings(2.0e6);
+  rng_rate_settings(chip_rate);
+  transp_loop_settings(chip_rate);
   set_watchdog(
-      1_400_000 + TRANSP_HANDOVER_CLOCKS +
-               TRANSP_SWEEP_STEPS * (TRANSP_SETTLE_CLOCKS + longint'(transp_record_clocks())) + 100_000);
+      1_400_000 + transp_handover_clocks + transp_track_settle + longint'(transp_record_clocks()) +
+               TRANSP_SWEEP_STEPS * (TRANSP_SETTLE_CLOCKS + longint'(transp_record_clocks()) +
+               (long_record ? TRANSP_SWEEP_LONG_CLOCKS + TRANSP_LONG_HIST : 0)) + 100_000);
   transp_start(0.0, 1'b1, RNG_DOWN_INDEX);
   transp_check_running("before the sweep");
+  if (long_record) rng_measure_delay(transp_record_clocks(), TRANSP_SEGMENTS, coarse_ns, spread_ns);
   mean = 0.0;
   low  = 1.0e30;
   high = -1.0e30;
@@ -354,7 +365,18 @@ task automatic test_transp_arrival_sweep();
       @(negedge clk) u_gen.chip_phase = u_gen.chip_phase + rng_chip_rate / FS_HZ;
       wait_clocks(TRANSP_SETTLE_CLOCKS);
     end
-    transp_measure_delay(0.0, $sformatf("arrival +%0d clocks", step), delay_ns[step]);
+    if (long_record) begin
+      transp_measure_delay_long(TRANSP_SWEEP_LONG_CLOCKS, TRANSP_LONG_SEGMENTS,
+                                coarse_ns / RNG_CLOCK_NS + RNG_MONITOR_LAG, delay_ns[step],
+                                sigma_ns, spread_ns);
+      $display(
+          "RNG_RESULT %s arrival +%0d clocks: delay %.3f ns (%.3f clocks), nominal %.3f ns, standard error %.3f ns",
+          test_name, step, delay_ns[step], delay_ns[step] / RNG_CLOCK_NS,
+          rng_nominal_clocks * RNG_CLOCK_NS, sigma_ns);
+      rng_check_nominal(delay_ns[step], $sformatf("arrival +%0d clocks", step));
+    end else begin
+      transp_measure_delay(0.0, $sformatf("arrival +%0d clocks", step), delay_ns[step]);
+    end
     mean += delay_ns[step] / TRANSP_SWEEP_STEPS;
     if (delay_ns[step] < low) low = delay_ns[step];
     if (delay_ns[step] > high) high = delay_ns[step];
