@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Transparent turnaround delay against the arrival phase of the chip edges, in floating point.
 
-A 2 Mchip/s composite code at 0.7 rad, shaped at 5 MHz, goes through the down-converter's CIC and
-halfbands, the angle at 8 Msps (or the linear Q), the turnaround FIR and the CIC interpolator. The
-delay is measured as the top-level tests do (early-minus-late at a quarter chip against the code
-averaged over one clock) for the code moved by 0 to 7 clocks, and the swing over one sample is
-printed. Zero Doppler, no noise and no carrier loop.
+A composite code at 0.7 rad, shaped at 5 MHz, goes through the down-converter's CIC and
+halfbands, the angle at 32 Msps between rbx_rgen's halfbands (or at 8 Msps as before, or the
+linear Q), the turnaround FIR and the CIC interpolator. The delay is measured as the top-level
+tests do (early-minus-late at a quarter chip against the code averaged over one clock) for the
+code moved by 0 to 7 clocks, and the swing over one sample is printed. Zero Doppler, no noise and
+no carrier loop.
 """
 
 import argparse
@@ -74,6 +75,28 @@ def measure(y, low, high):
     return total
 
 
+def halfband(name):
+    return ddc.taps(rgen.halfbands()[name]) / 2.0**ddc.COEF_FRAC
+
+
+def angle_32m(sig):
+    """Interpolate by 4, take the angle, decimate by 4; returns the phase and its group delay in
+    clocks."""
+    group = 0.0
+    for name, step in (("UP1", 4), ("UP2", 2)):
+        h = halfband(name)
+        up = np.zeros(len(sig) * 2, complex)
+        up[::2] = sig
+        sig = np.convolve(up, 2 * h)[: len(up)]
+        group += (len(h) - 1) / 2 * step
+    value = np.angle(sig)
+    for name, step in (("DOWN1", 2), ("DOWN2", 4)):
+        h = halfband(name)
+        value = np.convolve(value, h)[: len(value)][1::2]
+        group += (len(h) - 1) / 2 * step - step / 2
+    return value, group
+
+
 def run(phase, hb2, demod):
     t = np.arange(LENGTH + 3000)
     taps = np.arange(-52, 53)
@@ -89,7 +112,11 @@ def run(phase, hb2, demod):
     sig = np.convolve(sig, h2)[: len(sig)][(phase // 4) % 2 :: 2]
     group = 2.5 + (len(h1) - 1) + (len(h2) - 1) * 2
 
-    value = np.angle(sig) if demod == "angle" else sig.imag
+    if demod == "angle32":
+        value, extra = angle_32m(sig)
+        group += extra
+    else:
+        value = np.angle(sig) if demod == "angle" else sig.imag
     fir = np.convolve(value, rgen.design() / 2.0**rgen.COEF_FRAC)[: len(value)]
     up = np.zeros(len(fir) * 8)
     up[::8] = fir
@@ -102,16 +129,21 @@ def run(phase, hb2, demod):
 
 
 def main():
+    global CLOCKS_PER_CHIP
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--hb2-count", type=int, default=ddc.HALFBANDS[2][0])
     parser.add_argument("--hb2-edge-mhz", type=float, default=ddc.HALFBANDS[2][1] * 16.0)
-    parser.add_argument("--demod", choices=["angle", "q"], default="angle")
+    parser.add_argument("--demod", choices=["angle32", "angle", "q"], default="angle32")
+    parser.add_argument("--chip-clocks", type=int, default=CLOCKS_PER_CHIP,
+                        help="clocks a chip, 32 for 2 Mchip/s")
     args = parser.parse_args()
+    CLOCKS_PER_CHIP = args.chip_clocks
     hb2 = (args.hb2_count, args.hb2_edge_mhz / 16.0)
     delays = np.array([run(phase, hb2, args.demod) for phase in range(8)])
     print(f"HB2 {4 * hb2[0] - 1} taps, passband edge {args.hb2_edge_mhz} MHz, {args.demod}: "
           f"delay off the group delays by {delays.min():+.3f} to {delays.max():+.3f} clock "
-          f"(swing {delays.max() - delays.min():.3f}, mean {delays.mean():+.4f})")
+          f"(swing {delays.max() - delays.min():.3f}, mean {delays.mean():+.4f}), "
+          f"{CLOCKS_PER_CHIP} clocks a chip")
 
 
 if __name__ == "__main__":
