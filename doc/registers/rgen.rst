@@ -41,15 +41,18 @@ which leaves the output at zero.
 Transparent turnaround
 ----------------------
 
-In the transparent build the unit takes the 8 Msps carrier wipe-off output, turns each sample
-into its phase, filters the phase with a fixed linear-phase lowpass, scales it by GAIN and
-interpolates it to 64 Msps for rng_data. The phase is the angle of the wipe-off sample with
-2^16 LSB per cycle (9.59e-5 rad), so it wraps at plus or minus pi. The sum of the uplink
-modulation indices must therefore stay below pi rad peak.
+In the transparent build the unit takes the 8 Msps carrier wipe-off output, turns it into its
+phase, filters the phase with a fixed linear-phase lowpass, scales it by GAIN and interpolates it
+to 64 Msps for rng_data. The wipe-off I/Q is first interpolated by 4 in two halfbands, and the
+angle is taken at 32 Msps, where a chip edge is not drawn toward the nearest 8 Msps sample. Two
+more halfbands bring the phase back to 8 Msps. The phase has 2^16 LSB per cycle (9.59e-5 rad),
+so it wraps at plus or minus pi. The sum of the uplink modulation indices must therefore stay
+below pi rad peak.
 
 The filter is a 47-tap symmetric FIR at 8 Msps followed by a sixth-order CIC interpolator by 8.
-The FIR also undoes the CIC droop. The response from the uplink phase to rng_data, relative to
-its gain at zero frequency, is:
+The FIR also undoes the CIC droop. The four halfbands are flat to 2 MHz and add to the stopband.
+The response from the uplink phase to rng_data for a small phase deviation, relative to its gain
+at zero frequency, is:
 
 .. list-table::
    :header-rows: 1
@@ -60,23 +63,32 @@ its gain at zero frequency, is:
      - design value
    * - passband, 0 to 2 MHz
      - ripple within 0.05 dB peak to peak
-     - 0.0073 dB
+     - 0.0132 dB
    * - stopband, 2.75 MHz to 32 MHz
      - at least 48 dB below the passband
-     - 50.3 dB
+     - 77.6 dB
    * - gain at zero frequency, with GAIN = 16384
      - 10430 +- 1% rng_data LSB per rad
      - 10425.9 (coefficient sum 0.99957)
+
+The first interpolator passes the band up to 2 MHz only. A large deviation at the top of the
+passband therefore loses part of its second sideband before the angle is taken, and a 2 MHz tone
+of 0.25 rad comes out 0.5% low, against 0.1% at 0.1 rad.
 
 The passband covers the main lobe of a 2 Mchip/s code. Images of an 8 Msps sample rate land at
 8 MHz multiples, and a tone at 1 MHz or below has its first image at least 100 dB down.
 
 The delay from the wipe-off sample (the clock in which wo_valid is high) to the centre of its
-response on rng_data is 252 clocks (RBX_RGEN_T_DELAY): 184 clocks of FIR group delay, 21 of
-CIC group delay and 47 of pipeline. It does not depend on Doppler, on GAIN or on the signal.
+response on rng_data is 448 clocks (RBX_RGEN_T_DELAY). It is the sum of 184 clocks of FIR group
+delay, 21 of CIC group delay, 142 of halfband group delay and 101 of pipeline
+(RBX_RGEN_T_LAT). The halfband figure counts from the wipe-off sample that starts each 8 Msps
+phase, and the decimators wait for the second sample of each pair, which is why it is 6 clocks
+less than the 148 of the four filters. The delay does not depend on Doppler, on GAIN or on the
+signal.
 
 The output is gated by EN and by the carrier lock. While the gate is low the filter input is zero
 and rng_data is zero, and rng_enable is low. The gate follows the same pipeline as the data, so
-rng_enable and the muting change 47 clocks after the wipe-off sample in which the lock changed.
-When the gate opens the output ramps in over the filter span of about 410 clocks, because the
-filter starts from zeros.
+rng_enable and the muting change 101 clocks after the wipe-off sample in which the lock changed.
+The gate is applied at the FIR input, so the halfbands keep running on the raw phase. When the
+gate opens the output ramps in over the FIR and CIC span of about 410 clocks, because the FIR
+starts from zeros.
