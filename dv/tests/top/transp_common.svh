@@ -25,12 +25,13 @@ longint transp_handover_clocks = TRANSP_HANDOVER_CLOCKS;
 
 // The carrier loop follows the low-frequency part of the ranging modulation and turns it around
 // with the code, which advances the delay in proportion to its bandwidth over the chip rate
-// squared. Below 300 kchip/s the tracking set is 100 Hz, reached through a 400 Hz step.
+// squared. Below 300 kchip/s the tracking set is 50 Hz, reached through 800 Hz and 200 Hz steps
+// about 5.8 M clocks after lock.
 task automatic transp_loop_settings(input real chip_rate);
   if (chip_rate < 300.0e3) begin
-    transp_track_bl_hz = 100.0;
-    transp_handover_clocks = 3_600_000;
-    transp_track_settle = 960_000;
+    transp_track_bl_hz = 50.0;
+    transp_handover_clocks = 8_000_000;
+    transp_track_settle = 1_920_000;
   end else begin
     transp_track_bl_hz = 300.0;
     transp_handover_clocks = TRANSP_HANDOVER_CLOCKS;
