@@ -35,8 +35,9 @@ rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live ph
   the relation holds from that apply on.
 - Regenerative PN ranging: a carrier-aided second-order code DLL with band-limited replica edges, folding acquisition of up to six
   components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock.
-- Transparent ranging: phase demodulation of the wipe-off output by a time-shared CORDIC, a linear-phase turnaround
-  filter, a gain and interpolation to 64 Msps with a fixed delay.
+- Transparent ranging: interpolation of the wipe-off output by 4, phase demodulation at 32 Msps by four time-shared
+  CORDICs, halfband decimation back to 8 Msps, a linear-phase turnaround filter, a gain and interpolation to 64 Msps
+  with a fixed delay.
 - Telecommand demodulator: 3-stage CIC to 1 Msps, a carrier-aided Costas loop on the subcarrier, a DTTL, integrate-and-dump
   detection, bit lock that needs both subcarrier and symbol-timing lock, loops that hold while the carrier is unlocked, an
   Eb/N0 estimate, 6-bit soft bits on an AXI4-Stream behind a 16-entry FIFO, and a serial bit, clock and
