@@ -89,6 +89,8 @@ signal.
 The output is gated by EN and by the carrier lock. While the gate is low the filter input is zero
 and rng_data is zero, and rng_enable is low. The gate follows the same pipeline as the data, so
 rng_enable and the muting change 101 clocks after the wipe-off sample in which the lock changed.
-The gate is applied at the FIR input, so the halfbands keep running on the raw phase. When the
-gate opens the output ramps in over the FIR and CIC span of about 410 clocks, because the FIR
-starts from zeros.
+The gate is applied at the FIR input, while the halfbands keep running on the raw phase. It
+closes with the first unlocked sample, but it opens only on the 49th locked sample in a row
+(RBX_RGEN_T_GATE_HOLD), because each 8 Msps phase still carries about 43 earlier samples through
+the halfbands, and before lock the angle spins through its wrap. When the gate opens the output
+ramps in over the FIR and CIC span of about 410 clocks, because the FIR starts from zeros.

@@ -44,6 +44,8 @@ localparam integer RBX_RGEN_T_DOWN1_W = 19;
 localparam integer RBX_RGEN_T_DOWN1_FRAC = 2;
 localparam integer RBX_RGEN_T_DOWN2_FRAC = -2;
 localparam integer RBX_RGEN_T_PHASE_W = 16;
+// locked wipe-off samples before the gate opens, the reach of the halfbands with margin
+localparam integer RBX_RGEN_T_GATE_HOLD = 48;
 localparam integer RBX_RGEN_T_CORDIC_ITER = 16;
 localparam integer RBX_RGEN_T_TAPS = 47;
 localparam integer RBX_RGEN_T_COEF_W = 18;

@@ -248,19 +248,33 @@ module rbx_rgen_transp (
       .out_data (phase)
   );
 
-  // Gate of each sample, taken with it and delayed to the FIR input and to the output.
+  // Gate of each sample, taken with it and delayed to the FIR input and to the output. The gate
+  // opens only after GATE_HOLD locked samples in a row, because a phase that reaches the FIR also
+  // carries the samples before it through the halfbands, and an unlocked carrier spins the angle
+  // through its wrap.
+  localparam integer HOLD = RBX_RGEN_T_GATE_HOLD;
+  localparam integer HOLD_W = $clog2(HOLD + 1);
+  localparam [HOLD_W-1:0] HOLD_FULL = HOLD[HOLD_W-1:0];
+
+  reg [HOLD_W-1:0] tr_locked_q;
   reg tr_gate_s_q;
   reg [GATE_N-1:0] tr_gate_dl_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tr_locked_q  <= {HOLD_W{1'b0}};
       tr_gate_s_q  <= 1'b0;
       tr_gate_dl_q <= {GATE_N{1'b0}};
     end else if (!enable) begin
+      tr_locked_q  <= {HOLD_W{1'b0}};
       tr_gate_s_q  <= 1'b0;
       tr_gate_dl_q <= {GATE_N{1'b0}};
     end else begin
-      if (wo_valid) tr_gate_s_q <= cpll_lock;
+      if (wo_valid) begin
+        tr_gate_s_q <= cpll_lock && tr_locked_q == HOLD_FULL;
+        if (!cpll_lock) tr_locked_q <= {HOLD_W{1'b0}};
+        else if (tr_locked_q != HOLD_FULL) tr_locked_q <= tr_locked_q + 1'b1;
+      end
       tr_gate_dl_q <= {tr_gate_dl_q[GATE_N-2:0], tr_gate_s_q};
     end
   end

@@ -208,6 +208,7 @@ module tb_rgen_transp;
   int model_checked = 0;
   int nonzero_checked = 0;
   bit m_en_prev = 1'b0;
+  int locked_run = 0;  // locked samples in a row before this one, as the gate counts them
 
   // One process, in pipeline order: the output of the clock that just ended, then the model
   // state steps to the next clock.
@@ -246,6 +247,7 @@ module tb_rgen_transp;
 
     // state for the next clock
     if (!rst_n || !m_en) begin
+      locked_run = 0;
       x_hist.delete();
       gate_of_sample.delete();
       gate_clock.delete();
@@ -275,8 +277,9 @@ module tb_rgen_transp;
       end
 
       if (wo_valid) begin
-        gate_of_sample.push_back(cpll_lock);
+        gate_of_sample.push_back(cpll_lock && locked_run >= RBX_RGEN_T_GATE_HOLD);
         gate_clock.push_back(tick);
+        locked_run = cpll_lock ? locked_run + 1 : 0;
       end
 
       // a sample taken while the unit was disabled enters as zero
@@ -366,6 +369,7 @@ module tb_rgen_transp;
     // angle is taken after the first interpolator, which stops the second sideband of a 2 MHz tone
     // at 4 MHz, so at 0.25 rad that tone comes out 0.5% low.
     cpll_lock <= 1'b1;
+    repeat (8 * RBX_RGEN_T_GATE_HOLD) @(posedge clk);
     for (int i = 0; i < TRANSP_TONES; i++) begin
       tone_hz  = TRANSP_TONE_HZ[i];
       tone_rad = (TRANSP_TONE_GAIN[i] > 0.5) ? 0.1 : 0.25;
