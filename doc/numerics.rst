@@ -745,6 +745,47 @@ The moving parts span about 0.34 ns, nearly all of it the DLL's tracking point, 
 about 1.6 ns of the target. A Doppler sweep of the tracking point and a measurement with noise
 are not stated yet.
 
+Transparent turnaround delay
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the transparent build the same 2 ns target applies to the mean delay of the code from the ADC
+to the demodulated DAC output, against the nominal 592.5 clocks of the interface specification.
+Everything from the down-converter to the modulator is linear phase or a fixed pipeline, so the
+nominal itself does not move. The budget below holds the causes that can move a measurement,
+each with the figure we measured and the target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - cause
+     - size
+     - measured by
+   * - arrival phase of the chip edges against the 8 Msps samples, at zero Doppler
+     - 0.11 ns peak to peak at 2 Mchip/s (0.09 ns in the model), 0.95 ns at 100 kchip/s in the model, which
+       the top level cannot resolve; the mean over the sample is the nominal
+     - ``make transp-arrival-model``, ``make transp-delay-full`` (``transp_arrival_sweep``,
+       ``transp_arrival_sweep_100k``)
+   * - carrier loop advance with the tracking set of the interface specification
+     - 1.18 ns at 100 kchip/s with 100 Hz (-100 and -200 kHz), 0.58 to 0.65 ns with 50 Hz (plus or
+       minus 100 and 200 kHz), and from 500 kchip/s with 300 Hz at most 0.14 ns, scaled
+     - ``make transp-delay-full`` (``transp_long_*_100k``)
+   * - group delay of the halfbands, the turnaround filter and the CIC interpolator
+     - fixed at 448 clocks, measured 447.996 to 448.008 clocks on six passband tones
+     - ``make test`` (``rgen_transp``)
+   * - rounding of the angle, the halfbands, the filter, the gain and the interpolator
+     - no mean shift, because every rounding is half to even and none sits in a loop
+     - computed from the rounding table of the rgen section
+
+At 100 kchip/s and zero Doppler the causes add up to about 1.1 ns at worst (0.65 ns of advance and
+half the model's swing), and from 500 kchip/s on to less than 0.3 ns. The measurements fit that.
+From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns
+(``make transp-delay-full`` and ``make test``). At 100 kchip/s the 0.5 s records lie from -1.00 to
+-0.58 ns, the worst -1.00 ns at zero Doppler, where the arrival phase does not average out. At
+zero Doppler the points from 100 kchip/s to 1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler,
+which we book against the arrival phase. The 2 ns target keeps a margin of 1.0 ns at the worst
+point.
+
 DLL code jitter
 ^^^^^^^^^^^^^^^
 

@@ -89,7 +89,15 @@ followed code lock within the same delay, and the chip-count checker never fired
 Transparent build
 -----------------
 
-In the transparent build the angle of each 8 Msps wipe-off sample is filtered and scaled instead.
+In the transparent build the phase of the wipe-off output is filtered and scaled instead. The
+I/Q is first interpolated by 4 in two halfbands (31 taps at 16 Msps with a 2 MHz passband, then
+15 taps at 32 Msps), four CORDICs take the angle of every 32 Msps vector in turn, and two
+halfbands (15 taps at 32 Msps, then 31 taps at 16 Msps with a 3 MHz passband) decimate the phase
+back to 8 Msps. Each halfband is rbx_rgen_hb on one multiplier, which takes the pre-added pairs of
+the symmetric arm one slot a clock, so an arm of COUNT coefficients fits the COUNT clocks between
+two of its results. The centre tap is a half and needs no multiply. The coefficients are 18-bit
+words with 17 fraction bits, designed and quantized like the down-converter's halfbands with an
+exact gain of one at zero frequency.
 rbx_cordic takes the angle in 16 vectoring micro-rotations on 29-bit x and y (ten guard bits below
 the input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle for
 every vector of magnitude 256 or more. The CORDIC is time-shared: two registers pass each vector
@@ -112,10 +120,22 @@ because its output is bounded by its input limit.
      - mode
      - added error
      - range
+   * - interpolated I/Q to half an input LSB, then to the same LSB with one more integer bit
+     - half even, twice
+     - 0.25 and 0.5 half LSB
+     - 18 and 19 bits, twice the input range
    * - angle to 2^-16 cycle
      - half even, from 2^-22 cycle
      - 1 LSB peak, including the CORDIC residue
      - full cycle, wraps at plus or minus pi
+   * - first decimator to 2^-18 cycle
+     - half even
+     - 0.5 of 2^-18 cycle
+     - 19 bits, twice the phase range
+   * - second decimator to 2^-16 cycle
+     - half even, kept modulo a cycle
+     - 0.5 LSB
+     - full cycle
    * - FIR sum to 2 fraction bits
      - half even
      - 0.125 phase LSB
@@ -129,8 +149,9 @@ because its output is bounded by its input limit.
      - 0.5 rng_data LSB
      - plus or minus 2047
 
-All four roundings are unbiased and none of them sits inside a loop, so they only add white noise
-to the turnaround and cannot move its delay.
+All these roundings are unbiased and none of them sits inside a loop, so they only add white
+noise to the turnaround and cannot move its delay. The second decimator keeps its result modulo a
+cycle, as the angle does, so a phase near plus or minus pi wraps there as it would at the CORDIC.
 
 .. list-table::
    :header-rows: 1
@@ -139,29 +160,33 @@ to the turnaround and cannot move its delay.
      - step
    * - t
      - wo_valid, wo_i and wo_q
-   * - t + 1 to t + 18
-     - angle (turn into the right half-plane, 16 rotations in the ring, rounding)
-   * - t + 19 to t + 26
-     - FIR, three products a clock on the pre-added taps
-   * - t + 22 to t + 30
-     - products summed, FIR output rounded
-   * - t + 31 to t + 34
-     - gain product, rounding and saturation
-   * - t + 35 to t + 40
-     - six combs at the sample rate
-   * - t + 41 to t + 47
-     - six integrators at 64 MHz, rounding and the gate, rng_data
+   * - t + 1 to t + 14
+     - first interpolator: eight slots, products, sum and rounding of the arm
+   * - t + 14 and t + 18
+     - its two 16 Msps outputs, the arm and the centre sample
+   * - t + 24, t + 26, t + 28, t + 30
+     - second interpolator's 32 Msps outputs
+   * - t + 42 to t + 48
+     - angles, one from each CORDIC, 18 clocks after its vector
+   * - t + 54 and t + 58
+     - first decimator, 10 clocks after the second angle of each pair
+   * - t + 72
+     - second decimator, 14 clocks after its second input, the 8 Msps phase (RBX_RGEN_T_FRONT_LAT)
+   * - t + 73 to t + 101
+     - FIR, gain, combs, integrators and the gate, as before the halfbands were added, rng_data
 
-The first output that a sample reaches is in clock t + 47 (RBX_RGEN_T_LAT). The FIR centre is 23
-samples (184 clocks) back and the CIC centre 21 clocks on, so the response to the sample in clock t
-is centred on clock t + 252 (RBX_RGEN_T_DELAY).
+The first output that a sample reaches is in clock t + 101 (RBX_RGEN_T_LAT). The response to the
+sample in clock t is centred on clock t + 448 (RBX_RGEN_T_DELAY). The FIR centre is 23 samples
+(184 clocks) back, the CIC centre 21 clocks on, and the halfbands add 142 clocks of group delay
+counted from that sample.
 
-tb_rgen_transp checks the angle of every sample against atan2 within 1 LSB, every rng_data value
-against an integer model of the FIR, gain, saturation and CIC driven by the unit's angles, and the
-response to eight tones against the generator's model. In the passband (62.5 kHz to 2 MHz) the
-gains agree with the model within 0.03% and the measured delay is 252.000 clocks at every tone,
-and the tones at 3 and 3.5 MHz are below the output LSB. ``tb_cordic_random`` checks 55000
-random and corner vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
+tb_rgen_transp checks the angle of every vector that enters a CORDIC against atan2 within 1 LSB,
+every rng_data value against an integer model of the FIR, gain, saturation and CIC driven by the
+unit's 8 Msps phase, and the response to eight tones against the generator's model, which
+includes the halfbands. In the passband (62.5 kHz to 2 MHz, at 0.1 rad) the gains agree with the
+model within 0.11% and the measured delay is 447.996 to 448.008 clocks, and the tones at 3 and
+3.5 MHz (0.25 rad) are below the output LSB. ``tb_cordic_random`` checks 55000 random and corner
+vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
 
 Delay at the top level
 ----------------------
@@ -170,54 +195,40 @@ The unit's delay is fixed, but the delay of the code through the whole transpare
 still move with the arrival phase of the chip edges. The wipe-off samples come from a signal that
 the down-converter has band-limited to the 8 Msps Nyquist band, and the angle of a band-limited
 phase-modulated signal is a nonlinear function of it. Near a chip edge the vector cuts across the
-circle instead of following it, so the sampled angle draws the edge slightly toward the nearest
-sample. When every edge keeps one phase against the samples, as at zero Doppler with a chip rate
-that divides 8 MHz, the delay depends on that phase. With Doppler the phase slides and the effect
-averages out. We found this by recording the code at each step of the path (``transp_probe_*``,
-in ``make transp-delay-full``) at 2 Mchip/s, with these delays from the ADC in clocks. The 8 Msps
-probes are held between samples, which adds 3.5 clocks and lets the hold's images into the
-correlation, so only the interpolator and DAC columns compare directly with the nominal. The
-figures were taken with the fully unrolled CORDIC, whose latency the time-shared one keeps.
+circle instead of following it, so an angle taken on the 8 Msps samples draws the edge toward the
+nearest sample. When every edge keeps one phase against the samples, as at zero Doppler with a
+chip rate that divides 8 MHz, the delay then depends on that phase. With Doppler the phase slides
+and the effect averages out.
+
+The first transparent design took the angle of each 8 Msps sample. Its delay swung by 0.278 clock
+(4.3 ns) over one sample of arrival phase at 2 Mchip/s and 0.7 rad, both in the top-level sweep
+and in a floating-point model of the down-converter, the angle and the turnaround filter. The
+swing was already there at the wipe-off output, it did not change with any halfband HB2 from 31
+to 95 taps, and it vanished without the band limit or with the linear Q turned around instead of
+the angle. We keep the angle, which turns a ranging tone around without harmonics, and take it
+where the edges are no longer tied to the 8 Msps grid. The first interpolator passes only the
+2 MHz ranging band, so the aliased top of the 8 Msps band does not enter the angle, and the second
+decimator stops from 5 MHz, so what the angle spreads above the band does not fold back below
+2.75 MHz. The model (``make transp-arrival-model``) gives these swings over one sample of arrival
+phase at zero Doppler.
 
 .. list-table::
    :header-rows: 1
 
-   * - probe
-     - -200 kHz
-     - 0 Hz, arrival +0 to +6 clocks
-     - +200 kHz
-   * - wipe-off angle (held)
-     - 136.001
-     - 135.899 to 136.102
-     - 136.016
-   * - CORDIC output (held)
-     - 154.001
-     - 153.898 to 154.102
-     - 154.017
-   * - FIR output (held)
-     - 349.999
-     - 349.985 to 350.031
-     - 349.999
-   * - interpolator output
-     - 384.495
-     - 384.374 to 384.628
-     - 384.480
-   * - DAC
-     - 396.495
-     - 396.374 to 396.628
-     - 396.481
+   * - angle taken at
+     - 2 Mchip/s
+     - 100 kchip/s
+   * - 8 Msps, first design
+     - 0.278 clock (4.34 ns)
+     - not modelled
+   * - 32 Msps, between the halfbands
+     - 0.006 clock (0.09 ns)
+     - 0.061 clock (0.95 ns)
 
-At every step the delay at plus or minus 200 kHz is the zero-Doppler delay averaged over the
-arrival phase (for example 384.50 clocks over eight phases at the interpolator), and the swing with
-arrival phase is already there at the wipe-off output. So the shift is how the 8 Msps samples of
-the band-limited signal place a chip edge, ahead of the CORDIC. The held probes swing in a
-different pattern from the DAC because of the hold. The regenerative build, whose DLL correlates the same wipe-off samples
-against a band-limited replica, holds its delay within 2 ns at the same Doppler (``rng_delay_*_2m``)
-and moves by 1.59 ns over one sample of arrival phase (``rng_phase_sweep``). A floating-point model
-of the down-converter, the angle and the turnaround filter (``dv/model/transp_arrival.py``) gives
-the same 0.28 clock swing over one sample. It gives the same swing for every halfband HB2 from 31 to 95 taps with its passband edge
-anywhere from 2.0 to 3.7 MHz, because a halfband always cuts at the Nyquist frequency. It vanishes
-without the band limit, or when the linear Q of the wipe-off output is turned around instead of
-the angle. We keep the angle, which turns a ranging tone around without harmonics, and the
-down-converter as it is. The swing stays within the 2 ns target, and its mean over one sample
-(``transp_arrival_sweep``) is the nominal within 0.01 ns.
+The model's record at 100 kchip/s holds 218 chips only, against 4375 at 2 Mchip/s, so its figure
+there is the rougher one. At the top level the sweep over one sample (``transp_arrival_sweep`` and
+``transp_arrival_sweep_100k`` in ``make transp-delay-full``) gives -0.054 to +0.051 ns at
+2 Mchip/s, with its mean on the nominal within 0.001 ns. At 100 kchip/s it reads -1.19 to
+-0.11 ns, but with a standard error near 2 ns a step from the loop's wander, so it resolves no
+swing there. The probes of the path (``transp_probe_*``) put the DAC at 592.499 to 592.503 clocks
+at -200, 0 and +200 kHz.
