@@ -35,21 +35,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``transp_long_0_100k``
-     - At 100 kchip/s and zero Doppler the transparent delay over a 0.5 s record (32 M clocks, 50,000 chips) on the release tree is 2.96 ns
-       short of the nominal, with a standard error of 0.07 ns. At -200, -100, +100 and +200 kHz it is 1.16 to 1.22 ns
-       short (standard errors 0.13 to 0.16 ns), within the target. The carrier
-       loop follows the low-frequency part of the ranging modulation and turns it around with the code, which advances
-       the delay in proportion to the loop bandwidth. With the 300 Hz tracking set it was 5.4 ns short (3.8 ns at
-       +200 kHz), and the tests now use 100 Hz below 300 kchip/s. At zero Doppler the arrival-phase swing of up to
-       2 ns (see Targets) adds to it.
-   * - ``transp_delay_p100k_100k``
-     - Measurement limit. A 256-chip record at 100 kchip/s resolves the mean delay to about 15 ns only (its segments spread
-       over 33 ns), because the loop's phase wander reaches the downlink with the code. It read +2.82 ns on the release tree, where the 0.5 s
-       record ``transp_long_p100k_100k`` gives -1.16 ns. The other four 256-chip points now pass with the 100 Hz tracking
-       set (-1.73 to -0.35 ns), by the same limit no proof of the target. These run outside CI in
-       ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a 2 M clock record to 9 ns (the
-       target plus three standard errors of 2.4 ns, seen -3.0 ns).
+   * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_p100k_100k``
+     - Measurement limit. A 256-chip record at 100 kchip/s cannot resolve the mean delay to the target, because the
+       loop's phase wander reaches the downlink with the code. With the 50 Hz tracking set ``transp_delay_0_100k`` read
+       -5.13 ns (its eight segments spread over 34 ns) and ``transp_delay_p200k_100k`` -8.77 ns (spread 67 ns), where the
+       0.5 s records give -1.00 ns and -0.59 ns. The other three points, ``transp_delay_p100k_100k`` among them, passed
+       at -0.79 to -0.74 ns with spreads below 3 ns, which by the same limit is no proof of the target, so that one
+       stays listed. Why two of the five points spread ten times wider was not found.
+       These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
+       record to 9 ns (the target plus three standard errors).
    * - ``xnco_random_long`` (Verilator run, ``make test-long``)
      - Fails on the release tree in one burst of its Verilator run, whose start state and stimulus differ from the
        simulator's run, which passes. A commit was taken two clocks after its access (802,158 and 802,160), two clocks
@@ -98,14 +92,14 @@ Targets
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
        ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
-       sample of arrival phase the delay moves by 1.59 ns, which is 80% of the budget. In the transparent build it is met at 2 Mchip/s and on the tone at -200, 0 and +200 kHz (``make test``),
-       but only just at zero Doppler. There the delay depends on the arrival phase of the chip edges against the 8 Msps
-       samples, from 1.99 ns short of the nominal to 1.99 ns over it across one sample (``transp_arrival_sweep``), because
-       the angle of the band-limited samples draws each edge toward the nearest sample. With Doppler the swing averages
-       out, which is the 0.15 clock shift seen between zero and plus or minus 200 kHz. No halfband HB2 removes it (a
-       model of 31 to 95 taps gave the same swing). The other sixteen points at 500 kchip/s to 2 Mchip/s and on the tone
-       (``make transp-delay-full``) lie from 1.92 ns short to 0.60 ns over. At 100 kchip/s it is missed by 0.96 ns at
-       zero Doppler (above) and met at the four other Doppler points.
+       sample of arrival phase the delay moves by 1.59 ns, which is 80% of the budget. In the transparent build, with the angle taken at 32 Msps
+       and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
+       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
+       arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
+       records give -1.00 to -0.58 ns, the worst -1.00 ns at zero Doppler (standard error 0.06 ns), which leaves 1.0 ns of
+       the target. The sweep at 100 kchip/s (``transp_arrival_sweep_100k``) reads -1.19 to -0.11 ns, with a standard
+       error near 2 ns a step, so it resolves no swing there. At zero Doppler the points at 100 kchip/s to
+       1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler, and the cause of that was not found.
    * - Carrier phase error within 10% of theory
      - Met on the release tree: ratios of 0.991 to 1.066 on the full-length bench
        (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
@@ -167,7 +161,7 @@ it within its time on two cores. The verification plan lists them in its section
      - about 1.5 CPU minutes a seed at 32 kbit/s and 7 to 12 at 1 kbit/s in Verilator; the eight seeds at each rate
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
-     - 8.3 M clocks, about seven minutes at 20,000 clocks a second (not run in Verilator yet)
+     - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
 
 Weaknesses
 ----------
@@ -241,11 +235,12 @@ Weaknesses
        bits.
    * - rbx_rgen (transparent), rbx_cordic
      - The carrier loop's phase error and wander reach the transparent downlink with the ranging signal, and a large GAIN
-       clips on that static phase. The loop's response to the modulation advances the delay at low chip rates (3.8 ns at
-       100 kchip/s and +200 kHz with a 300 Hz tracking set, 1.2 ns with 100 Hz), so the tracking set must be narrow there. The
-       delay swings by up to plus or minus 2.0 ns with the arrival phase at zero Doppler (2 Mchip/s, 0.7 rad). Turning
-       the linear Q of the wipe-off output around instead of the angle would remove the swing, but it would put
-       harmonics on a ranging tone. Uplink indices that add up past pi wrap the demodulated phase.
+       clips on that static phase. The loop's response to the modulation advances the delay at low chip rates (1.18 ns
+       at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
+       which takes about 5.8 M clocks after lock to reach. The first interpolator passes 2 MHz only, so a 2 MHz
+       ranging tone of 0.25 rad comes out 0.5% low. The four CORDICs and four halfbands added to the unit were not
+       synthesized, and the unit's area, the transparent layout and its equivalence and gate-level runs are those of the
+       release tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has

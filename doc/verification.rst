@@ -142,7 +142,7 @@ Test plan
        builds
      - ``cordic_random``, ``rgen_transp``, ``transp_delay_*``, ``transp_short_0_100k``, ``transp_filter``,
        ``transp_sfdr``, ``transp_coh_switch``, ``regen_coh_switch``, and in ``make transp-delay-full``
-       ``transp_long_*_100k``, ``transp_arrival_sweep`` and ``transp_probe_*``
+       ``transp_long_*_100k``, ``transp_arrival_sweep``, ``transp_arrival_sweep_100k`` and ``transp_probe_*``
    * - telecommand bits under ``tc_lock`` right from the first bit at 12 dB, from eight random starts of the subcarrier
        and symbol phase at 32 kbit/s and at 1 kbit/s, on the stream and the serial output; the uplink carrier taken away
        while commands flow and brought back
@@ -394,14 +394,14 @@ level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to 
      - 20 points of Doppler and chip rate, eight arrival phases
      - 149.987 to 150.056 clocks (at most 0.88 ns off), 1.59 ns over the arrival phases
      - 5 min for the CI points of both builds
-   * - transparent turnaround delay, nominal 396.5 clocks
+   * - transparent turnaround delay, nominal 592.5 clocks, after the angle moved to 32 Msps (not the release tree)
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
-       eight arrival phases
-     - -1.96 to +0.60 ns at the 20 points; at 100 kchip/s over 0.5 s -2.96 ns at 0 Hz (standard error 0.07 ns, a
-       listed known issue) and -1.22 to -1.16 ns at plus or minus 100 and 200 kHz; -1.99 to +1.99 ns over one sample of
-       arrival phase at zero Doppler
-     - 23 min, one run at a time
+       eight arrival phases at 2 Mchip/s and at 100 kchip/s
+     - -0.41 to +0.36 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
+       error 0.06 ns); -0.05 to +0.05 ns over one sample of arrival phase at 2 Mchip/s and zero Doppler, -1.19 to
+       -0.11 ns at 100 kchip/s (standard error near 2 ns a step)
+     - about 50 min on three jobs at a load average near 30
 
 Mutants
 -------
