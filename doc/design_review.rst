@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 43 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 44 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -338,3 +338,15 @@ were designed and verified, and were reviewed the same way.
        late and is ready before its apply. The test's stand-in now waits for the apply before it issues a word.
      - ``xnco_commits`` (a new word between two commits), ``xnco_exact`` and its seeded runs ``xnco_exact_seed2``,
        ``xnco_exact_seed4`` and ``xnco_exact_seed5``, ``xnco`` and ``xnco_return`` proofs
+   * - 44
+     - The transparent build took the angle of each 8 Msps wipe-off sample. The down-converter's band limit makes that
+       angle draw each chip edge toward the nearest sample, so at zero Doppler the delay swung by plus or minus 1.99 ns
+       with the arrival phase at 2 Mchip/s. At 100 kchip/s the carrier loop's advance of 1.2 ns with the 100 Hz tracking
+       set added to it, and the 0.5 s record at zero Doppler was 2.96 ns short of the nominal, past the 2 ns target.
+     - high
+     - The wipe-off I/Q is interpolated by 4 in two halfbands, four time-shared CORDICs take the angle at 32 Msps, and
+       two halfbands decimate the phase back to 8 Msps ahead of the turnaround filter. The unit's delay became 448
+       clocks and the nominal 592.5 clocks. The specification now asks for a tracking set of 50 Hz or narrower below
+       300 kchip/s.
+     - ``rgen_transp``, and in ``make transp-delay-full`` ``transp_arrival_sweep``, ``transp_arrival_sweep_100k``,
+       ``transp_long_*_100k`` and ``transp_delay_*``
