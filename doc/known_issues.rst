@@ -99,7 +99,8 @@ Targets
        records give -1.00 to -0.58 ns, the worst -1.00 ns at zero Doppler (standard error 0.06 ns), which leaves 1.0 ns of
        the target. The sweep at 100 kchip/s (``transp_arrival_sweep_100k``) reads -1.19 to -0.11 ns, with a standard
        error near 2 ns a step, so it resolves no swing there. At zero Doppler the points at 100 kchip/s to
-       1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler, and the cause of that was not found.
+       1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler. The model's arrival-phase swing of 0.95 ns at
+       100 kchip/s could account for it, but that was not confirmed at the top level.
    * - Carrier phase error within 10% of theory
      - Met on the release tree: ratios of 0.991 to 1.066 on the full-length bench
        (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
@@ -237,7 +238,8 @@ Weaknesses
      - The carrier loop's phase error and wander reach the transparent downlink with the ranging signal, and a large GAIN
        clips on that static phase. The loop's response to the modulation advances the delay at low chip rates (1.18 ns
        at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
-       which takes about 5.8 M clocks after lock to reach. The first interpolator passes 2 MHz only, so a 2 MHz
+       which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
+       no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
        ranging tone of 0.25 rad comes out 0.5% low. The four CORDICs and four halfbands added to the unit were not
        synthesized, and the unit's area, the transparent layout and its equivalence and gate-level runs are those of the
        release tree. Uplink indices that add up past pi wrap the demodulated phase.
