@@ -401,7 +401,7 @@ level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to 
      - -0.41 to +0.36 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
        error 0.06 ns); -0.05 to +0.05 ns over one sample of arrival phase at 2 Mchip/s and zero Doppler, -1.19 to
        -0.11 ns at 100 kchip/s (standard error near 2 ns a step)
-     - about 50 min on three jobs at a load average near 30
+     - about 40 CPU minutes, 20 min on two jobs at a load average near 30
 
 Mutants
 -------
