@@ -185,7 +185,7 @@ every rng_data value against an integer model of the FIR, gain, saturation and C
 unit's 8 Msps phase, and the response to eight tones against the generator's model, which
 includes the halfbands. In the passband (62.5 kHz to 2 MHz, at 0.1 rad) the gains agree with the
 model within 0.11% and the measured delay is 447.996 to 448.008 clocks, and the tones at 3 and
-3.5 MHz (0.25 rad) are below the output LSB. ``tb_cordic_random`` checks 55000 random and corner
+3.5 MHz (0.25 rad) come out 72.7 and 107.8 dB down. ``tb_cordic_random`` checks 55000 random and corner
 vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
 
 Delay at the top level
