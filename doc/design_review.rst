@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began, and again later by a second reading of the
 plan. Each row gives the failing case that was found, its severity, the fix taken into the design (or why there is none), and
-the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 48 were found while the units
+the test or run that covers it. Test names refer to ``dv/tests/tests.list``. Rows 17 to 49 were found while the units
 were designed and verified, and were reviewed the same way.
 
 .. list-table::
@@ -399,3 +399,15 @@ were designed and verified, and were reviewed the same way.
      - The register file refuses a ranging DLL CTRL write with RCLK 6 or 7 with PSLVERR and keeps the old value, so
        the code generator is never given those indices. M48 is proved equivalent for every index it can be given.
      - ``regs_limits`` (RCLK 0 to 7 in the regenerative build), ``make mutants-equiv`` (M48)
+   * - 49
+     - The transparent build took the angle of each 8 Msps wipe-off sample. The down-converter's band limit makes that
+       angle draw each chip edge toward the nearest sample, so at zero Doppler the delay swung by plus or minus 1.99 ns
+       with the arrival phase at 2 Mchip/s. At 100 kchip/s the carrier loop's advance of 1.2 ns with the 100 Hz tracking
+       set added to it, and the 0.5 s record at zero Doppler was 2.96 ns short of the nominal, past the 2 ns target.
+     - high
+     - The wipe-off I/Q is interpolated by 4 in two halfbands, four time-shared CORDICs take the angle at 32 Msps, and
+       two halfbands decimate the phase back to 8 Msps ahead of the turnaround filter. The unit's delay became 448
+       clocks and the nominal 592.5 clocks. The specification now asks for a tracking set of 50 Hz or narrower below
+       300 kchip/s.
+     - ``rgen_transp``, and in ``make transp-delay-full`` ``transp_arrival_sweep``, ``transp_arrival_sweep_100k``,
+       ``transp_long_*_100k`` and ``transp_delay_*``

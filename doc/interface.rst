@@ -263,12 +263,13 @@ phase at ``dac_data``, is 150 clocks (2343.75 ns). It is the sum of fixed pipeli
 depends on Doppler or chip rate, and it holds within 2 ns at every Doppler and chip rate.
 
 In the transparent build the downlink carries the uplink's ranging baseband itself. rbx_rgen
-takes the phase of every 8 Msps wipe-off sample, passes it through a fixed linear-phase filter
-and a gain, and interpolates it to 64 Msps, as its register section describes. The nominal
-turnaround delay, measured the same way, is the sum of the group delays and pipelines of the
-path. Like the regenerative figure it counts from the clock edge that takes the ADC sample into
-the block, so the down-converter contributes 113.5 clocks (its own section counts 114.5 from the
-clock in which the sample is present on ``adc_data``).
+interpolates the wipe-off output by 4, takes its phase at 32 Msps, brings the phase back to
+8 Msps, passes it through a fixed linear-phase filter and a gain, and interpolates it to 64 Msps,
+as its register section describes. The nominal turnaround delay, measured the same way, is the
+sum of the group delays and pipelines of the path. Like the regenerative figure it counts from
+the clock edge that takes the ADC sample into the block, so the down-converter contributes
+113.5 clocks (its own section counts 114.5 from the clock in which the sample is present on
+``adc_data``).
 
 .. list-table::
    :header-rows: 1
@@ -281,29 +282,47 @@ clock in which the sample is present on ``adc_data``).
      - 5
    * - carrier wipe-off
      - 13
-   * - phase, turnaround filter and interpolator (RBX_RGEN_T_DELAY)
-     - 252
+   * - interpolation, phase, decimation, turnaround filter and interpolator (RBX_RGEN_T_DELAY)
+     - 448
    * - modulator
      - 13
    * - nominal turnaround delay
-     - 396.5 (6195.3 ns)
+     - 592.5 (9257.8 ns)
 
 Every part is fixed, so the mean delay does not move with Doppler or chip rate. Ranging reaches
-the downlink only while the carrier loop is locked and rbx_rgen is enabled.
+the downlink only while the carrier loop is locked and rbx_rgen is enabled, from 48 wipe-off
+samples after lock.
 
-Two effects move a single measurement off the nominal. First, the phase is taken from samples
-of a signal that the down-converter has band-limited to 8 Msps, and the angle is a nonlinear
-function of them, so a chip edge is drawn slightly toward the nearest 8 Msps sample. When the chip
-rate divides 8 MHz and the Doppler is zero (2 Mchip/s is exactly four samples a chip), every edge
-keeps one phase against the samples, and the delay depends on that phase. Over one sample of
-arrival phase at 2 Mchip/s and 0.7 rad it runs from 0.126 clock (1.98 ns) short of the nominal to
-0.128 clock (2.00 ns) over it, and its mean over the sample is the nominal within 0.01 ns. With
-Doppler the edges slide across the samples and the effect averages out. Second, the carrier loop
-follows the low-frequency part of the ranging modulation, and that part reaches the downlink with
-the code. This advances the delay roughly in proportion to the loop bandwidth and to the inverse
-square of the chip rate. At 100 kchip/s and +200 kHz it measured 3.8 ns with a 300 Hz tracking set
-and 1.2 ns with 100 Hz, which scales to about 0.15 ns at 500 kchip/s with 300 Hz. Below 300 kchip/s
-the tracking set should therefore be 100 Hz or narrower.
+Two effects can still move a measurement off the nominal. The first is the arrival phase. The
+angle is a nonlinear function of the I/Q, and the down-converter has band-limited the I/Q to the
+8 Msps band, so the angle of the 8 Msps samples would draw each chip edge toward the nearest
+sample. At zero Doppler with a chip rate that divides 8 MHz every edge keeps one phase against
+the samples, and the delay would then swing by plus or minus 2 ns with that phase at 2 Mchip/s
+and 0.7 rad. Because the angle is taken at 32 Msps, the delay moves by 0.11 ns over one sample of
+arrival phase at 2 Mchip/s, and its mean over the sample is the nominal (``transp_arrival_sweep``
+in ``make transp-delay-full``). With Doppler the edges slide across the samples and what remains
+averages out.
+
+The second is the carrier loop, which follows the low-frequency part of the ranging modulation.
+That part reaches the downlink with the code and advances the delay (makes it shorter) roughly in
+proportion to the loop bandwidth and to the inverse square of the chip rate. The tracking set
+must therefore be chosen by chip rate as follows. At 100 kchip/s, where Doppler averages out the
+arrival phase, the advance measured 1.18 ns with a 100 Hz tracking set at -100 and -200 kHz, and
+0.58 to 0.65 ns with 50 Hz at plus or minus 100 and 200 kHz (``transp_long_*_100k`` in
+``make transp-delay-full``). The figures at higher chip rates are scaled from these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - chip rate
+     - tracking set
+     - advance of the delay
+   * - below 300 kchip/s (down to 100 kchip/s)
+     - 50 Hz or narrower
+     - 0.58 to 0.65 ns at 100 kchip/s
+   * - 300 kchip/s and above
+     - 300 Hz or narrower
+     - 0.39 ns at 300 kchip/s, 0.14 ns at 500 kchip/s, below 0.04 ns from 1 Mchip/s
 
 Measurement latch
 -----------------
