@@ -33,7 +33,7 @@ help:
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
 	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
-	@echo "make mutants-equiv equivalence proofs of the mutants in dv/mutants/equiv (outside CI)"
+	@echo "make mutants-equiv equivalence proofs of the mutants in dv/mutants/equiv, eqy and miters from reset (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make bench-tcd-4bps Costas and DTTL jitter and the loss estimate at 4 bit/s (outside CI)"
@@ -132,9 +132,13 @@ MUTANT_UNITS := acq agc cpll ddc dlmod meas racq rdll regs rgen tcd xnco cfg_act
 mutants-draw:
 	dv/mutants/draw.sh $(or $(UNITS),$(MUTANT_UNITS))
 
+# eqy proofs first, then the sequential miters from reset of dv/mutants/equiv/miters.tsv
 mutants-equiv:
 	@status=0; for id in $$(ls dv/mutants/equiv | sed -n 's/\.eqy$$//p'); do \
-	  EQUIV_OUT=$(BUILD_DIR)/equiv dv/mutants/equiv/run.sh $$id || status=1; \
+	  EQUIV_KIND=eqy EQUIV_OUT=$(BUILD_DIR)/equiv dv/mutants/equiv/run.sh $$id || status=1; \
+	done; \
+	for id in $$(awk -F'\t' 'NR > 1 && !/^#/ && NF { print $$1 }' dv/mutants/equiv/miters.tsv | uniq); do \
+	  EQUIV_OUT=$(BUILD_DIR)/equiv-miter dv/mutants/equiv/run.sh $$id || status=1; \
 	done; exit $$status
 
 bench-cpll:

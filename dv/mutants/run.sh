@@ -202,11 +202,11 @@ while IFS=$'\t' read -r id unit file line old new test; do
   [ -n "$results" ] && echo "$report" >>"$results"
 done <<<"$rows"
 
-# killed, survived and equivalent rows of each unit. A row with a proof in dv/mutants/equiv
-# counts as equivalent whatever its run gave.
+# killed, survived and equivalent rows of each unit. A row with an eqy proof in dv/mutants/equiv,
+# or listed as a proved equivalent survivor, counts as equivalent whatever its run gave.
 while IFS=$'\t' read -r id unit _; do
   verdict=$(cat "$out/$id.result" 2>/dev/null || echo NOT_RUN)
-  if [ -f "dv/mutants/equiv/$id.eqy" ]; then
+  if [ -f "dv/mutants/equiv/$id.eqy" ] || grep -q "^$id mutant survives: equivalent" "$known" 2>/dev/null; then
     echo "$unit equivalent"
   else
     echo "$unit ${verdict%% *}"

@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
-# Prove a mutant equivalent: apply its row of dv/mutants/mutants.tsv to a copy of rtl/ and run ID.eqy
+# Prove a mutant equivalent: apply its row of dv/mutants/mutants.tsv to a copy of rtl/ and run the
+# sequential miter of its rows in dv/mutants/equiv/miters.tsv, or else ID.eqy
 #
-# usage: dv/mutants/equiv/run.sh ID     (from the repository root)
+# usage: dv/mutants/equiv/run.sh ID     (from the repository root; EQUIV_KIND=eqy runs ID.eqy
+# where both exist)
 set -eu
 
 id=$1
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+miters=${MITER_TABLE:-dv/mutants/equiv/miters.tsv}
 out=$(realpath -m "${EQUIV_OUT:-build/equiv}")/$id
 root=$(pwd)
 
@@ -39,5 +42,9 @@ if cmp -s "$root/$file" "$out/gate/${file#rtl/}"; then
   exit 2
 fi
 
+if [ "${EQUIV_KIND:-}" != eqy ] &&
+  awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$root/$miters"; then
+  exec python3 "$root/dv/mutants/equiv/miter.py" "$id" "$out" "$root/$miters"
+fi
 cd "$out"
 eqy -f -d work "$root/dv/mutants/equiv/$id.eqy"
