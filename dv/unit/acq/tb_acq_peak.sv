@@ -87,6 +87,11 @@ module tb_acq_peak;
     threshold = thresh_word;
     @(negedge clk);
     clear = 1'b0;
+    // a clear empties the best candidate until the stream brings one
+    if (peak_bin != 10'd0 || peak_power != 32'd0)
+      note_failure($sformatf(
+          "round %0d: peak bin %0d and peak %0d after the clear, expected zero", round, $signed(peak_bin), peak_power
+      ));
     for (int m = 0; m < BINS; m++) begin
       @(negedge clk);
       bin_valid  = 1'b1;
