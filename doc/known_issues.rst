@@ -17,10 +17,10 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least six a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 88 are killed and 8 proved equivalent. The other
-       18 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
-       waived survivors allowed. The full campaign with the top-level tests (``make mutants-full``) has not been run on
-       them.
+       unit tests of their files on the RTL before the last pipelining. 89 are killed and 14 proved equivalent. The other
+       11 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
+       waived survivors allowed (none is waived now). The full campaign with the top-level tests (``make mutants-full``)
+       has not been run on them.
    * - Runs outside CI on the release tree
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``
        (under Failing tests), and its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was
@@ -58,23 +58,37 @@ Failing tests
        file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
        take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
        no downlink or exact-flag check had failed.
-   * - mutant M19
-     - Survives because it is equivalent (the DLL replica register differs only in the clock after reset, when the product is
-       zero), which ``make mutants-equiv`` proves. The two waivers allowed are used by M10 and M16, which are equivalent too.
-   * - mutants M40, M42, M43, M45, M62, M64, M70, M76, M78, M84, M93, M98, M101, M121, M124
-     - Survive because each changes the reset value of a register that is overwritten or cleared before an output or
-       status word can show it (see the mutant table of the verification plan for each). This is read from the RTL,
-       not proved. M124 has run against ``mul_random`` only.
+   * - mutants M10, M16, M19, M45, M62, M64, M70, M86, M101
+     - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
+       (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
+       it feeds has no reader. M10 and M101 were proved on the release tree's RTL of the turnaround unit and the
+       CORDIC. They stay listed so that ``make mutants`` reports them as KNOWN.
+   * - mutants M42, M76
+     - Change a reset value (ranging gain, sin/cos sign pipe). Their miters from reset were stopped undecided after
+       14 minutes, in clock 6 of 8 and clock 4 of 6, so they are not proved.
+   * - mutants M78, M124
+     - Change the reset value of an output register (the sine of ``rbx_sincos``, the product of the three-stage
+       ``rbx_mul``). The miter of the module gives a trace where the output shows the changed value in the reset
+       clock and the clock after, so the module is not equivalent. Whether every user ignores the output in those
+       clocks (four instances of the sin/cos module, seventeen of the three-stage multiplier) is not proved.
+   * - mutant M84
+     - Not equivalent. While the telecommand mixer is disabled the mutant holds the upper 20 bits of its 40-bit phase
+       at all ones, where they should be cleared (miter trace: reset, mixer disabled, and in the second clock
+       ``mix_phase`` reads 0xFFFFF00000 against 0). When the mixer is enabled its phase starts from there, 2^-20 cycle
+       behind for as long as it runs. We expect that to move the arm outputs by one LSB at times (reasoned, not run).
+       ``tcd_cic`` does not see it, and no test was added for it.
+   * - mutants M93, M98, M121
+     - Survive because each changes the reset value of a register that is overwritten or cleared before an output
+       or status word can show it (see the mutant table of the verification plan). This is read from the RTL, not
+       proved. M93 and M98 were not tried, because the turnaround unit and the transparent regeneration were being
+       changed, and the miter does not take ``rbx_racq``, whose sample RAM has no reset.
    * - mutant M40
-     - Also rotates the downlink carrier by a constant three quarter-turns. The modulator numerics start the fs/4
-       ramp at reset, but no test checks the carrier phase against the clock count, because ``dlmod_model`` fits the
-       ramp offset.
+     - Survives because the fs/4 ramp starts at 3 instead of 0, a constant rotation of the downlink carrier by three
+       quarter-turns. The modulator numerics start the fs/4 ramp at reset, but no test checks the carrier phase
+       against the clock count, because ``dlmod_model`` fits the ramp offset.
    * - mutant M48
      - Survives because the changed default of the range-clock bit only shows with RCLK set to 6 or 7, outside the
        register's range of 0 to 5.
-   * - mutant M86
-     - Survives because the multiplier valid it holds high is left unused. The equivalence proof fails on one
-       partition and is not finished.
    * - mutant M91
      - Biases the carrier loop's amplitude estimate by less than one dump LSB, which no test resolves.
 
