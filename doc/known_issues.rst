@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least six a unit) has run against its named test on
+     - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
        unit tests of their files on the RTL before the last pipelining. 89 are killed and 14 proved equivalent. The other
        11 survive without a proof and are listed under Failing tests with their reasons, which is more than the two

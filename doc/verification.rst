@@ -270,8 +270,9 @@ runs that stay out of CI are these.
    * - ``make bench-top-cpll``, ``make bench-top-tcd``
      - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
-     - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight by eqy's own count, 12 of them
-       for M81), and synthesis of each build.
+     - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight eqy scripts by eqy's own count, 12
+       of them for M81, and 3.7 for the miters from reset, with the two undecided miters stopping after 15 minutes
+       each), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -414,10 +415,10 @@ that must catch it. A mutant is applied to a copy of ``rtl/`` and run in the sim
 ``dv/mutants/ci.list`` against their named tests in CI. ``make mutants-full`` runs every row against the unit tests whose
 file list holds its file, its own unit's tests first, and then against the top-level tests of every build that holds the
 file, shortest first, until one kills it, and prints killed, survived and equivalent rows per unit. A build error or a
-wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent by eqy
-(``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
+wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
+sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 115 rows, at least six for every unit and shared module. M35 to M78 were drawn for the measurement
+The table has 114 rows, at least five for every unit and shared module. M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
@@ -433,10 +434,10 @@ on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, wher
 first run also took the top-level tests, up to 90 a row, and was stopped, because it would have taken several
 hours for the survivors. Where a unit test killed a row, the row now names that test.
 
-A survivor gets a stronger test where the specification gives a value that the mutant breaks, and an eqy proof
-(``make mutants-equiv`` runs every script in ``dv/mutants/equiv``) where the change cannot reach an output. The
-rest are listed in the known issues with their reason, which for most of them is a reset value that is
-overwritten before any output or status word can show it. These tests were made stronger.
+A survivor gets a stronger test where the specification gives a value that the mutant breaks, and an equivalence
+proof where the change cannot reach an output. The rest are listed in the known issues with their reason, which
+for most of them is a reset value that is overwritten before any output or status word can show it. These tests
+were made stronger.
 
 .. list-table::
    :header-rows: 1
@@ -464,12 +465,16 @@ overwritten before any output or status word can show it. These tests were made 
    * - ``reset_core``
      - In a core reset the turnaround NCO reads disabled and its remainder accumulator zero (its phase is zero).
      - M95
+   * - ``acq_peak``
+     - A clear leaves the peak bin and the peak power at zero until the stream brings a candidate.
+     - M43
 
 None of these checks changed the simulator time of its test by more than a second (``make test``). M50 and
 M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
 name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 88 killed rows and the three equivalent rows
-M10, M16 and M19. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall
-time on two jobs.
+M10, M16 and M19, and M43 was added when ``acq_peak`` killed it. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall
+time on two jobs. With the new check in ``acq_peak`` and the miters from reset below, the rows now split as in this
+table.
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +487,9 @@ time on two jobs.
      - Listed
    * - acq
      - 6
-     - 4
+     - 5
+     - 1
      - 0
-     - 2
    * - agc
      - 8
      - 7
@@ -498,13 +503,13 @@ time on two jobs.
    * - cordic
      - 6
      - 5
-     - 0
      - 1
+     - 0
    * - cpll
      - 10
      - 7
-     - 1
      - 2
+     - 1
    * - ddc
      - 6
      - 6
@@ -513,8 +518,8 @@ time on two jobs.
    * - divu
      - 6
      - 4
-     - 1
-     - 1
+     - 2
+     - 0
    * - dlmod
      - 6
      - 4
@@ -533,8 +538,8 @@ time on two jobs.
    * - mul
      - 6
      - 3
-     - 0
-     - 3
+     - 2
+     - 1
    * - racq
      - 6
      - 5
@@ -566,18 +571,19 @@ time on two jobs.
      - 2
      - 1
    * - xnco
-     - 6
+     - 5
      - 3
      - 1
-     - 2
+     - 1
    * - total
-     - 115
-     - 88
-     - 8
-     - 19
+     - 114
+     - 89
+     - 14
+     - 11
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
-passes (M10, M16, M19, M72, M73, M81, M82, M112, each run on this RTL). The proofs of M10 and M19 had stopped
+passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M45, M62,
+M64, M70, M86, M101, see below). The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
 
@@ -592,15 +598,15 @@ named differently, and were brought up to date. The table below gives every row 
    * - M10
      - xnco
      - Status word default of 1 where every bit is assigned after it.
-     - equivalent, waived
+     - equivalent (miter and eqy)
    * - M16
      - cpll
      - Wider zero pad of a rounding constant, cut back to the sum's width.
-     - equivalent, waived
+     - equivalent (miter and eqy)
    * - M19
      - rdll
      - Replica register reset value, gone after the first clock, when the product is still zero.
-     - equivalent, listed
+     - equivalent (miter and eqy)
    * - M40
      - dlmod
      - The fs/4 ramp starts at 3 instead of 0, a constant quarter-turn rotation of the carrier. No test fixes the
@@ -609,15 +615,15 @@ named differently, and were brought up to date. The table below gives every row 
    * - M42
      - dlmod
      - Ranging gain reset value, recomputed on the first clock while the DAC word is held at zero.
-     - listed
+     - listed, miter undecided
    * - M43
      - acq
-     - Best-bin reset value. The first candidate of a search always replaces it, because no peak is held.
-     - listed
+     - Best-bin value after a clear. It shows on ``peak_bin`` until the first candidate of the search.
+     - killed by ``acq_peak``
    * - M45
      - acq
      - Decision operand reset value, loaded before every use.
-     - listed
+     - equivalent (miter)
    * - M48
      - rdll
      - Range-clock bit default of 1. It only shows with RCLK 6 or 7, outside the register's range of 0 to 5.
@@ -626,15 +632,16 @@ named differently, and were brought up to date. The table below gives every row 
      - mul
      - Operand register reset values, overwritten on the first clock. The product is read on its valid or
        schedule, which starts later.
-     - listed
+     - equivalent (miter)
    * - M124
      - mul
-     - Product register reset value, as M62. Run against ``mul_random`` only.
-     - listed
+     - Product register reset value. It shows on ``p`` in the reset clock and the clock after, which the
+       users are expected to ignore (not proved). Run against ``mul_random`` only.
+     - listed, module not equivalent
    * - M70
      - divu
      - Divisor register reset value, loaded with every start before it is used.
-     - listed
+     - equivalent (miter)
    * - M72
      - divu
      - Wider zero pad of the loaded quotient, cut back by the assignment.
@@ -647,7 +654,7 @@ named differently, and were brought up to date. The table below gives every row 
      - sincos
      - Sign pipe and sine register reset values, overwritten within three clocks of the reset while every user
        is disabled.
-     - listed
+     - listed (M76 miter undecided, M78 module not equivalent)
    * - M81
      - tcd
      - ``<=`` for ``<`` in the amplitude floor clamp. Both pick the minimum when the raw floor equals it.
@@ -658,13 +665,12 @@ named differently, and were brought up to date. The table below gives every row 
      - equivalent
    * - M84
      - tcd
-     - Mixer phase reset value, cleared on the first clock because the unit is disabled.
-     - listed
+     - Mixer phase upper bits set while the mixer is disabled, so that it starts 2^-20 cycle behind.
+     - listed, not equivalent
    * - M86
      - cpll
      - Multiplier valid held high. The output valid is unused, because the products follow a fixed schedule.
-       The proof fails on one partition and is not finished.
-     - listed
+     - equivalent (miter)
    * - M91
      - cpll
      - Amplitude filter target with its fraction bits set, a bias below one dump LSB that lies within every
@@ -673,11 +679,7 @@ named differently, and were brought up to date. The table below gives every row 
    * - M93
      - xnco
      - Remainder register reset value. It is read only with READY, which stays low until a result replaces it.
-     - listed
-   * - M94
-     - xnco
-     - Divider start set in reset, which runs one division of zero after the reset. The first real start
-       replaces it. M93 and M94 also survived ``review_xnco_held``, ``review_xnco_sweep`` and ``coh_switch``.
+       It also survived ``review_xnco_held``, ``review_xnco_sweep`` and ``coh_switch``.
      - listed
    * - M98
      - rgen
@@ -687,7 +689,7 @@ named differently, and were brought up to date. The table below gives every row 
    * - M101
      - cordic
      - Step counter reset value of the first ring register, loaded with every vector.
-     - listed
+     - equivalent (miter)
    * - M112
      - agc
      - ``>=`` for ``>`` in the output limit. Both give OUT_MAX at OUT_MAX.
@@ -699,6 +701,135 @@ named differently, and were brought up to date. The table below gives every row 
 
 The reasons of the listed rows come from reading the RTL. They are not proved, and the requirement of at most two
 waived survivors is therefore not met (see the known issues).
+
+Equivalent mutants
+^^^^^^^^^^^^^^^^^^
+
+The eqy scripts in ``dv/mutants/equiv`` match the registers of the two copies by name and prove the logic between
+them, so they cannot show that a changed reset value never reaches an output. For those rows we build a sequential
+miter instead. ``dv/mutants/equiv/run.sh`` applies the row to a copy of ``rtl/`` as before, and
+``dv/mutants/equiv/miter.py`` reads both copies of the module named in ``dv/mutants/equiv/miters.tsv``, flattens
+them, turns every register into a port and connects both to the same inputs. The asynchronous resets are taken as
+synchronous (SymbiYosys's ``async2sync``), as in the other proofs. Every output is compared in every clock. Each
+row is proved in two SymbiYosys tasks:
+
+* from reset, a bounded run of SETTLE + 2 clocks with the reset asserted in the first clock only (ABC ``bmc3``),
+  which also checks that the state relation holds from clock SETTLE on;
+* one induction step with the reset released (smtbmc with Bitwuzla): from any two states in the relation, the
+  outputs are equal and the next states are in the relation again.
+
+The relation is equality of every register, except that a register named in the HOLD column is compared only
+while its condition on the gold copy holds. A reset in the middle of a run returns both copies to the start of
+the first task, because every register of these modules has an asynchronous reset, so the two tasks together are
+an unbounded proof. The script refuses a module with a register that has no reset, and turns undefined bits into
+free inputs of each copy. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45 the
+decision operand is compared only from the second step of the multiply, which is where it is loaded, and for M70
+the divisor only while the divider is busy. The CPU times below are the script's own, at a load average of about
+18 on the eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 22 14 16 20
+
+   * - Row
+     - Module
+     - Parameters
+     - Run from reset
+     - Result
+     - CPU seconds
+   * - M62, M64
+     - ``rbx_mul``
+     - STAGES 2, 3 and 4, 16 by 16 bits
+     - 4 clocks
+     - equivalent
+     - 4.6 to 5.9 each
+   * - M70
+     - ``rbx_divu``
+     - default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL
+     - 2 clocks
+     - equivalent
+     - 2.3, 2.7, 6.4
+   * - M45
+     - ``rbx_acq_peak``
+     - none
+     - 2 clocks
+     - equivalent
+     - 14.5
+   * - M86
+     - ``rbx_cpll_fldet``
+     - none
+     - 2 clocks
+     - equivalent
+     - 61.5
+   * - M19
+     - ``rbx_rdll_corr``
+     - none
+     - 5 clocks
+     - equivalent
+     - 34.3
+   * - M10
+     - ``rbx_xnco``
+     - none
+     - 2 clocks
+     - equivalent
+     - 22.6
+   * - M16
+     - ``rbx_cpll_wipe``
+     - none
+     - 2 clocks
+     - equivalent
+     - 34.0
+   * - M101
+     - ``rbx_cordic``
+     - default, as in the transparent regeneration
+     - 2 clocks
+     - equivalent
+     - 14.6
+   * - M42
+     - ``rbx_dlmod``
+     - none
+     - 8 clocks
+     - undecided in clock 6
+     - stopped at 14 min
+   * - M76
+     - ``rbx_sincos``
+     - none
+     - 6 clocks
+     - undecided in clock 4
+     - stopped at 14 min
+
+The proved rows took 3.7 CPU minutes together. M10 and M101 ran on the release tree's RTL, while the turnaround
+unit and the CORDIC were being changed elsewhere. M86 needs no relation of its own, because the valid pipe that it
+drives is removed as unread when the module is prepared, and the rest of the state is equal. The miter of the
+module also gave a trace for four more rows, which are therefore not in the table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Row
+     - Module
+     - Trace
+   * - M43
+     - ``rbx_acq_peak``
+     - A clear in the clock after the reset leaves ``peak_bin`` at 1023 instead of 0 until the first candidate.
+       ``acq_peak`` now checks this and kills the row.
+   * - M78
+     - ``rbx_sincos``
+     - ``sin`` reads -1 instead of 0 in the reset clock and the clock after. Its four instances are not proved.
+   * - M124
+     - ``rbx_mul``
+     - ``p`` reads -1 instead of 0 in the reset clock and the clock after. The seventeen three-stage instances are not
+       proved.
+   * - M84
+     - ``rbx_tcd_mix``
+     - With the mixer disabled, ``mix_phase`` reads 0xFFFFF00000 instead of 0 from two clocks after the reset on, and the
+       enabled mixer starts 2^-20 cycle behind. This is a real survivor that ``tcd_cic`` does not see.
+
+The miters of M10, M16 and M19 prove them from reset, so they no longer need the two waivers, and
+``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. M93 and M98 were not
+tried, because their units were being changed, and M121 was not, because ``rbx_racq`` holds a sample RAM without
+reset, which the miter refuses.
 
 Coverage
 --------
