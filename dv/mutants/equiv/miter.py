@@ -125,13 +125,19 @@ def job(work, name, row):
                "prep -top miter", "flatten", "setundef -anyseq", "reset: techmap", "reset: setundef -anyseq"]
     options = ["reset: mode bmc", f"reset: depth {row['settle'] + 2}", "step: mode bmc", "step: depth 2",
                f"timeout {os.environ.get('MITER_TIMEOUT', '900')}"]
-    engines = ["reset: abc bmc3", "step: smtbmc bitwuzla"]
+    # Either engine can stall on a module that the other takes in seconds, so both run side by side.
+    engines = ["reset: abc bmc3", "reset: smtbmc bitwuzla", "step: smtbmc bitwuzla"]
     return "\n".join(["[tasks]", "reset", "step", "", "[options]", *options, "", "[engines]", *engines,
                       "", "[script]", *script]) + "\n"
 
 
 def prove(work, name, row):
-    (work / f"{name}.sv").write_text(wrapper(*ports(work, name, row), row))
+    try:
+        port_list, unit = ports(work, name, row)
+    except subprocess.CalledProcessError:
+        print(f"{name} {row['top']} {row['parameters'] or '-'}: ERROR, the module could not be read for the miter")
+        return False
+    (work / f"{name}.sv").write_text(wrapper(port_list, unit, row))
     (work / f"{name}.sby").write_text(job(work, name, row))
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     subprocess.run(["sby", "-f", f"{name}.sby"], cwd=work, stdout=subprocess.DEVNULL)
