@@ -17,8 +17,8 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 89 are killed and 14 proved equivalent. The other
-       11 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
+       unit tests of their files on the RTL before the last pipelining. 89 are killed and 17 proved equivalent. The other
+       8 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
        waived survivors allowed (none is waived now). The full campaign with the top-level tests (``make mutants-full``)
        has not been run on them.
    * - Runs outside CI on the release tree
@@ -58,19 +58,17 @@ Failing tests
        file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
        take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
        no downlink or exact-flag check had failed.
-   * - mutants M10, M16, M19, M45, M62, M64, M70, M86, M101
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M101
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
-       it feeds has no reader. M10 and M101 were proved on the release tree's RTL of the turnaround unit and the
-       CORDIC. They stay listed so that ``make mutants`` reports them as KNOWN.
-   * - mutants M42, M76
-     - Change a reset value (ranging gain, sin/cos sign pipe). Their miters from reset were stopped undecided after
-       14 minutes, in clock 6 of 8 and clock 4 of 6, so they are not proved.
-   * - mutants M78, M124
-     - Change the reset value of an output register (the sine of ``rbx_sincos``, the product of the three-stage
-       ``rbx_mul``). The miter of the module gives a trace where the output shows the changed value in the reset
-       clock and the clock after, so the module is not equivalent. Whether every user ignores the output in those
-       clocks (four instances of the sin/cos module, seventeen of the three-stage multiplier) is not proved.
+       it feeds has no reader. M78 shows on the output of ``rbx_sincos`` and is proved at its users. M10 and M101
+       were proved on the release tree's RTL of the turnaround unit and the CORDIC. They stay listed so that
+       ``make mutants`` reports them as KNOWN.
+   * - mutant M124
+     - Changes the reset value of the product register of the three-stage ``rbx_mul``, which shows on ``p`` in the
+       reset clock and the clock after, so the module alone is not equivalent. The miters of its users prove it
+       for 16 of the 17 instances. The last is in ``rbx_acq_fft``, which holds RAM without reset, and the miter
+       refuses such a module.
    * - mutant M84
      - Not equivalent. While the telecommand mixer is disabled the mutant holds the upper 20 bits of its 40-bit phase
        at all ones, where they should be cleared (miter trace: reset, mixer disabled, and in the second clock

@@ -271,8 +271,7 @@ runs that stay out of CI are these.
      - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight eqy scripts by eqy's own count, 12
-       of them for M81, and 3.7 for the miters from reset, with the two undecided miters stopping after 15 minutes
-       each), and synthesis of each build.
+       of them for M81, and 34 for the 31 miters from reset, 12 of them for M42), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -523,8 +522,8 @@ table.
    * - dlmod
      - 6
      - 4
-     - 0
-     - 2
+     - 1
+     - 1
    * - fifo
      - 6
      - 6
@@ -563,8 +562,8 @@ table.
    * - sincos
      - 6
      - 3
-     - 1
-     - 2
+     - 3
+     - 0
    * - tcd
      - 7
      - 4
@@ -578,12 +577,12 @@ table.
    * - total
      - 114
      - 89
-     - 14
-     - 11
+     - 17
+     - 8
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
-passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M45, M62,
-M64, M70, M86, M101, see below). The proofs of M10 and M19 had stopped
+passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
+M62, M64, M70, M76, M78, M86, M101, see below). The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
 
@@ -615,7 +614,7 @@ named differently, and were brought up to date. The table below gives every row 
    * - M42
      - dlmod
      - Ranging gain reset value, recomputed on the first clock while the DAC word is held at zero.
-     - listed, miter undecided
+     - equivalent (miter)
    * - M43
      - acq
      - Best-bin value after a clear. It shows on ``peak_bin`` until the first candidate of the search.
@@ -636,8 +635,8 @@ named differently, and were brought up to date. The table below gives every row 
    * - M124
      - mul
      - Product register reset value. It shows on ``p`` in the reset clock and the clock after, which the
-       users are expected to ignore (not proved). Run against ``mul_random`` only.
-     - listed, module not equivalent
+       users ignore. Run against ``mul_random`` only.
+     - listed, proved at 16 of 17 instances
    * - M70
      - divu
      - Divisor register reset value, loaded with every start before it is used.
@@ -652,9 +651,9 @@ named differently, and were brought up to date. The table below gives every row 
      - equivalent
    * - M76, M78
      - sincos
-     - Sign pipe and sine register reset values, overwritten within three clocks of the reset while every user
-       is disabled.
-     - listed (M76 miter undecided, M78 module not equivalent)
+     - Sign pipe and sine register reset values. The sine register shows on the output in the reset clock and the
+       clock after, which every user ignores.
+     - equivalent (miter, M78 at its users)
    * - M81
      - tcd
      - ``<=`` for ``<`` in the amplitude floor clamp. Both pick the minimum when the raw floor equals it.
@@ -713,8 +712,9 @@ them, turns every register into a port and connects both to the same inputs. The
 synchronous (SymbiYosys's ``async2sync``), as in the other proofs. Every output is compared in every clock. Each
 row is proved in two SymbiYosys tasks:
 
-* from reset, a bounded run of SETTLE + 2 clocks with the reset asserted in the first clock only (ABC ``bmc3``),
-  which also checks that the state relation holds from clock SETTLE on;
+* from reset, a bounded run of SETTLE + 2 clocks with the reset asserted in the first clock only, which also checks
+  that the state relation holds from clock SETTLE on. ABC ``bmc3`` and smtbmc with Bitwuzla run side by side,
+  because each stalled on modules that the other took in seconds (``rbx_sincos`` and ``rbx_dlmod`` for ABC);
 * one induction step with the reset released (smtbmc with Bitwuzla): from any two states in the relation, the
   outputs are equal and the next states are in the relation again.
 
@@ -723,85 +723,106 @@ while its condition on the gold copy holds. A reset in the middle of a run retur
 the first task, because every register of these modules has an asynchronous reset, so the two tasks together are
 an unbounded proof. The script refuses a module with a register that has no reset, and turns undefined bits into
 free inputs of each copy. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45 the
-decision operand is compared only from the second step of the multiply, which is where it is loaded, and for M70
-the divisor only while the divider is busy. The CPU times below are the script's own, at a load average of about
-18 on the eight-core machine.
+decision operand is compared only from the second step of the multiply, where it is loaded, for M70 the divisor
+only while the divider is busy, and for M101 each ring register only while its ring slot is live.
+
+Where the module itself shows the changed value on an output, its miter gives a trace and we prove the row at
+every module that instantiates it instead. For M78 these are ``rbx_cpll`` (``rbx_cpll_wipe`` passes the sine to
+the false-lock detector as a port, so the wipe-off alone is not equivalent either), ``rbx_tcd_mix`` and
+``rbx_dlmod`` (which holds both sin/cos instances of the downlink). The CPU times below are the script's own,
+with both engines counted, at a load average of 12 to 19 on the eight-core machine. The 31 miters took 34
+CPU minutes together, and the miter of ``rbx_acq_fft`` was refused.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 20 22 14 16 20
+   :widths: 8 40 14 38
 
    * - Row
-     - Module
-     - Parameters
+     - Module and parameters
      - Run from reset
-     - Result
      - CPU seconds
    * - M62, M64
-     - ``rbx_mul``
-     - STAGES 2, 3 and 4, 16 by 16 bits
+     - ``rbx_mul``, STAGES 2, 3 and 4, 16 by 16 bits
      - 4 clocks
-     - equivalent
-     - 4.6 to 5.9 each
+     - 4.3, 4.6, 6.4 for each row
    * - M70
-     - ``rbx_divu``
-     - default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL
+     - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL
      - 2 clocks
-     - equivalent
-     - 2.3, 2.7, 6.4
+     - 2.7, 2.9, 5.5
    * - M45
      - ``rbx_acq_peak``
-     - none
      - 2 clocks
-     - equivalent
-     - 14.5
-   * - M86
-     - ``rbx_cpll_fldet``
-     - none
-     - 2 clocks
-     - equivalent
-     - 61.5
-   * - M19
-     - ``rbx_rdll_corr``
-     - none
-     - 5 clocks
-     - equivalent
-     - 34.3
-   * - M10
-     - ``rbx_xnco``
-     - none
-     - 2 clocks
-     - equivalent
-     - 22.6
-   * - M16
-     - ``rbx_cpll_wipe``
-     - none
-     - 2 clocks
-     - equivalent
-     - 34.0
-   * - M101
-     - ``rbx_cordic``
-     - default, as in the transparent regeneration
-     - 2 clocks
-     - equivalent
-     - 14.6
+     - 19.2
    * - M42
      - ``rbx_dlmod``
-     - none
      - 8 clocks
-     - undecided in clock 6
-     - stopped at 14 min
+     - 719 (Bitwuzla decided it after 8.4 minutes)
    * - M76
      - ``rbx_sincos``
-     - none
      - 6 clocks
-     - undecided in clock 4
-     - stopped at 14 min
+     - 38.4
+   * - M78
+     - ``rbx_cpll``, ``rbx_tcd_mix``, ``rbx_dlmod``
+     - 6 clocks
+     - 238.3, 28.2, 107.1
+   * - M86
+     - ``rbx_cpll_fldet``
+     - 2 clocks
+     - 74.9
+   * - M19
+     - ``rbx_rdll_corr``
+     - 5 clocks
+     - 32.3
+   * - M10
+     - ``rbx_xnco``
+     - 2 clocks
+     - 26.8
+   * - M16
+     - ``rbx_cpll_wipe``
+     - 2 clocks
+     - 42.3
+   * - M101
+     - ``rbx_cordic``, default, as in the transparent regeneration
+     - 2 clocks
+     - 17.0
 
-The proved rows took 3.7 CPU minutes together. M10 and M101 ran on the release tree's RTL, while the turnaround
-unit and the CORDIC were being changed elsewhere. M86 needs no relation of its own, because the valid pipe that it
-drives is removed as unread when the module is prepared, and the rest of the state is equal. The miter of the
-module also gave a trace for four more rows, which are therefore not in the table:
+M10 and M101 ran on the release tree's RTL, while the turnaround unit and the CORDIC were being changed elsewhere.
+M86 needs no relation of its own, because the valid pipe that it drives is removed as unread when the module is
+prepared, and the rest of the state is equal.
+
+M124 is the product register of the three-stage ``rbx_mul``, and ``p`` reads -1 instead of 0 in the reset clock
+and the clock after. Its miters at the users prove it for 16 of the 17 instances, each from reset over 6 clocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
+     - Instances
+     - CPU seconds
+   * - ``rbx_agc`` (with its detector and loop)
+     - 3
+     - 46.8
+   * - ``rbx_dlmod``
+     - 3
+     - 116.2
+   * - ``rbx_rgen_transp`` (release tree's RTL)
+     - 2
+     - 56.4
+   * - ``rbx_rdll_loop``, ``rbx_rdll_corr``
+     - 1 each
+     - 29.5, 32.9
+   * - ``rbx_cpll_filt``, ``rbx_cpll_lockdet``, ``rbx_cpll_fldet``, ``rbx_cpll_wipe``
+     - 1 each
+     - 162.0, 31.3, 61.7, 74.6
+   * - ``rbx_ddc_hb``, ``rbx_tcd_mix``
+     - 1 each
+     - 12.8, 25.5
+   * - ``rbx_acq_fft``
+     - 1
+     - refused, its sample RAM and some pipeline registers have no reset
+
+M124 therefore stays listed. The miters of the module gave traces for two more rows:
 
 .. list-table::
    :header-rows: 1
@@ -814,17 +835,10 @@ module also gave a trace for four more rows, which are therefore not in the tabl
      - ``rbx_acq_peak``
      - A clear in the clock after the reset leaves ``peak_bin`` at 1023 instead of 0 until the first candidate.
        ``acq_peak`` now checks this and kills the row.
-   * - M78
-     - ``rbx_sincos``
-     - ``sin`` reads -1 instead of 0 in the reset clock and the clock after. Its four instances are not proved.
-   * - M124
-     - ``rbx_mul``
-     - ``p`` reads -1 instead of 0 in the reset clock and the clock after. The seventeen three-stage instances are not
-       proved.
    * - M84
      - ``rbx_tcd_mix``
-     - With the mixer disabled, ``mix_phase`` reads 0xFFFFF00000 instead of 0 from two clocks after the reset on, and the
-       enabled mixer starts 2^-20 cycle behind. This is a real survivor that ``tcd_cic`` does not see.
+     - With the mixer disabled, ``mix_phase`` reads 0xFFFFF00000 instead of 0 from two clocks after the reset on,
+       and the enabled mixer starts 2^-20 cycle behind. This is a real survivor that ``tcd_cic`` does not see.
 
 The miters of M10, M16 and M19 prove them from reset, so they no longer need the two waivers, and
 ``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. M93 and M98 were not
