@@ -12,6 +12,7 @@ task automatic case_cic();
   longint rem;
   int model_out;
   int valid_seen = 0;
+  int phase_set = 0;
   for (int k = 0; k < 22; k++) h[k] = 0;
   for (int a = 0; a < 8; a++)
     for (int b = 0; b < 8; b++)
@@ -20,6 +21,8 @@ task automatic case_cic();
   sig_sigma = 9000.0;
   while (checked < 3000) begin
     @(posedge clk);
+    // the unit is never enabled here, so the subcarrier NCO must hold its phase at zero
+    if (!dut.tcd_run && dut.tcd_sc_phase != 40'd0) phase_set++;
     if (wo_valid) hist.push_back($signed(wo_q));
     if (dut.tcd_cic_valid) begin
       valid_seen++;
@@ -66,6 +69,7 @@ task automatic case_cic();
     end
   end
   if (bad != 0) fail($sformatf("%0d of %0d CIC outputs differ from the model", bad, checked));
+  if (phase_set != 0) fail($sformatf("subcarrier phase not zero in %0d clocks of the disabled unit", phase_set));
   $display("%s: %0d CIC outputs checked, lag %0d", test_name, checked, phase);
 endtask
 
