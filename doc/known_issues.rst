@@ -17,8 +17,8 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 89 are killed and 17 proved equivalent. The other
-       8 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
+       unit tests of their files on the RTL before the last pipelining. 90 are killed and 17 proved equivalent. The other
+       7 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
        waived survivors allowed (none is waived now). The full campaign with the top-level tests (``make mutants-full``)
        has not been run on them.
    * - Runs outside CI on the release tree
@@ -69,12 +69,6 @@ Failing tests
        reset clock and the clock after, so the module alone is not equivalent. The miters of its users prove it
        for 16 of the 17 instances. The last is in ``rbx_acq_fft``, which holds RAM without reset, and the miter
        refuses such a module.
-   * - mutant M84
-     - Not equivalent. While the telecommand mixer is disabled the mutant holds the upper 20 bits of its 40-bit phase
-       at all ones, where they should be cleared (miter trace: reset, mixer disabled, and in the second clock
-       ``mix_phase`` reads 0xFFFFF00000 against 0). When the mixer is enabled its phase starts from there, 2^-20 cycle
-       behind for as long as it runs. We expect that to move the arm outputs by one LSB at times (reasoned, not run).
-       ``tcd_cic`` does not see it, and no test was added for it.
    * - mutants M93, M98, M121
      - Survive because each changes the reset value of a register that is overwritten or cleared before an output
        or status word can show it (see the mutant table of the verification plan). This is read from the RTL, not
@@ -236,8 +230,8 @@ Weaknesses
        sums too was not tried. The DLL's loop filter (rbx_rdll_loop) stays a module of its own: it runs in the
        regenerative build at the same time as both telecommand loops, so one module would still be instanced twice and
        save no cells, and its 20-bit dumps, 24 x 21 multiplier and signed amplitude would only widen a common module.
-       This is reasoned, not measured. Of the mutants M81 to M84, M81 and M82 are proved equivalent, M83 is killed and
-       M84 is listed under Failing tests.
+       This is reasoned, not measured. Of the mutants M81 to M84, M81 and M82 are proved equivalent, and M83 and M84
+       are killed.
        The symbol NCO is not carrier-aided, so the DTTL pulls in the bit-rate Doppler itself. A commit from a wide to a narrow DTTL hands the
        wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
        few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds

@@ -467,12 +467,15 @@ were made stronger.
    * - ``acq_peak``
      - A clear leaves the peak bin and the peak power at zero until the stream brings a candidate.
      - M43
+   * - ``tcd_cic``
+     - The subcarrier NCO holds its phase at zero while the unit is disabled.
+     - M84
 
 None of these checks changed the simulator time of its test by more than a second (``make test``). M50 and
 M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
 name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 88 killed rows and the three equivalent rows
-M10, M16 and M19, and M43 was added when ``acq_peak`` killed it. It took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall
-time on two jobs. With the new check in ``acq_peak`` and the miters from reset below, the rows now split as in this
+M10, M16 and M19, and M43 and M84 were added when ``acq_peak`` and ``tcd_cic`` killed them. Before that
+it took 3.3 CPU minutes in ``make mutants`` at a load average near 30, and 3.0 minutes of wall time on two jobs. With the new checks in ``acq_peak`` and ``tcd_cic`` and the miters from reset below, the rows now split as in this
 table.
 
 .. list-table::
@@ -566,9 +569,9 @@ table.
      - 0
    * - tcd
      - 7
-     - 4
+     - 5
      - 2
-     - 1
+     - 0
    * - xnco
      - 5
      - 3
@@ -576,9 +579,9 @@ table.
      - 1
    * - total
      - 114
-     - 89
+     - 90
      - 17
-     - 8
+     - 7
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
@@ -665,7 +668,7 @@ named differently, and were brought up to date. The table below gives every row 
    * - M84
      - tcd
      - Mixer phase upper bits set while the mixer is disabled, so that it starts 2^-20 cycle behind.
-     - listed, not equivalent
+     - killed by ``tcd_cic``
    * - M86
      - cpll
      - Multiplier valid held high. The output valid is unused, because the products follow a fixed schedule.
@@ -838,7 +841,8 @@ M124 therefore stays listed. The miters of the module gave traces for two more r
    * - M84
      - ``rbx_tcd_mix``
      - With the mixer disabled, ``mix_phase`` reads 0xFFFFF00000 instead of 0 from two clocks after the reset on,
-       and the enabled mixer starts 2^-20 cycle behind. This is a real survivor that ``tcd_cic`` does not see.
+       and the enabled mixer starts 2^-20 cycle behind. ``tcd_cic``, where the unit stays disabled, now checks
+       that the phase is zero and kills the row.
 
 The miters of M10, M16 and M19 prove them from reset, so they no longer need the two waivers, and
 ``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. M93 and M98 were not
