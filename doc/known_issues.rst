@@ -17,8 +17,8 @@ Features not built yet
    * - Mutants of every unit
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. 90 are killed and 17 proved equivalent. The other
-       7 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
+       unit tests of their files on the RTL before the last pipelining. 90 are killed and 18 proved equivalent. The other
+       6 survive without a proof and are listed under Failing tests with their reasons, which is more than the two
        waived survivors allowed (none is waived now). The full campaign with the top-level tests (``make mutants-full``)
        has not been run on them.
    * - Runs outside CI on the release tree
@@ -58,22 +58,23 @@ Failing tests
        file clears the pending commit one clock after the turnaround unit takes a late commit, or the test reads the
        take one clock early from the ratio in force. The cause was not found. The test stopped there, and until then
        no downlink or exact-flag check had failed.
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M101
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M101
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
-       it feeds has no reader. M78 shows on the output of ``rbx_sincos`` and is proved at its users. M10 and M101
-       were proved on the release tree's RTL of the turnaround unit and the CORDIC. They stay listed so that
+       it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
+       at their users. M10, M93 and M101 were proved on the release tree's RTL of the turnaround unit and the CORDIC. They stay listed so that
        ``make mutants`` reports them as KNOWN.
    * - mutant M124
      - Changes the reset value of the product register of the three-stage ``rbx_mul``, which shows on ``p`` in the
        reset clock and the clock after, so the module alone is not equivalent. The miters of its users prove it
        for 16 of the 17 instances. The last is in ``rbx_acq_fft``, which holds RAM without reset, and the miter
        refuses such a module.
-   * - mutants M93, M98, M121
-     - Survive because each changes the reset value of a register that is overwritten or cleared before an output
-       or status word can show it (see the mutant table of the verification plan). This is read from the RTL, not
-       proved. M93 and M98 were not tried, because the turnaround unit and the transparent regeneration were being
-       changed, and the miter does not take ``rbx_racq``, whose sample RAM has no reset.
+   * - mutants M98, M121
+     - M98 holds the transparent filter's input valid high while the unit is disabled. The comb stages it enables
+       take zero samples into zero state, but its miter, run on the release tree's RTL, fails the state relation on
+       their valid flags, and no weaker relation was written. M121 changes the reset value of the sequence rotation
+       register, which is loaded before its only reader. This is read from the RTL, not proved, because the miter
+       does not take ``rbx_racq``, whose sample RAM has no reset.
    * - mutant M40
      - Survives because the fs/4 ramp starts at 3 instead of 0, a constant rotation of the downlink carrier by three
        quarter-turns. The modulator numerics start the fs/4 ramp at reset, but no test checks the carrier phase

@@ -271,7 +271,7 @@ runs that stay out of CI are these.
      - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight eqy scripts by eqy's own count, 12
-       of them for M81, and 34 for the 31 miters from reset, 12 of them for M42), and synthesis of each build.
+       of them for M81, and 34 for the 32 miters from reset, 12 of them for M42), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -575,17 +575,17 @@ table.
    * - xnco
      - 5
      - 3
-     - 1
-     - 1
+     - 2
+     - 0
    * - total
      - 114
      - 90
-     - 17
-     - 7
+     - 18
+     - 6
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
-M62, M64, M70, M76, M78, M86, M101, see below). The proofs of M10 and M19 had stopped
+M62, M64, M70, M76, M78, M86, M93, M101, see below). The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
 
@@ -682,11 +682,11 @@ named differently, and were brought up to date. The table below gives every row 
      - xnco
      - Remainder register reset value. It is read only with READY, which stays low until a result replaces it.
        It also survived ``review_xnco_held``, ``review_xnco_sweep`` and ``coh_switch``.
-     - listed
+     - equivalent (miter at ``rbx_xnco``)
    * - M98
      - rgen
-     - Filter valid reset value. It lasts one clock while the unit is disabled, and the comb stage it enables
-       takes a zero sample into zero state.
+     - Filter valid held high while the unit is disabled. The comb stages it enables take zero samples into zero
+       state, but the miter fails its state relation on their valid flags.
      - listed
    * - M101
      - cordic
@@ -733,7 +733,7 @@ Where the module itself shows the changed value on an output, its miter gives a 
 every module that instantiates it instead. For M78 these are ``rbx_cpll`` (``rbx_cpll_wipe`` passes the sine to
 the false-lock detector as a port, so the wipe-off alone is not equivalent either), ``rbx_tcd_mix`` and
 ``rbx_dlmod`` (which holds both sin/cos instances of the downlink). The CPU times below are the script's own,
-with both engines counted, at a load average of 12 to 19 on the eight-core machine. The 31 miters took 34
+with both engines counted, at a load average of 12 to 19 on the eight-core machine. The 32 miters took 34
 CPU minutes together, and the miter of ``rbx_acq_fft`` was refused.
 
 .. list-table::
@@ -784,12 +784,18 @@ CPU minutes together, and the miter of ``rbx_acq_fft`` was refused.
      - ``rbx_cpll_wipe``
      - 2 clocks
      - 42.3
+   * - M93
+     - ``rbx_xnco``
+     - 2 clocks
+     - 26.6
    * - M101
      - ``rbx_cordic``, default, as in the transparent regeneration
      - 2 clocks
      - 17.0
 
-M10 and M101 ran on the release tree's RTL, while the turnaround unit and the CORDIC were being changed elsewhere.
+M10, M93 and M101 ran on the release tree's RTL, while the turnaround unit and the CORDIC were being changed
+elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
+the remainder is compared only while READY is high.
 M86 needs no relation of its own, because the valid pipe that it drives is removed as unread when the module is
 prepared, and the rest of the state is equal.
 
@@ -845,9 +851,10 @@ M124 therefore stays listed. The miters of the module gave traces for two more r
        that the phase is zero and kills the row.
 
 The miters of M10, M16 and M19 prove them from reset, so they no longer need the two waivers, and
-``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. M93 and M98 were not
-tried, because their units were being changed, and M121 was not, because ``rbx_racq`` holds a sample RAM without
-reset, which the miter refuses.
+``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. The miter of M98 on
+the release tree's RTL fails its state relation, because the filter valid held high while the unit is disabled
+changes the valid flags of the CIC combs, whose data stay zero. No relation for that was written, so M98 stays
+listed. M121 was not tried, because ``rbx_racq`` holds a sample RAM without reset, which the miter refuses.
 
 Coverage
 --------

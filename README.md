@@ -66,7 +66,7 @@ Every figure in the table below was measured on the release tree, and the layout
 of the synthesized and routed netlists and the gate-level tests were run on it too. All targets are met except one: the transparent
 turnaround delay at 100 kchip/s and zero Doppler is 2.96 ns short of the nominal against the 2 ns allowed. Paths that
 fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one in the
-regeneration's reciprocal, and the layout meets 64 MHz with them. 7 mutants survive without a proof, each with its
+regeneration's reciprocal, and the layout meets 64 MHz with them. 6 mutants survive without a proof, each with its
 reason. The Verilator run of one long random test of turnaround commits fails, where a shadow write in the clock
 after a late commit's take is refused. The 64-bit test at 4 bit/s has not been run to its end. These and every other open point are in
 [doc/known_issues.rst](doc/known_issues.rst).
