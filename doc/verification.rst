@@ -717,7 +717,8 @@ row is proved in two SymbiYosys tasks:
 
 * from reset, a bounded run of SETTLE + 2 clocks with the reset asserted in the first clock only, which also checks
   that the state relation holds from clock SETTLE on. ABC ``bmc3`` and smtbmc with Bitwuzla run side by side,
-  because each stalled on modules that the other took in seconds (``rbx_sincos`` and ``rbx_dlmod`` for ABC);
+  and the first to finish decides. ABC alone stalled for 14 minutes on ``rbx_sincos`` (M76) and ``rbx_dlmod``
+  (M42), which Bitwuzla decided in seconds and in 8.4 minutes;
 * one induction step with the reset released (smtbmc with Bitwuzla): from any two states in the relation, the
   outputs are equal and the next states are in the relation again.
 

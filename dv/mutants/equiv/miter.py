@@ -125,7 +125,7 @@ def job(work, name, row):
                "prep -top miter", "flatten", "setundef -anyseq", "reset: techmap", "reset: setundef -anyseq"]
     options = ["reset: mode bmc", f"reset: depth {row['settle'] + 2}", "step: mode bmc", "step: depth 2",
                f"timeout {os.environ.get('MITER_TIMEOUT', '900')}"]
-    # Either engine can stall on a module that the other takes in seconds, so both run side by side.
+    # ABC stalls on some modules that Bitwuzla decides, so both run and the first to finish decides.
     engines = ["reset: abc bmc3", "reset: smtbmc bitwuzla", "step: smtbmc bitwuzla"]
     return "\n".join(["[tasks]", "reset", "step", "", "[options]", *options, "", "[engines]", *engines,
                       "", "[script]", *script]) + "\n"
