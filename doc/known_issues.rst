@@ -247,9 +247,13 @@ Weaknesses
        at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
        which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
        no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
-       ranging tone of 0.25 rad comes out 0.5% low. The four CORDICs and four halfbands added to the unit were not
-       synthesized, and the unit's area, the transparent layout and its equivalence and gate-level runs are those of the
-       release tree. Uplink indices that add up past pi wrap the demodulated phase.
+       ranging tone of 0.25 rad comes out 0.5% low. With the four CORDICs and four halfbands the unit has 45,520 cells
+       (16,583 on the release tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
+       19-bit samples, 3 bits wider than before, and their step paths fail before repair by up to 4.10 ns (61 to 70
+       levels), the worst of the build. The decimating halfband's accumulator fails by 0.51 ns and the second
+       interpolator's by 0.04 ns. The layout estimate of that synthesis still gives a worst slack of +0.112 ns. The
+       transparent layout, its equivalence proofs and its gate-level test have not been run since, and their figures
+       are those of the release tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
