@@ -137,9 +137,12 @@ Targets
        detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
        41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
        tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock.
+       the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
+       4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
+       The transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in every build on the release tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``): worst
+     - Met in every build on the release tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
+       since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
        setup slack +1.334 ns, +1.613 ns and +0.857 ns at the slow corner, worst hold slack +0.100 ns, +0.132 ns and
        +0.116 ns at the fast corner, no DRC or antenna violation left by the router. The DRC count is the router's own.
        The sign-off DRC deck and LVS of the kit have not been run on the GDS.
