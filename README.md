@@ -56,27 +56,37 @@ receivers. With `CHANNELS=2` its receive chain and ports are present, but it has
 Every failing test, every missed or unmeasured target and every known weakness is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-## Release 1.0
+## Release 1.0 and the changes since
 
-This tree is release 1.0, and its ID register reads version 0x10. The three builds contain these units:
+Release 1.0 has three builds, and its ID register reads version 0x10. This tree keeps that version and adds the
+changes listed below it.
 
 | build | `BUILD` | units |
 |---|---|---|
 | regenerative transponder | 0 | down-converter, AGC, FFT acquisition, carrier loop, turnaround NCO, code DLL, code acquisition, chip regeneration, telecommand demodulator, measurement latch, PM downlink, registers |
-| transparent-ranging transponder | 1 | the same without the code DLL and code acquisition, and with the transparent turnaround path (CORDIC, filter, gain, interpolation) in place of chip regeneration |
+| transparent-ranging transponder | 1 | the same without the code DLL and code acquisition, and with the transparent turnaround path (interpolation, angle at 32 Msps, decimation, filter, gain, interpolation) in place of chip regeneration |
 | command receiver | 2 | down-converter, AGC, FFT acquisition, carrier loop, telecommand demodulator, measurement latch, registers, with no downlink |
 
-Every figure in the table below was measured on the release tree, and the layout, the equivalence proofs
-of the synthesized and routed netlists and the gate-level tests were run on it too, except the transparent turnaround
-delay. On the release tree that delay was 2.96 ns short of the nominal at 100 kchip/s and zero Doppler, against the 2 ns
-allowed. The transparent path now takes the angle at 32 Msps, and the specification asks for a 50 Hz tracking set below
-300 kchip/s, so that its nominal is 592.5 clocks and every point meets the target. Its row below and the SFDR with
-transparent ranging were measured after that change. The synthesis, layout, equivalence and gate-level figures of the
-transparent build, its area and the coverage are still those of the release tree. All targets are met. Paths that
-fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one in the
-regeneration's reciprocal, and the layout meets 64 MHz with them. 3 mutants survive without a proof, each with its
-reason. The Verilator run of one long random test of turnaround commits fails, where a shadow write in the clock
-after a late commit's take is refused. The 64-bit test at 4 bit/s has not been run to its end. These and every other open point are in
+Since release 1.0:
+
+- A turnaround commit is never taken on an apply clock, and a commit that reruns the divider is never taken late in a
+  held apply, whether the turnaround NCO is enabled or not. Every case of a commit against a word, an apply and a held
+  apply is one row of a table in the specification (Turnaround), and the return proof holds without any spacing of the
+  commits.
+- The transparent path interpolates the wipe-off output by 4 and takes its angle at 32 Msps, which removes the
+  arrival-phase swing of the 8 Msps angle. Its nominal delay is 592.5 clocks, and the specification asks for a tracking
+  set of 50 Hz or narrower below 300 kchip/s.
+- The register file refuses a hand-over settling count below 16, a carrier commit whose K1 pair lies outside the
+  range the hand-over is proved for, and range-clock indices 6 and 7.
+- One uplink channel's receive chain is the module `rbx_rx`, and the parameter `CHANNELS` adds a second one with its
+  ports. Its registers, the reference selection and switch and the channel reset are not built yet.
+
+The figures below name the tree they were measured on. The layout, the equivalence proofs of the synthesized and
+routed netlists and the gate-level tests ran on the release tree and have not been repeated since the RTL changed.
+Every target is met. Paths that fail before repair by their logic depth remain in the carrier loop, one in the
+telecommand lock detector, one in the regeneration's reciprocal and, since the angle moved to 32 Msps, in the
+transparent path's CORDICs and one of its halfbands. The layout met 64 MHz with the first three on the release tree.
+3 mutants survive without a proof, each with its reason. These and every other open point are in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -87,9 +97,9 @@ after a late commit's take is refused. The 64-bit test at 4 bit/s has not been r
 | the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release tree | `make test` (`cpll_pll_*`) |
 | the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release tree | `make bench-top-cpll` |
 | downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
-| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5, which failed before; the step relation proved by induction for the turnaround unit with its ratio unit as a contract | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`), `make formal` (`xnco`, `xnco_return`, `xnco_algebra`) |
+| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; on this tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
-| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.36 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns) | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
+| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.36 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release tree | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
 | the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
