@@ -33,11 +33,15 @@ def read_side(side, row):
     params = " ".join(f"-set {p.replace('=', ' ')}" for p in row["parameters"].split())
     if params:
         lines.append(f"chparam {params} {top}")
-    lines += [f"hierarchy -top {top}", "proc", "flatten", f"hierarchy -top {top}"]
+    lines += [f"hierarchy -top {top}", "proc"]
+    # A cut module (the RAM) becomes ports of the unit: its inputs are compared like outputs and its
+    # outputs are free inputs shared by both copies.
+    cut = row["cut"].split()
+    lines += [f"blackbox *{name}*" for name in cut]
+    lines += ["flatten", f"hierarchy -top {top}"]
+    lines += [f"expose -evert t:*{name}*" for name in cut]
     lines += ["memory -nomap", "memory_map", "opt_clean"]
-    # The run from reset starts a register without reset at zero in both copies, which would prove
-    # too little, so such a unit is refused.
-    lines += ["select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$dlatch", "expose -dff"]
+    lines += ["select -assert-none t:$dlatch", "expose -dff"]
     return lines
 
 
@@ -48,7 +52,15 @@ def ports(work, name, row):
     unit = json.loads((work / f"{name}_unit.json").read_text())["modules"][row["top"]]["ports"]
     module = json.loads((work / f"{name}_ports.json").read_text())["modules"][row["top"]]
     port_list = [(port_name, port["direction"], len(port["bits"])) for port_name, port in module["ports"].items()]
-    return port_list, set(unit)
+
+    # registers without reset
+    free_bits = set()
+    for cell in module["cells"].values():
+        if cell["type"] in ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce"):
+            free_bits.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
+    free = {port_name for port_name, port in module["ports"].items()
+            if port_name not in unit and free_bits.intersection(port["bits"])}
+    return port_list, set(unit), free
 
 
 def wire_name(name):
@@ -59,7 +71,7 @@ def pin(name):
     return f"\\{name} " if re.search(r"[^A-Za-z0-9_]", name) else name
 
 
-def wrapper(port_list, unit, row):
+def wrapper(port_list, unit, free, row):
     inputs = [(n, w) for n, d, w in port_list if d == "input"]
     outputs = [(n, w) for n, d, w in port_list if d == "output" and n in unit]
     registers = [(n, w) for n, d, w in port_list if d == "output" and n not in unit]
@@ -70,26 +82,26 @@ def wrapper(port_list, unit, row):
     settle = row["settle"]
 
     text = ["module miter ("]
-    text.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
+    text.append(",\n".join(f"    input wire [{w - 1}:0] {wire_name(n)}" for n, w in inputs))
     text.append(");\n")
 
-    text.append("  reg first = 1'b1;")
-    text.append("  always @(posedge clk) first <= 1'b0;")
-    text.append("  reg [4:0] since = 5'd0;")
-    text.append("  always @(posedge clk) since <= since + {4'd0, since != 5'd31};\n")
+    text.append("  reg miter_first = 1'b1;")
+    text.append("  always @(posedge clk) miter_first <= 1'b0;")
+    text.append("  reg [4:0] miter_since = 5'd0;")
+    text.append("  always @(posedge clk) miter_since <= miter_since + {4'd0, miter_since != 5'd31};\n")
 
     # from reset: reset in the first clock only; step: reset released
     text.append("`ifdef STEP")
     text.append("  always @(*) assume (rst_n);")
     text.append("  wire unit_rst_n = 1'b1;")
     text.append("`else")
-    text.append("  wire unit_rst_n = !first;")
+    text.append("  wire unit_rst_n = !miter_first;")
     text.append("`endif\n")
 
     for side in ("gold", "gate"):
         for n, w in outputs + registers:
             text.append(f"  wire [{w - 1}:0] {side}_{wire_name(n)};")
-        pins = [f".{n}({'unit_rst_n' if n == 'rst_n' else n})" for n, _ in inputs]
+        pins = [f".{pin(n)}({'unit_rst_n' if n == 'rst_n' else wire_name(n)})" for n, _ in inputs]
         pins += [f".{pin(n)}({side}_{wire_name(n)})" for n, _ in outputs + registers]
         text.append(f"  miter_{side} {side} (\n      " + ",\n      ".join(pins) + "\n  );\n")
 
@@ -98,23 +110,28 @@ def wrapper(port_list, unit, row):
     for n, _ in registers:
         equal = f"gold_{wire_name(n)} == gate_{wire_name(n)}"
         state.append(f"(!({held[n]}) || {equal})" if n in held else f"({equal})")
+    if row["invariant"].strip():
+        state.append(f"({row['invariant']})")
     text.append("  wire state_equal = " + " &&\n      ".join(state or ["1'b1"]) + ";\n")
 
     text.append("  always @(*) begin")
+    # A register without reset powers up with the same free value in both copies.
+    for n in sorted(free):
+        text.append(f"    if (miter_first) assume (gold_{wire_name(n)} == gate_{wire_name(n)});")
     for n, _ in outputs:
-        text.append(f"    assert (gold_{n} == gate_{n});")
+        text.append(f"    assert (gold_{wire_name(n)} == gate_{wire_name(n)});")
     text.append("`ifdef STEP")
-    text.append("    if (first) assume (state_equal);")
+    text.append("    if (miter_first) assume (state_equal);")
     text.append("    else assert (state_equal);")
     text.append("`else")
-    text.append(f"    if (since >= 5'd{settle}) assert (state_equal);")
+    text.append(f"    if (miter_since >= 5'd{settle}) assert (state_equal);")
     text.append("`endif")
     text.append("  end\n")
     text.append("endmodule")
     return "\n".join(text) + "\n"
 
 
-def job(work, name, row):
+def job(work, name, row, free):
     script = []
     for side in ("gold", "gate"):
         script += read_side(str(work / side), row)
@@ -126,19 +143,22 @@ def job(work, name, row):
     options = ["reset: mode bmc", f"reset: depth {row['settle'] + 2}", "step: mode bmc", "step: depth 2",
                f"timeout {os.environ.get('MITER_TIMEOUT', '900')}"]
     # ABC stalls on some modules that Bitwuzla decides, so both run and the first to finish decides.
-    engines = ["reset: abc bmc3", "reset: smtbmc bitwuzla", "step: smtbmc bitwuzla"]
+    # ABC is left out where a register has no reset, because it would start it at zero in both copies.
+    engines = ["reset: smtbmc bitwuzla", "step: smtbmc bitwuzla"]
+    if not free:
+        engines.insert(0, "reset: abc bmc3")
     return "\n".join(["[tasks]", "reset", "step", "", "[options]", *options, "", "[engines]", *engines,
                       "", "[script]", *script]) + "\n"
 
 
 def prove(work, name, row):
     try:
-        port_list, unit = ports(work, name, row)
+        port_list, unit, free = ports(work, name, row)
     except subprocess.CalledProcessError:
         print(f"{name} {row['top']} {row['parameters'] or '-'}: ERROR, the module could not be read for the miter")
         return False
-    (work / f"{name}.sv").write_text(wrapper(port_list, unit, row))
-    (work / f"{name}.sby").write_text(job(work, name, row))
+    (work / f"{name}.sv").write_text(wrapper(port_list, unit, free, row))
+    (work / f"{name}.sby").write_text(job(work, name, row, free))
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     subprocess.run(["sby", "-f", f"{name}.sby"], cwd=work, stdout=subprocess.DEVNULL)
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
