@@ -18,10 +18,9 @@ Features not built yet
      - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
        the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
        unit tests of their files on the RTL before the last pipelining. Since then stronger tests killed M40, M43, M84 and
-       M91, and sequential proofs from reset showed more rows equivalent. 92 are killed and 19 proved equivalent (M48
-       only for the range-clock indices that the register file accepts). The other 3 (M98, M121, M124) survive without
-       a proof and are listed under Failing tests with their reasons, which is more than the two waived survivors allowed
-       (none is waived). The full campaign with the top-level tests (``make mutants-full``) has not been run on them.
+       M91, and sequential proofs from reset showed more rows equivalent. 92 are killed and 22 proved equivalent (M48
+       only for the range-clock indices that the register file accepts). No row survives without a proof, and none
+       is waived. The full campaign with the top-level tests (``make mutants-full``) has not been run on them.
    * - Runs outside CI on the release tree
      - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``,
        whose fault was in the test (design review row 45). Both engines of that test pass since, from
@@ -58,23 +57,15 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M101
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10, M93 and M101 were proved on the release tree's RTL of the turnaround unit and the CORDIC. They stay listed so that
-       ``make mutants`` reports them as KNOWN.
-   * - mutant M124
-     - Changes the reset value of the product register of the three-stage ``rbx_mul``, which shows on ``p`` in the
-       reset clock and the clock after, so the module alone is not equivalent. The miters of its users prove it
-       for 16 of the 17 instances. The last is in ``rbx_acq_fft``, which holds RAM without reset, and the miter
-       refuses such a module.
-   * - mutants M98, M121
-     - M98 holds the transparent filter's input valid high while the unit is disabled. The comb stages it enables
-       take zero samples into zero state, but its miter, run on the release tree's RTL, fails the state relation on
-       their valid flags, and no weaker relation was written. M121 changes the reset value of the sequence rotation
-       register, which is loaded before its only reader. This is read from the RTL, not proved, because the miter
-       does not take ``rbx_racq``, whose sample RAM has no reset.
+       at their users. M10, M93 and M101 were proved on the release tree's RTL of the turnaround unit and the CORDIC.
+       M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
+       the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
+       invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
+       fold RAM cut out. They stay listed so that ``make mutants`` reports them as KNOWN.
    * - mutant M48
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every

@@ -290,7 +290,8 @@ runs that stay out of CI are these.
      - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight eqy scripts by eqy's own count, 12
-       of them for M81, and 34 for the 32 miters from reset, 12 of them for M42), and synthesis of each build.
+       of them for M81, 34 for the 32 miters from reset on the release tree's RTL, 12 of them for M42, and 6 more for
+       M98 and M121), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
 noise and bits of the uplink generator and the clock at which the demodulator is enabled, drawn over four bits after
@@ -584,13 +585,13 @@ table.
    * - mul
      - 6
      - 3
-     - 2
-     - 1
+     - 3
+     - 0
    * - racq
      - 6
      - 5
-     - 0
      - 1
+     - 0
    * - rdll
      - 6
      - 4
@@ -604,8 +605,8 @@ table.
    * - rgen
      - 6
      - 5
-     - 0
      - 1
+     - 0
    * - sincos
      - 6
      - 3
@@ -624,12 +625,12 @@ table.
    * - total
      - 114
      - 92
-     - 19
-     - 3
+     - 22
+     - 0
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
-M62, M64, M70, M76, M78, M86, M93, M101, see below), and M48 by its eqy proof for the range-clock indices that the
+M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124, see below), and M48 by its eqy proof for the range-clock indices that the
 register file accepts. The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
@@ -680,7 +681,7 @@ named differently, and were brought up to date. The table below gives every row 
      - mul
      - Product register reset value. It shows on ``p`` in the reset clock and the clock after, which the
        users ignore. Run against ``mul_random`` only.
-     - listed, proved at 16 of 17 instances
+     - equivalent (miter at every user)
    * - M70
      - divu
      - Divisor register reset value, loaded with every start before it is used.
@@ -723,8 +724,8 @@ named differently, and were brought up to date. The table below gives every row 
    * - M98
      - rgen
      - Filter valid held high while the unit is disabled. The comb stages it enables take zero samples into zero
-       state, but the miter fails its state relation on their valid flags.
-     - listed
+       state.
+     - equivalent (miter)
    * - M101
      - cordic
      - Step counter reset value of the first ring register, loaded with every vector.
@@ -736,10 +737,10 @@ named differently, and were brought up to date. The table below gives every row 
    * - M121
      - racq
      - Sequence rotation register reset value, loaded before its only reader.
-     - listed
+     - equivalent (miter, RAM cut out)
 
-The reasons of the listed rows come from reading the RTL. They are not proved, and the requirement of at most two
-waived survivors is therefore not met (see the known issues).
+Every survivor is proved equivalent (M48 for the range-clock indices that the register file accepts), and none is
+waived.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
@@ -760,19 +761,29 @@ row is proved in two SymbiYosys tasks:
   outputs are equal and the next states are in the relation again.
 
 The relation is equality of every register, except that a register named in the HOLD column is compared only
-while its condition on the gold copy holds. A reset in the middle of a run returns both copies to the start of
-the first task, because every register of these modules has an asynchronous reset, so the two tasks together are
-an unbounded proof. The script refuses a module with a register that has no reset, and turns undefined bits into
-free inputs of each copy. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45 the
-decision operand is compared only from the second step of the multiply, where it is loaded, for M70 the divisor
-only while the divider is busy, and for M101 each ring register only while its ring slot is live.
+while its condition holds. The INVARIANT column adds a condition over both copies to the relation, where plain
+equality is not inductive. A reset in the middle of a run returns the copies to the start of the first task, so
+the two tasks together are an unbounded proof. The script turns undefined bits into free inputs of each copy and
+refuses a module with a latch. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45
+the decision operand is compared only from the second step of the multiply, where it is loaded, for M70 the
+divisor only while the divider is busy, and for M101 each ring register only while its ring slot is live.
+
+A datapath register without reset powers up with the same free value in both copies, which is assumed in the
+first clock. ABC would start it at zero instead and prove too little, so such a row runs Bitwuzla alone. A RAM
+has no reset either, and a flop RAM of up to 4096 bits would otherwise be compared word by word. We cut it out
+instead: the CUT column names the RAM module (``rbx_ram_sp``), which is kept as a black box in both copies and
+turned into ports. Its address, enable, write enable and write data become outputs, compared in every clock like
+the unit's own, and its read data becomes one free input shared by both copies. If both copies request the same
+accesses in every clock, and both RAMs start with the same contents, the two RAMs hold the same words at all
+times and return the same read data. The shared free input covers every contents the RAM can have, so the proof
+holds for any power-up contents.
 
 Where the module itself shows the changed value on an output, its miter gives a trace and we prove the row at
 every module that instantiates it instead. For M78 these are ``rbx_cpll`` (``rbx_cpll_wipe`` passes the sine to
 the false-lock detector as a port, so the wipe-off alone is not equivalent either), ``rbx_tcd_mix`` and
 ``rbx_dlmod`` (which holds both sin/cos instances of the downlink). The CPU times below are the script's own,
 with both engines counted, at a load average of 12 to 19 on the eight-core machine. The 32 miters took 34
-CPU minutes together, and the miter of ``rbx_acq_fft`` was refused.
+CPU minutes together on the release tree's RTL. M98 and M121 were run later on this RTL, at a load average near 10.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +841,14 @@ CPU minutes together, and the miter of ``rbx_acq_fft`` was refused.
      - ``rbx_cordic``, default, as in the transparent regeneration
      - 2 clocks
      - 17.0
+   * - M98
+     - ``rbx_rgen_transp``, with the comb valid flags in the invariant
+     - 2 clocks
+     - 166.9
+   * - M121
+     - ``rbx_racq``, fold RAM cut out
+     - 2 clocks
+     - 182.2
 
 M10, M93 and M101 ran on the release tree's RTL, while the turnaround unit and the CORDIC were being changed
 elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
@@ -838,7 +857,8 @@ M86 needs no relation of its own, because the valid pipe that it drives is remov
 prepared, and the rest of the state is equal.
 
 M124 is the product register of the three-stage ``rbx_mul``, and ``p`` reads -1 instead of 0 in the reset clock
-and the clock after. Its miters at the users prove it for 16 of the 17 instances, each from reset over 6 clocks:
+and the clock after. Its miters at the users prove it for every three-stage instance, each from reset over 6
+clocks:
 
 .. list-table::
    :header-rows: 1
@@ -853,9 +873,9 @@ and the clock after. Its miters at the users prove it for 16 of the 17 instances
    * - ``rbx_dlmod``
      - 3
      - 116.2
-   * - ``rbx_rgen_transp`` (release tree's RTL)
-     - 2
-     - 56.4
+   * - ``rbx_rgen_transp`` (with its six half-band stages)
+     - 10
+     - 141.9
    * - ``rbx_rdll_loop``, ``rbx_rdll_corr``
      - 1 each
      - 29.5, 32.9
@@ -865,11 +885,11 @@ and the clock after. Its miters at the users prove it for 16 of the 17 instances
    * - ``rbx_ddc_hb``, ``rbx_tcd_mix``
      - 1 each
      - 12.8, 25.5
-   * - ``rbx_acq_fft``
+   * - ``rbx_acq_fft`` (power RAM cut out, 22 registers without reset)
      - 1
-     - refused, its sample RAM and some pipeline registers have no reset
+     - 28.8
 
-M124 therefore stays listed. The miters of the module gave traces for two more rows:
+The miters of the module gave traces for two more rows:
 
 .. list-table::
    :header-rows: 1
@@ -889,10 +909,16 @@ M124 therefore stays listed. The miters of the module gave traces for two more r
        that the phase is zero and kills the row.
 
 The miters of M10, M16 and M19 prove them from reset, so they no longer need the two waivers, and
-``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``. The miter of M98 on
-the release tree's RTL fails its state relation, because the filter valid held high while the unit is disabled
-changes the valid flags of the CIC combs, whose data stay zero. No relation for that was written, so M98 stays
-listed. M121 was not tried, because ``rbx_racq`` holds a sample RAM without reset, which the miter refuses.
+``dv/mutants/waivers.tsv`` is empty. Their eqy scripts still run in ``make mutants-equiv``.
+
+M98 holds the filter valid of ``rbx_rgen_transp`` high while the unit is disabled, so after an enable one extra
+valid runs down the six CIC combs ahead of the first sample. The valid flags then differ between the copies, and
+plain equality fails. The invariant of its row allows exactly that difference. The extra flag may only be set
+in the mutant, and at its stage and every later one the comb data must be zero. At every later stage the stored
+last input and both valid flags must be zero as well. The filter input must be zero while the input valid differs. Every comb then takes a zero
+sample into zero state, and the integrators see the same zero. For M121 the rotation register of ``rbx_racq``
+is compared only in the evaluation states after EV_INIT, which loads it (state 3, step not 0), and the fold RAM is
+cut out.
 
 Coverage
 --------

@@ -74,8 +74,7 @@ allowed. The transparent path now takes the angle at 32 Msps, and the specificat
 transparent ranging were measured after that change. The synthesis, layout, equivalence and gate-level figures of the
 transparent build, its area and the coverage are still those of the release tree. All targets are met. Paths that
 fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one in the
-regeneration's reciprocal, and the layout meets 64 MHz with them. 3 mutants survive without a proof, each with its
-reason. The Verilator run of one long random test of turnaround commits fails, where a shadow write in the clock
+regeneration's reciprocal, and the layout meets 64 MHz with them. No mutant survives without a proof. The Verilator run of one long random test of turnaround commits fails, where a shadow write in the clock
 after a late commit's take is refused. The 64-bit test at 4 bit/s has not been run to its end. These and every other open point are in
 [doc/known_issues.rst](doc/known_issues.rst).
 
