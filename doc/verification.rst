@@ -858,7 +858,8 @@ prepared, and the rest of the state is equal.
 
 M124 is the product register of the three-stage ``rbx_mul``, and ``p`` reads -1 instead of 0 in the reset clock
 and the clock after. Its miters at the users prove it for every three-stage instance, each from reset over 6
-clocks:
+clocks. All twelve rows ran again on this RTL with ``dv/mutants/equiv/run.sh M124`` (11.1 CPU minutes at a load
+average near 10), which the times below are from:
 
 .. list-table::
    :header-rows: 1
@@ -869,25 +870,28 @@ clocks:
      - CPU seconds
    * - ``rbx_agc`` (with its detector and loop)
      - 3
-     - 46.8
+     - 39.2
    * - ``rbx_dlmod``
      - 3
-     - 116.2
+     - 123.3
    * - ``rbx_rgen_transp`` (with its six half-band stages)
      - 10
-     - 141.9
+     - 157.0
    * - ``rbx_rdll_loop``, ``rbx_rdll_corr``
      - 1 each
-     - 29.5, 32.9
+     - 57.3, 25.7
    * - ``rbx_cpll_filt``, ``rbx_cpll_lockdet``, ``rbx_cpll_fldet``, ``rbx_cpll_wipe``
      - 1 each
-     - 162.0, 31.3, 61.7, 74.6
+     - 45.9, 24.6, 55.7, 84.4
    * - ``rbx_ddc_hb``, ``rbx_tcd_mix``
      - 1 each
-     - 12.8, 25.5
+     - 12.3, 30.1
    * - ``rbx_acq_fft`` (power RAM cut out, 22 registers without reset)
      - 1
-     - 28.8
+     - 32.6
+
+As a check of the RAM cut, the killed rows M08 (``rbx_acq_fft``) and M119 (``rbx_racq``) were run through the same
+miters, and both fail from reset and in the step.
 
 The miters of the module gave traces for two more rows:
 
