@@ -144,7 +144,7 @@ mutants-equiv:
 	@status=0; for id in $$(ls dv/mutants/equiv | sed -n 's/\.eqy$$//p'); do \
 	  EQUIV_KIND=eqy EQUIV_OUT=$(BUILD_DIR)/equiv dv/mutants/equiv/run.sh $$id || status=1; \
 	done; \
-	for id in $$(awk -F'\t' 'NR > 1 && !/^#/ && NF { print $$1 }' dv/mutants/equiv/miters.tsv | uniq); do \
+	for id in $$(awk -F'\t' '!/^#/ && NF && $$1 != "id" { print $$1 }' dv/mutants/equiv/miters.tsv | uniq); do \
 	  EQUIV_OUT=$(BUILD_DIR)/equiv-miter dv/mutants/equiv/run.sh $$id || status=1; \
 	done; exit $$status
 
