@@ -69,7 +69,7 @@ Failing tests
    * - mutant M48
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every
-       index the code generator can then be given. The two waivers allowed are used by M10 and M16.
+       index the code generator can then be given. No row is waived.
 
 Targets
 -------
