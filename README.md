@@ -86,7 +86,7 @@ routed netlists and the gate-level tests ran on the release tree and have not be
 Every target is met. Paths that fail before repair by their logic depth remain in the carrier loop, one in the
 telecommand lock detector, one in the regeneration's reciprocal and, since the angle moved to 32 Msps, in the
 transparent path's CORDICs and one of its halfbands. The layout met 64 MHz with the first three on the release tree.
-3 mutants survive without a proof, each with its reason. These and every other open point are in
+Every mutant is killed by a test or proved equivalent, and none is waived. These and every other open point are in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
