@@ -411,3 +411,58 @@ were designed and verified, and were reviewed the same way.
        300 kchip/s.
      - ``rgen_transp``, and in ``make transp-delay-full`` ``transp_arrival_sweep``, ``transp_arrival_sweep_100k``,
        ``transp_long_*_100k`` and ``transp_delay_*``
+
+Second uplink channel
+---------------------
+
+The plan for a second uplink channel was reviewed the same way before its design began. Only the receive chain module
+and the ports are built so far (the known issues list the rest), so the fixes below are the design that the channel will
+follow, and no test covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - Both channels locked at d = 3, and the reference moves to channel 1 twenty clocks after channel 1 made a new word.
+       Dividing the word in use and loading on channel 1's next apply, which loads the newer word, leaves the turnaround
+       relation off by M times the word step in every clock for 64 clocks under a 10 kHz/s ramp. Dividing the newest word
+       leaves 28 of the 48 clocks that the division needs, while the divider may still run for the old reference or a
+       pending M and N commit.
+     - high
+     - A switch abandons any division in flight and keeps q and r, so the downlink phase and frequency stay continuous.
+       The divider takes the new reference's first word made after the switch, with a pending M and N commit, and loads
+       on that word's apply. The word in use is divided only when the new reference makes no words.
+     - Not built. Planned: a bench of the turnaround unit with the selection logic, switching at every clock offset 0 to
+       63 from each channel's word and apply at d = 3 and at sampled offsets at d = 13, with and without a pending M
+       and N commit, and a bounded proof over two update intervals.
+   * - 51
+     - Automatic policy with channel 0 preferred and antenna 0 blocked at start-up. Channel 1 locks first, but a rule
+       that moves the reference only when the reference loses lock never fires, so the downlink follows an unlocked
+       NCO. Read as a level rule instead, the preference pulls the reference back whenever channel 0 relocks.
+     - high
+     - One rule in every clock: when the reference is not in lock and the other channel is, the reference moves, and
+       otherwise it stays. The preferred channel decides only when the policy takes effect with both channels or
+       neither in lock.
+     - Not built. Planned: top-level tests of start-up with antenna 0 blocked, both channels losing lock with channel 1
+       returning first, and channel 0 relocking after a switch.
+   * - 52
+     - A channel reset while its stream offers a soft bit under backpressure drops TVALID without a handshake and cuts
+       the serial clock short.
+     - medium
+     - The stream output register and the serial output stage stay outside the channel reset, so the offered beat and
+       the serial bit complete before the outputs go low. The FIFO behind them is flushed.
+     - Not built. Planned: a top-level test resetting each channel with TVALID high and TREADY low, with the AXI4-Stream
+       assertions on, and a handshake and an APB commit in the first cycle after release.
+   * - 53
+     - After an automatic switch and a relock of the preferred channel, a commit of the coherent mode or of M and N
+       retakes the unchanged policy, and the reference returns to channel 0 uninvited.
+     - medium
+     - The policy is a commit group of its own, and only its commit reruns the selection.
+     - Not built. Planned: a top-level test committing a mode change and new M and N after a switch (reference and change
+       count unchanged), then the policy group (the reference returns).
