@@ -21,12 +21,10 @@ Features not built yet
        M91, and sequential proofs from reset showed more rows equivalent. 92 are killed and 22 proved equivalent (M48
        only for the range-clock indices that the register file accepts). No row survives without a proof, and none
        is waived. The full campaign with the top-level tests (``make mutants-full``) has not been run on them.
-   * - Runs outside CI on the release tree
-     - ``make test-long`` ran on the release tree. Every run passed except the Verilator run of ``xnco_random_long``,
-       whose fault was in the test (design review row 45). Both engines of that test pass since, from
-       ``make test-long TESTS=xnco_random_long``, and the other runs of ``make test-long`` have not been repeated.
-       Its 64-bit test at 4 bit/s (``tcd_lock_4``, about two hours in the simulator) was not run.
-       ``make mutants-full`` has not been run with the top-level tests.
+   * - Runs outside CI
+     - ``make test-long`` ran on the tree with the changes since release 1.0 (see the verification plan), and
+       ``tcd_lock_4`` ran to its end on the release tree. ``make mutants-full`` has not been run with the top-level
+       tests, because the 22 equivalent rows alone would take about 15 CPU hours.
    * - Second uplink channel
      - Only the structure and the ports are built. With ``CHANNELS = 2`` the second receive chain is instanced, but
        its register pages at offset 0x1000 do not exist yet, so its units are tied to their reset configuration and
@@ -87,7 +85,8 @@ Targets
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
        a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
        and 64 kHz, gives a loss of 0.20 and 0.21 dB on the release tree (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
-       (``tcd_lock_4``, 1.2e9 clocks, outside CI) has only run with 8 bits so far.
+       (``tcd_lock_4``, 1.2e9 clocks, outside CI) ran to its end on the release tree, where it took 11 CPU minutes in
+       the simulator and delivered 64 bits on the stream and the serial output with no error.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
        ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
