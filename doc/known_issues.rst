@@ -264,7 +264,8 @@ Weaknesses
        without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer. The
        value limits (SETTLE, the K1 pair, RCLK) added 537 cells in a synthesis of the register file on its own
        (regenerative build, slow corner, 27,934 to 28,471 cells), and their decode flop is not among its 40 worst
-       endpoints. ``make synth`` has not been run on them.
+       endpoints. In the transparent build, ``make synth-transp`` gives the register file 15,844 cells with them
+       (15,309 on the release tree). The other builds have not been synthesized with them.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the
