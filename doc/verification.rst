@@ -310,10 +310,12 @@ clocks a second, and about 5 in Verilator at 27,000). The Verilator runs of thos
 other seeds (5 to 8 at 32 kbit/s, 2 to 8 at 1 kbit/s) are in ``dv/tests/long.list``.
 
 ``make test-long`` ran again on the tree with the changes since release 1.0, with its two lists side by side and the
-make target's settings: TEST_LONG_RESULT
+make target's settings. The 43 runs that carry ``long=`` in ``dv/tests/tests.list`` passed (15.9 CPU minutes in
+4 builds, 240 in the runs), and so did the 15 tests of ``dv/tests/long.list`` (10.7 CPU minutes in one build, 111 in
+29 runs), among them ``xnco_random_long`` in both engines (10,001 commits each, no burst failed) and ``tcd_lock_4``.
 
-``tcd_lock_4`` ran to its end once, on the release tree (the telecommand unit has not changed since): bit lock after 6
-symbols, then 64 bits on the stream and on the serial output with no error, in 11 CPU minutes of the simulator.
+``tcd_lock_4`` ran to its end on the release tree and again in that run: bit lock after 6 symbols, then 64 bits on
+the stream and on the serial output with no error, in 11 and 8.5 CPU minutes of the simulator.
 
 Before that, ``make test-long`` ran once on the release tree's RTL and tests: the Verilator runs of the 43 tests that carry
 ``long=vlt`` (227 CPU minutes, ``review_narrow_reacq`` alone 41) and both engines of the tests in
