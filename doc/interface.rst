@@ -30,15 +30,16 @@ the same in every build.
 
 In the command receiver ``dac_data`` is held at zero and ``tm_clk`` low.
 
-A second uplink channel for cross-strapped receivers is planned, and the parameter ``CHANNELS``
-of ``rbx_top`` (1 or 2, default 1) adds it to any build. Any other value stops elaboration.
-Channel 0 is the receiver that this document describes, on the ports without a number. Channel 1
-has its own ADC input, gain word and telecommand outputs (the ports named ``adc1_data``,
-``agc1_gain`` and ``tc1_*``), which exist in every build. With ``CHANNELS = 1`` its inputs are
-ignored and its outputs are held at zero. With ``CHANNELS = 2`` the block contains a second
-receive chain (rbx_ddc, rbx_agc, rbx_acq, rbx_cpll and rbx_tcd) on ``adc1_data``, sampled on the
-same clock. It has no registers yet, so it stays in its reset configuration with every unit
-disabled, as the known issues say.
+The parameter ``CHANNELS`` of ``rbx_top`` (1 or 2, default 1) adds a second uplink channel for
+cross-strapped receivers to any build. Any other value stops elaboration. Channel 0 is the
+receiver that this document describes, on the ports without a number. Channel 1 has its own ADC
+input, gain word and telecommand outputs (the ports named ``adc1_data``, ``agc1_gain`` and
+``tc1_*``), which exist in every build. With ``CHANNELS = 1`` its inputs are ignored and its
+outputs are held at zero. With ``CHANNELS = 2`` the block contains a second receive chain
+(rbx_ddc, rbx_agc, rbx_acq, rbx_cpll and rbx_tcd) on ``adc1_data``, sampled on the same clock,
+with its own registers, and the downlink and ranging units follow the channel that is the active
+reference. Section Second uplink channel gives the selection, the switch, the channel reset and
+the registers.
 
 Ports
 -----
@@ -77,8 +78,8 @@ Ports
      - gain word to the external VGA, registered
    * - paddr
      - in
-     - 12
-     - APB4 byte address
+     - 13
+     - APB4 byte address (bit 12 selects channel 1's pages)
    * - psel, penable, pwrite
      - in
      - 1
@@ -324,6 +325,163 @@ arrival phase, the advance measured 1.18 ns with a 100 Hz tracking set at -100 a
      - 300 Hz or narrower
      - 0.39 ns at 300 kchip/s, 0.14 ns at 500 kchip/s, below 0.04 ns from 1 Mchip/s
 
+Second uplink channel
+---------------------
+
+With ``CHANNELS = 2`` the block has two receive chains, each fed from its own ADC port, with its
+own registers and telecommand outputs. Nothing in one channel is shared with the other. Both
+channels' down-converters decimate on the block's one 8 Msps strobe count, so their 8 Msps
+samples, their carrier words and their wipe-off streams fall on the same clocks. The downlink
+and ranging units (rbx_xnco, rbx_rdll, rbx_racq, rbx_rgen, rbx_dlmod) exist once and take the
+wipe-off stream, the carrier frequency words, the applies and the carrier lock of the channel
+that is the active reference. rbx_meas takes the carrier fields of both channels and the active
+reference on one clock. With ``CHANNELS = 1`` channel 0 is always the reference and none of what
+follows applies.
+
+Reference selection
+~~~~~~~~~~~~~~~~~~~
+
+The reference policy is the POLICY word of block 0xC, a commit group of its own (COMMIT bit 11),
+so commits of other groups never move the reference. MODE (bits 1:0) is 0 for channel 0, 1 for
+channel 1 and 2 for automatic, and PREF (bit 4) names the preferred channel of the automatic
+policy. The reset value 0 is the fixed policy of channel 0. The group has no EN bit and takes a
+commit in the clock after its pending bit sets.
+
+The active reference is a register, read in the reference STATE word. The lock of a channel is
+its carrier PLL's lock (STATE.LOCK of its carrier PLL), which is low while the channel is held in
+reset. In every clock one rule decides the reference for the next clock:
+
+- in the clock that takes a policy commit, and in the first clock after the core reset (which
+  takes the committed policy): a fixed policy names its channel; the automatic policy names the
+  channel in lock if exactly one is, and the preferred channel if both or neither are;
+- in every other clock, under the automatic policy: if the active reference is not in lock and
+  the other channel is, the other channel; otherwise the active reference stays;
+- under a fixed policy the reference stays.
+
+The clock in which the rule names a new channel is the decision clock. The reference changes on
+the edge that ends it, so the following clock, the switch clock, is the first in which every
+consumer sees the new reference. The reference therefore moves to a channel that locks first while
+the other has not, and it does not return to the preferred channel when that channel relocks
+(non-revertive). When the reference is not in lock the downlink behaves as on loss of lock with
+one channel. Every change sets FLAGS.REF_CHANGE (bit 22) and adds one to the reference CHANGES
+word, which the core reset clears.
+
+Switch
+~~~~~~
+
+From the switch clock the turnaround NCO, the ranging DLL (its wipe-off samples and its carrier
+aid), the ranging generator and, in the transparent build, the turnaround path take the new
+reference's signals. The streams of both channels carry their samples on the same clocks, so
+every consumer takes its next sample from the new reference and sees no short or long sample
+interval. The DLL keeps its state. The path difference between the antennas moves the code
+phase by a few ns, which the DLL tracks.
+
+The turnaround NCO treats a switch as one more cause of a divider run, in the rows of the
+turnaround table below. On the edge that ends the decision clock it abandons any division in
+flight, forgets the old reference's waiting word and clears EXACT. It keeps its present q, r,
+remainder and phase, so the downlink phase and frequency are continuous. It then divides the new
+reference's first word made in the switch clock or later and loads q and r on that word's apply,
+so the division has its full apply latency. A commit of the turnaround group that is pending in
+the decision clock or arrives before that word is taken in the clock of that word, and the
+division uses its M and N. Only when the new reference's carrier loop makes no words (its
+carrier PLL is disabled or its channel is held in reset) is its word in use divided, and the
+result is loaded as soon as it is ready. From that load on, the downlink follows only the new
+reference's words and applies, and N x dP_dn + dR = M x dP_up holds against the new reference's
+NCO phase in every clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 60
+
+   * - id
+     - case
+     - outcome
+   * - T12
+     - Switch with the new reference's loop making words, no commit pending.
+     - EXACT clears in the switch clock. q and r stay until the new reference's first word made
+       in the switch clock or later is divided and loaded on its apply, 48 clocks after that word
+       (as T1). EXACT is set from that apply.
+   * - T13
+     - Switch with a turnaround commit pending in the decision clock, or a commit made before the
+       new reference's first word.
+     - The commit waits and is taken in the clock of that word, so a rerun commit's M and N are
+       those of the division. Its apply loads q and r as in T12. A commit that leaves coherent
+       mode takes effect on the same clock, as T8.
+   * - T14
+     - Switch to a channel whose carrier PLL is disabled or held in reset.
+     - The new reference's word in use is divided from the switch clock, and q and r load as
+       soon as the result is ready, as in T2. A pending commit is taken in the switch clock.
+   * - T15
+     - A second switch before the load of T12, T13 or T14.
+     - The run for the first switch is abandoned and the second switch starts again as its own row.
+
+Channel reset
+~~~~~~~~~~~~~
+
+CHAN_RESET (0x01C, register-file domain) has one bit per channel. A bit written 1 holds that
+channel's receiver units in reset from the clock after the write; a bit written 0 releases them,
+and in the first clock after the write they load their committed copies together, as after
+``rst_n``. The register file, the other channel and the downlink keep running. ``presetn`` clears
+both bits, and ``rst_n`` resets both channels whatever the bits. With ``CHANNELS = 1`` bit 1 reads 0
+and ignores writes.
+
+While a channel is held its gain word takes its reset value, its status words read their reset
+values, it raises no flags and it is not in lock, so the automatic policy moves the reference
+away from it, and a fixed policy that names it leaves the downlink as on loss of lock. A commit
+to one of its groups is taken in the clock after the pending bit sets, so the channel starts from
+it on release.
+
+The telecommand stream's output register and the serial output stage are outside the channel
+reset, because the command decoder cannot see it. A beat offered with ``tc_tvalid`` high stays
+offered, with ``tc_tdata`` stable, until it is taken with ``tc_tready``; then ``tc_tvalid`` is low
+until the channel is released. The bits queued behind it are dropped. A serial bit whose
+``tc_clk`` has not fallen finishes: its clock rises, if it has not yet, after as many clocks from
+the load of the bit as the last bit's low phase lasted, stays high as long as the last bit's high
+phase and falls; then ``tc_bit`` and ``tc_clk`` stay low until the channel is released. A bit
+loaded before any bit was clocked since the core reset or the release is dropped, with
+``tc_bit`` and ``tc_clk`` low from the clock after the write. ``tc_lock`` is low from the clock
+after the write.
+
+Channel 1's registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel 1's receiver registers are a copy of channel 0's pages at an offset of 0x1000, so one
+driver serves either channel through a base address: its DDC, AGC, acquisition, carrier PLL and
+telecommand blocks at 0x1100, 0x1200, 0x1300, 0x1400 and 0x1600, with the words, fields, reset
+values and refusals of channel 0's, and in block 0 its COMMIT (0x1004), FLAGS (0x1008), IRQ_EN
+(0x100C) and IRQ_STATUS (0x1010), with channel 0's bit positions for its groups (0, 1, 2, 3
+and 5) and flags (0 to 13). Other bits of these four words read 0 and ignore writes. ``irq`` is
+high while either channel's IRQ_STATUS, or channel 0's REF_CHANGE, is not zero. Every other word
+with ``paddr[12]`` set is reserved. With ``CHANNELS = 1`` every word with ``paddr[12]`` set is
+refused, and so is block 0xC.
+
+ID.CHANNELS (bits 5:4) reads the channel count, 1 or 2.
+
+Reference registers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 10 64
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0xC00
+     - POLICY
+     - RW, group 11
+     - MODE (1:0): 0 channel 0, 1 channel 1, 2 automatic, 3 refused. PREF (4): preferred channel.
+   * - 0xC80
+     - STATE
+     - RO
+     - ACTIVE (0): the active reference. LOCK0 (1), LOCK1 (2): each channel's carrier lock.
+       MODE (5:4) and PREF (6) of the policy in use.
+   * - 0xC84
+     - CHANGES
+     - RO
+     - Changes of the active reference since the core reset, 32 bits, wrapping.
+
 Measurement latch
 -----------------
 
@@ -560,7 +718,7 @@ integrators.
 Register access
 ---------------
 
-The APB4 slave uses a 12-bit byte address and 32-bit data. Every transfer completes with zero wait
+The APB4 slave uses a 13-bit byte address and 32-bit data. Every transfer completes with zero wait
 states: ``pready`` is high in every clock in which the register file is out of reset, so the
 access phase is always the last clock of a transfer. A write takes effect on the clock edge that
 ends its access phase. A read returns the contents in its access-phase clock, so a read placed
@@ -574,7 +732,9 @@ signals from the setup phase to the end of the transfer, which is all the slave 
 bus inputs, only ``psel`` and ``penable`` reach ``prdata`` and ``pslverr`` within the access-phase
 clock.
 
-The address space is split into 16 blocks of 256 bytes, selected by ``paddr[11:8]``.
+The address space of ``paddr[11:0]`` is split into 16 blocks of 256 bytes, selected by
+``paddr[11:8]``. Addresses with ``paddr[12]`` set are channel 1's pages (section Second uplink
+channel); with ``CHANNELS = 1`` every one of them is refused.
 
 .. list-table::
    :header-rows: 1
@@ -671,8 +831,15 @@ The address space is split into 16 blocks of 256 bytes, selected by ``paddr[11:8
      - yes
      - yes
      - 10
-   * - 0xC to 0xF
+   * - 0xC
      - 0xC00
+     - reference selection
+     - CHANNELS = 2
+     - CHANNELS = 2
+     - CHANNELS = 2
+     - 11
+   * - 0xD to 0xF
+     - 0xD00
      - reserved
      - no
      - no
@@ -701,7 +868,8 @@ matter.
 
    * - case
      - applies to
-   * - address in block 0xC to 0xF, or in the block of a unit absent from the build
+   * - address in block 0xD to 0xF, in block 0xC with ``CHANNELS = 1``, in the block of a unit absent
+       from the build, or a reserved word of channel 1's pages (all of them with ``CHANNELS = 1``)
      - reads and writes
    * - reserved offset in block 0 or in a unit block
      - reads and writes
@@ -723,6 +891,8 @@ matter.
        K1_track / 4 <= K1_wide <= 4^8 K1_track (no group becomes pending)
      - writes
    * - write to COMMIT while the core domain is in reset
+     - writes
+   * - reference POLICY written with MODE (bits 1:0) of 3 (the old value is kept)
      - writes
 
 System registers

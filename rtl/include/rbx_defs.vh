@@ -9,10 +9,13 @@ localparam integer RBX_BUILD_CMDRX = 2;
 localparam integer RBX_ADC_W = 14;
 localparam integer RBX_DAC_W = 14;
 localparam integer RBX_GAIN_W = 8;
-localparam integer RBX_APB_AW = 12;
+localparam integer RBX_APB_AW = 13;
 localparam integer RBX_APB_DW = 32;
 localparam integer RBX_SOFT_W = 6;
 localparam integer RBX_TC_TDATA_W = 8;
+
+// uplink channels: 1 or 2 (rbx_top parameter CHANNELS)
+localparam integer RBX_CHANNELS_MAX = 2;
 
 // streams
 localparam integer RBX_IQ_W = 16;

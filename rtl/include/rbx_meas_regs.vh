@@ -1,7 +1,7 @@
 // rbx_meas configuration and status words
 
 localparam integer RBX_MEAS_NCFG = 1;
-localparam integer RBX_MEAS_NSTAT = 16;
+localparam integer RBX_MEAS_NSTAT = 23;
 localparam [32*RBX_MEAS_NCFG-1:0] RBX_MEAS_CFG_RESET = {32 * RBX_MEAS_NCFG{1'b0}};
 
 // word 0: control
@@ -27,6 +27,14 @@ localparam integer RBX_MEAS_S_RATE_HI = 12;
 localparam integer RBX_MEAS_S_TAG_LO = 13;
 localparam integer RBX_MEAS_S_TAG_HI = 14;
 localparam integer RBX_MEAS_S_STATE = 15;
+// channel 1's carrier fields, as words 1 to 3 and 9 to 12 for channel 0; zero with CHANNELS = 1
+localparam integer RBX_MEAS_S_CH1_CARR_CYCLES = 16;
+localparam integer RBX_MEAS_S_CH1_CARR_FRAC_LO = 17;
+localparam integer RBX_MEAS_S_CH1_CARR_FRAC_HI = 18;
+localparam integer RBX_MEAS_S_CH1_DOPPLER_LO = 19;
+localparam integer RBX_MEAS_S_CH1_DOPPLER_HI = 20;
+localparam integer RBX_MEAS_S_CH1_RATE_LO = 21;
+localparam integer RBX_MEAS_S_CH1_RATE_HI = 22;
 
 // SEQ word fields
 localparam integer RBX_MEAS_SEQ_NUM_LSB = 0;
@@ -34,6 +42,8 @@ localparam integer RBX_MEAS_SEQ_NUM_W = 16;
 localparam integer RBX_MEAS_SEQ_PPS = 16;
 localparam integer RBX_MEAS_SEQ_SW = 17;
 localparam integer RBX_MEAS_SEQ_LOST = 18;
+// the active reference on the latch clock (0 with CHANNELS = 1)
+localparam integer RBX_MEAS_SEQ_REF = 19;
 
 // STATE word fields
 localparam integer RBX_MEAS_STATE_EN = 0;
