@@ -2,10 +2,11 @@
 `timescale 1ns / 100fs
 
 module rbx_ref_model #(
-    parameter int BUILD = 0
+    parameter int BUILD    = 0,
+    parameter int CHANNELS = 1
 ) (
     input logic        clk,
-    input logic [11:0] paddr,
+    input logic [12:0] paddr,
     input logic        psel,
     input logic        penable,
     input logic        pwrite,
@@ -27,6 +28,7 @@ module rbx_ref_model #(
   `include "rbx_rgen_regs.vh"
   `include "rbx_meas_regs.vh"
   `include "rbx_tcd_regs.vh"
+  `include "rbx_ref_regs.vh"
 
   localparam real FS_HZ = 64.0e6;
   localparam real PI = 3.141592653589793;
@@ -104,13 +106,24 @@ module rbx_ref_model #(
   localparam int REG_COMMIT = 4;
   localparam int REG_UNKNOWN = 5;
 
-  function automatic logic [11:0] cfg_addr(input logic [3:0] block, input int word);
-    return {block, 8'h00} + 12'(word * 4);
+  function automatic logic [12:0] cfg_addr(input logic [3:0] block, input int word);
+    return {1'b0, block, 8'h00} + 13'(word * 4);
   endfunction
 
-  function automatic logic [11:0] stat_addr(input logic [3:0] block, input int word);
-    return {block, 8'h00} + 12'((RBX_STAT_OFFSET + word) * 4);
+  function automatic logic [12:0] stat_addr(input logic [3:0] block, input int word);
+    return {1'b0, block, 8'h00} + 13'((RBX_STAT_OFFSET + word) * 4);
   endfunction
+
+  // receiver blocks, which channel 1 repeats at paddr[12]
+  function automatic bit block_per_channel(input logic [3:0] block);
+    case (block)
+      RBX_BLK_DDC, RBX_BLK_AGC, RBX_BLK_ACQ, RBX_BLK_CPLL, RBX_BLK_TCD: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  localparam logic [RBX_GRP_N-1:0] CH1_GROUPS = RBX_GRP_N'((1 << RBX_GRP_DDC) |
+      (1 << RBX_GRP_AGC) | (1 << RBX_GRP_ACQ) | (1 << RBX_GRP_CPLL) | (1 << RBX_GRP_TCD));
 
   function automatic bit block_in_build(input logic [3:0] block);
     case (block)
@@ -118,6 +131,7 @@ module rbx_ref_model #(
       RBX_BLK_TCD: return 1'b1;
       RBX_BLK_XNCO, RBX_BLK_DLMOD, RBX_BLK_RGEN: return BUILD != RBX_BUILD_CMDRX;
       RBX_BLK_RACQ, RBX_BLK_RDLL: return BUILD == RBX_BUILD_REGEN;
+      RBX_BLK_REF: return CHANNELS == 2;
       default: return 1'b0;
     endcase
   endfunction
@@ -136,6 +150,7 @@ module rbx_ref_model #(
       RBX_BLK_RGEN: return RBX_RGEN_NCFG;
       RBX_BLK_MEAS: return RBX_MEAS_NCFG;
       RBX_BLK_TCD: return RBX_TCD_NCFG;
+      RBX_BLK_REF: return RBX_REF_NCFG;
       default: return -1;
     endcase
   endfunction
@@ -153,6 +168,7 @@ module rbx_ref_model #(
       RBX_BLK_RGEN: return RBX_RGEN_NSTAT;
       RBX_BLK_MEAS: return RBX_MEAS_NSTAT;
       RBX_BLK_TCD: return RBX_TCD_NSTAT;
+      RBX_BLK_REF: return RBX_REF_NSTAT;
       default: return -1;
     endcase
   endfunction
@@ -170,23 +186,37 @@ module rbx_ref_model #(
       RBX_BLK_RGEN: return RBX_GRP_RGEN;
       RBX_BLK_DLMOD: return RBX_GRP_DLMOD;
       RBX_BLK_MEAS: return RBX_GRP_MEAS;
+      RBX_BLK_REF: return RBX_GRP_REF;
       default: return -1;
     endcase
   endfunction
 
-  function automatic int reg_kind(input logic [11:0] addr);
+  function automatic int reg_kind(input logic [12:0] addr);
     logic [3:0] block;
     int word;
     block = addr[11:8];
     word  = int'(addr[7:2]);
     if (addr[1:0] != 2'b00) return REG_RESERVED;
     if (!block_in_build(block)) return REG_RESERVED;
+    if (addr[RBX_CH1_PAGE_BIT]) begin
+      if (CHANNELS == 1) return REG_RESERVED;
+      if (block == RBX_BLK_SYS) begin
+        case (addr[11:0])
+          RBX_SYS_IRQ_STATUS: return REG_RO;
+          RBX_SYS_COMMIT: return REG_COMMIT;
+          RBX_SYS_FLAGS: return REG_W1C;
+          RBX_SYS_IRQ_EN: return REG_RW;
+          default: return REG_RESERVED;
+        endcase
+      end
+      if (!block_per_channel(block)) return REG_RESERVED;
+    end
     if (block == RBX_BLK_SYS) begin
-      case (addr)
+      case (addr[11:0])
         RBX_SYS_ID, RBX_SYS_IRQ_STATUS, RBX_SYS_STATUS: return REG_RO;
         RBX_SYS_COMMIT: return REG_COMMIT;
         RBX_SYS_FLAGS: return REG_W1C;
-        RBX_SYS_IRQ_EN, RBX_SYS_SCRATCH: return REG_RW;
+        RBX_SYS_IRQ_EN, RBX_SYS_SCRATCH, RBX_SYS_CHAN_RESET: return REG_RW;
         default: return REG_RESERVED;
       endcase
     end
@@ -199,6 +229,7 @@ module rbx_ref_model #(
     logic [31:0] v;
     v = '0;
     v[RBX_ID_BUILD_LSB+:RBX_ID_BUILD_W] = BUILD[RBX_ID_BUILD_W-1:0];
+    v[RBX_ID_CHANNELS_LSB+:RBX_ID_CHANNELS_W] = CHANNELS[RBX_ID_CHANNELS_W-1:0];
     v[RBX_ID_VERSION_LSB+:8] = RBX_ID_VERSION;
     v[RBX_ID_MAGIC_LSB+:16] = RBX_ID_MAGIC;
     return v;
@@ -218,15 +249,19 @@ module rbx_ref_model #(
       RBX_BLK_RGEN: return RBX_RGEN_CFG_RESET[32*word+:32];
       RBX_BLK_MEAS: return RBX_MEAS_CFG_RESET[32*word+:32];
       RBX_BLK_TCD: return RBX_TCD_CFG_RESET[32*word+:32];
+      RBX_BLK_REF: return RBX_REF_CFG_RESET[32*word+:32];
       default: return '0;
     endcase
   endfunction
 
-  // shadow and pending model of rbx_regs
+  // shadow and pending model of rbx_regs, channel 1's receiver pages apart
   logic [31:0] reset_image[16][32];
   logic [31:0] shadow[16][32];
   logic [31:0] committed[16][32];
   logic [RBX_GRP_N-1:0] pending = '0;
+  logic [31:0] shadow1[16][32];
+  logic [31:0] committed1[16][32];
+  logic [RBX_GRP_N-1:0] pending1 = '0;
 
   initial begin
     for (int b = 0; b < 16; b++)
@@ -234,42 +269,59 @@ module rbx_ref_model #(
     reset_image[b][w] = (block_ncfg(b[3:0]) > w) ? cfg_reset_value(b[3:0], w) : '0;
     shadow = reset_image;
     committed = reset_image;
+    shadow1 = reset_image;
+    committed1 = reset_image;
   end
 
   task automatic reset_registers();
     shadow = reset_image;
     committed = reset_image;
     pending = '0;
+    shadow1 = reset_image;
+    committed1 = reset_image;
+    pending1 = '0;
   endtask
 
   // A core reset cancels pending commits and keeps every committed set.
   task automatic reset_core();
-    pending = '0;
+    pending  = '0;
+    pending1 = '0;
   endtask
 
   // expected PSLVERR of a write, and the model update when it is taken
-  function automatic bit write_expect_error(input logic [11:0] addr, input logic [31:0] data,
+  function automatic bit write_expect_error(input logic [12:0] addr, input logic [31:0] data,
                                             input logic [3:0] strb);
     int kind;
     int group;
+    logic [RBX_GRP_N-1:0] busy;
     kind = reg_kind(addr);
+    busy = addr[RBX_CH1_PAGE_BIT] ? pending1 : pending;
     if (strb != 4'hF) return 1'b1;
     if (kind == REG_RESERVED || kind == REG_RO) return 1'b1;
     if (kind == REG_RW && addr[11:8] != RBX_BLK_SYS) begin
       group = block_group(addr[11:8]);
-      if (group >= 0 && pending[group]) return 1'b1;
+      if (group >= 0 && busy[group]) return 1'b1;
       if (addr[11:8] == RBX_BLK_XNCO &&
           (int'(addr[7:2]) == RBX_XNCO_W_M || int'(addr[7:2]) == RBX_XNCO_W_N) &&
           data[RBX_MN_W-1:0] == '0)
+        return 1'b1;
+      if (addr[11:8] == RBX_BLK_REF && int'(addr[7:2]) == RBX_REF_W_POLICY &&
+          data[RBX_REF_POLICY_MODE_LSB+:RBX_REF_POLICY_MODE_W] == 2'd3)
         return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  task automatic write_update(input logic [11:0] addr, input logic [31:0] data);
-    if (reg_kind(addr) == REG_RW && addr[11:8] != RBX_BLK_SYS)
-      shadow[addr[11:8]][addr[6:2]] = data;
-    if (reg_kind(addr) == REG_COMMIT) pending = pending | data[RBX_GRP_N-1:0];
+  task automatic write_update(input logic [12:0] addr, input logic [31:0] data);
+    int kind;
+    kind = reg_kind(addr);
+    if (addr[RBX_CH1_PAGE_BIT]) begin
+      if (kind == REG_RW && addr[11:8] != RBX_BLK_SYS) shadow1[addr[11:8]][addr[6:2]] = data;
+      if (kind == REG_COMMIT) pending1 = pending1 | (data[RBX_GRP_N-1:0] & CH1_GROUPS);
+    end else begin
+      if (kind == REG_RW && addr[11:8] != RBX_BLK_SYS) shadow[addr[11:8]][addr[6:2]] = data;
+      if (kind == REG_COMMIT) pending = pending | data[RBX_GRP_N-1:0];
+    end
   endtask
 
   // every accepted write updates the model
@@ -281,16 +333,23 @@ module rbx_ref_model #(
   // Groups whose commits were seen taken, applied by one process so that
   // callers stay small.
   logic [RBX_GRP_N-1:0] taken_request = '0;
+  logic [RBX_GRP_N-1:0] taken_request1 = '0;
 
   task automatic commits_taken(input logic [RBX_GRP_N-1:0] groups);
     taken_request = taken_request | groups;
   endtask
 
+  task automatic commits_taken1(input logic [RBX_GRP_N-1:0] groups);
+    taken_request1 = taken_request1 | groups;
+  endtask
+
   initial begin
     forever begin
-      wait (taken_request != '0);
+      wait (taken_request != '0 || taken_request1 != '0);
       for (int g = 0; g < RBX_GRP_N; g++) if (taken_request[g]) commit_taken(4'(g + 1));
-      taken_request = '0;
+      for (int g = 0; g < RBX_GRP_N; g++) if (taken_request1[g]) commit_taken1(4'(g + 1));
+      taken_request  = '0;
+      taken_request1 = '0;
     end
   end
 
@@ -300,6 +359,13 @@ module rbx_ref_model #(
     group = block_group(block);
     committed[block] = shadow[block];
     if (group >= 0) pending[group] = 1'b0;
+  endtask
+
+  task automatic commit_taken1(input logic [3:0] block);
+    int group;
+    group = block_group(block);
+    committed1[block] = shadow1[block];
+    if (group >= 0) pending1[group] = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------

@@ -7,14 +7,17 @@
 // its settings start from declared values, and small index arguments leave upper bits unused.
 
 module rbx_uplink_gen #(
-    parameter int SEED = 1
+    parameter int SEED = 1,
+    parameter int CHANNELS = 1
 ) (
     input  logic clk,
     output real  if_sample,
     output real  bb_i,
     output real  bb_q,
     output real  carrier_phase,
-    output real  code_phase
+    output real  code_phase,
+    output real  if_sample1,
+    output real  carrier_phase1
 );
 
   localparam real SAMPLE_RATE = 64.0e6;
@@ -29,6 +32,11 @@ module rbx_uplink_gen #(
   localparam int STREAM_NOISE = 0;
   localparam int STREAM_BITS = 1;
   localparam int STREAM_PHASE_NOISE = 2;
+  localparam int STREAM_NOISE1 = 3;
+  localparam int STREAMS = 4;
+
+  // transmitted carrier and modulation phase, kept for the delayed receive paths
+  localparam int HISTORY = 256;
 
   // settings, written by the tasks and taken at the next clock
   bit                 req_enable = 1'b0;
@@ -98,11 +106,38 @@ module rbx_uplink_gen #(
   real                pn_state = 0.0;
   real                pn_spare = 0.0;
   bit                 pn_has_spare = 1'b0;
-  logic        [63:0] rng_state               [            3];
+  logic        [63:0] rng_state               [      STREAMS];
 
   // band-limited chip edge
   real                step_table              [STEP_POINTS+1];
   real                step_cutoff = -1.0;
+
+  // receive paths, one per antenna and ADC
+  real                req_delay_s             [            2] = '{default: 0.0};
+  real                req_path_phase          [            2] = '{default: 0.0};
+  real                req_noise_db            [            2] = '{default: 0.0};
+  bit                 req_antenna             [            2] = '{default: 1'b1};
+  real                req_fade_db             [            2] = '{default: 0.0};
+  real                req_fade_s              [            2] = '{default: 0.0};
+  int unsigned        req_path_count = 0;
+  int unsigned        req_fade_count          [            2] = '{default: 0};
+
+  int unsigned        path_count = 0;
+  int unsigned        fade_count              [            2] = '{default: 0};
+  real                delay_s                 [            2] = '{default: 0.0};
+  real                path_phase              [            2] = '{default: 0.0};
+  real                noise_gain              [            2] = '{default: 1.0};
+  bit                 antenna                 [            2] = '{default: 1'b1};
+  real                gain_db                 [            2] = '{default: 0.0};
+  real                gain                    [            2] = '{default: 1.0};
+  real                fade_from_db            [            2] = '{default: 0.0};
+  real                fade_to_db              [            2] = '{default: 0.0};
+  longint             fade_start              [            2] = '{default: 0};
+  longint             fade_clocks             [            2] = '{default: 0};
+
+  real                hist_cycles             [      HISTORY] = '{default: 0.0};
+  real                hist_mod                [      HISTORY] = '{default: 0.0};
+  int                 hist_wr = 0;
 
   // generator API
 
@@ -196,6 +231,34 @@ module rbx_uplink_gen #(
     req_count  <= req_count + 1;
   endtask
 
+  // Path delay (a fraction of a clock is interpolated) and carrier phase of channel k's antenna.
+  // Channel 0 with no delay and no phase is the generator's output of one channel.
+  task automatic set_path(input int k, input real delay_ns, input real phase_rad);
+    req_delay_s[k] <= delay_ns * 1.0e-9;
+    req_path_phase[k] <= phase_rad;
+    req_path_count <= req_path_count + 1;
+  endtask
+
+  // channel k's noise against the level that set_cn0 gives, in dB
+  task automatic set_noise(input int k, input real noise_db);
+    req_noise_db[k] <= noise_db;
+    req_path_count  <= req_path_count + 1;
+  endtask
+
+  // A blocked antenna takes the signal away and leaves the noise.
+  task automatic set_antenna(input int k, input bit on);
+    req_antenna[k] <= on;
+    req_path_count <= req_path_count + 1;
+  endtask
+
+  // Signal amplitude of channel k in dB, reached by a ramp linear in dB over ramp_s (0 is a step).
+  // The noise stays, so the channel's C/N0 moves with it.
+  task automatic set_fade(input int k, input real target_db, input real ramp_s);
+    req_fade_db[k] <= target_db;
+    req_fade_s[k] <= ramp_s;
+    req_fade_count[k] <= req_fade_count[k] + 1;
+  endtask
+
   // random numbers (xorshift64*, seeded by splitmix64)
 
   function automatic logic [63:0] splitmix64(input logic [63:0] x);
@@ -232,11 +295,14 @@ module rbx_uplink_gen #(
   // from SEED, so a call at time 0 needs no ordering against this module.
   bit seeded = 1'b0;
 
+  // The fourth stream takes a seed of its own, so the first three keep the values they had.
   task automatic set_seed(input int seed);
     for (int s = 0; s < 3; s++) begin
       rng_state[s] = splitmix64(64'(seed) * 64'd3 + 64'(s));
       if (rng_state[s] == 64'd0) rng_state[s] = 64'd1;
     end
+    rng_state[STREAM_NOISE1] = splitmix64(64'(seed) ^ 64'hD1B5_4A32_D192_ED03);
+    if (rng_state[STREAM_NOISE1] == 64'd0) rng_state[STREAM_NOISE1] = 64'd1;
     seeded = 1'b1;
   endtask
 
@@ -369,12 +435,71 @@ module rbx_uplink_gen #(
       taken_count = req_count;
     end
 
+    take_paths();
+
     if (tc_sent.size() == 0) log_tc_bit(clock_index);
     if (clock_index % longint'(stride) == 0) begin
       update_outputs();
     end
     clock_index++;
   end
+
+  task automatic take_paths();
+    if (path_count != req_path_count) begin
+      for (int k = 0; k < 2; k++) begin
+        delay_s[k] = (req_delay_s[k] < 0.0) ? 0.0 : req_delay_s[k];
+        path_phase[k] = req_path_phase[k];
+        noise_gain[k] = (req_noise_db[k] == 0.0) ? 1.0 : 10.0 ** (req_noise_db[k] / 20.0);
+        antenna[k] = req_antenna[k];
+      end
+      path_count = req_path_count;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (fade_count[k] != req_fade_count[k]) begin
+        fade_from_db[k] = gain_db[k];
+        fade_to_db[k] = req_fade_db[k];
+        fade_start[k] = clock_index;
+        fade_clocks[k] = longint'(req_fade_s[k] * SAMPLE_RATE);
+        fade_count[k] = req_fade_count[k];
+      end
+      if (gain_db[k] != fade_to_db[k]) begin
+        if (clock_index - fade_start[k] >= fade_clocks[k]) gain_db[k] = fade_to_db[k];
+        else
+          gain_db[k] = fade_from_db[k] + (fade_to_db[k] - fade_from_db[k]) *
+              $itor(clock_index - fade_start[k]) / $itor(fade_clocks[k]);
+        gain[k] = (gain_db[k] == 0.0) ? 1.0 : 10.0 ** (gain_db[k] / 20.0);
+      end
+    end
+  endtask
+
+  // Received phase of channel k, in cycles of carrier and radians of modulation, from the
+  // history: the delay is split into whole steps and a fraction, which is interpolated.
+  task automatic path_phases(input int k, input real step_time, output real cycles,
+                             output real modulation);
+    real steps;
+    int whole;
+    real frac;
+    int newer;
+    int older;
+    steps = delay_s[k] / step_time;
+    if (steps > HISTORY - 2) steps = HISTORY - 2;
+    whole = $rtoi($floor(steps));
+    frac  = steps - whole;
+    newer = (hist_wr - 1 - whole + 2 * HISTORY) % HISTORY;
+    older = (newer - 1 + HISTORY) % HISTORY;
+    cycles = (1.0 - frac) * hist_cycles[newer] + frac * hist_cycles[older] + path_phase[k] / TWO_PI;
+    modulation = (1.0 - frac) * hist_mod[newer] + frac * hist_mod[older];
+  endtask
+
+  function automatic real if_value(input real value_i, input real value_q, input real rail_i,
+                                   input real rail_q);
+    case (clock_index % 4)
+      0: return value_i + rail_i * 0.7071067811865476;
+      1: return -value_q - rail_q * 0.7071067811865476;
+      2: return -value_i - rail_i * 0.7071067811865476;
+      default: return value_q + rail_q * 0.7071067811865476;
+    endcase
+  endfunction
 
   task automatic update_outputs();
     real elapsed;
@@ -391,6 +516,10 @@ module rbx_uplink_gen #(
     real pn_decay;
     real chip_time;
     real step_time;
+    real term;
+    real modulation;
+    real received_cycles;
+    real signal_amp;
 
     step_time = stride * SAMPLE_TIME;
 
@@ -417,37 +546,68 @@ module rbx_uplink_gen #(
     phase_cycles = phase_cycles + pn_state / TWO_PI;
 
     // modulation
-    total_phase  = TWO_PI * (phase_cycles - $floor(phase_cycles));
-    if (tc_index != 0.0) total_phase += tc_index * tc_bit * $sin(TWO_PI * sc_phase);
+    modulation = 0.0;
+    total_phase = TWO_PI * (phase_cycles - $floor(phase_cycles));
+    if (tc_index != 0.0) begin
+      term = tc_index * tc_bit * $sin(TWO_PI * sc_phase);
+      total_phase += term;
+      modulation += term;
+    end
     if (rng_index != 0.0 && chip_rate > 0.0) begin
       chip_time = 1.0 / (chip_rate * doppler_scale);
-      total_phase += rng_index * filtered_chip(chip_phase, chip_time);
+      term = rng_index * filtered_chip(chip_phase, chip_time);
+      total_phase += term;
+      modulation += term;
     end
+    hist_cycles[hist_wr] = phase_cycles;
+    hist_mod[hist_wr] = modulation;
+    hist_wr = (hist_wr + 1) % HISTORY;
 
-    signal_i = enable ? amp * $cos(total_phase) : 0.0;
-    signal_q = enable ? amp * $sin(total_phase) : 0.0;
+    // channel 0: without a path delay or phase the sum above is used as it is
+    received_cycles = phase_cycles;
+    if (delay_s[0] != 0.0 || path_phase[0] != 0.0) begin
+      path_phases(0, step_time, received_cycles, modulation);
+      total_phase = TWO_PI * (received_cycles - $floor(received_cycles)) + modulation;
+    end
+    signal_amp = (enable && antenna[0]) ? amp * gain[0] : 0.0;
+    signal_i = enable ? signal_amp * $cos(total_phase) : 0.0;
+    signal_q = enable ? signal_amp * $sin(total_phase) : 0.0;
 
     // AWGN: each baseband rail has variance amp^2 fs / (2 C/N0), the real IF half of that
     noise_i  = 0.0;
     noise_q  = 0.0;
+    sigma = 0.0;
     if (cn0 < NO_NOISE_CN0 && amp > 0.0) begin
       sigma = amp * $sqrt(SAMPLE_RATE / (2.0 * $pow(10.0, cn0 / 10.0)));
       next_gauss_pair(STREAM_NOISE, noise_i, noise_q);
-      noise_i = noise_i * sigma;
-      noise_q = noise_q * sigma;
+      noise_i = noise_i * (sigma * noise_gain[0]);
+      noise_q = noise_q * (sigma * noise_gain[0]);
     end
 
     // outputs (IF = Re{bb exp(j pi n / 2)}, noise scaled to the real band)
     bb_i <= signal_i + noise_i;
     bb_q <= signal_q + noise_q;
-    case (clock_index % 4)
-      0: if_sample <= signal_i + noise_i * 0.7071067811865476;
-      1: if_sample <= -signal_q - noise_q * 0.7071067811865476;
-      2: if_sample <= -signal_i - noise_i * 0.7071067811865476;
-      default: if_sample <= signal_q + noise_q * 0.7071067811865476;
-    endcase
-    carrier_phase <= phase_cycles;
+    if_sample <= if_value(signal_i, signal_q, noise_i, noise_q);
+    carrier_phase <= received_cycles;
     code_phase <= chip_phase;
+
+    // channel 1
+    if (CHANNELS > 1) begin
+      path_phases(1, step_time, received_cycles, modulation);
+      total_phase = TWO_PI * (received_cycles - $floor(received_cycles)) + modulation;
+      signal_amp = (enable && antenna[1]) ? amp * gain[1] : 0.0;
+      signal_i = signal_amp * $cos(total_phase);
+      signal_q = signal_amp * $sin(total_phase);
+      noise_i = 0.0;
+      noise_q = 0.0;
+      if (sigma > 0.0) begin
+        next_gauss_pair(STREAM_NOISE1, noise_i, noise_q);
+        noise_i = noise_i * (sigma * noise_gain[1]);
+        noise_q = noise_q * (sigma * noise_gain[1]);
+      end
+      if_sample1 <= if_value(signal_i, signal_q, noise_i, noise_q);
+      carrier_phase1 <= received_cycles;
+    end
 
     // advance subcarrier, bits and chips
     sc_phase  = sc_phase + sc_hz * doppler_scale * step_time;

@@ -61,12 +61,12 @@ module tb_top;
   logic tm_clk;
   logic pps;
 
-  // second uplink channel, inputs tied low
-  logic [RBX_ADC_W-1:0] adc1_data = '0;
+  // second uplink channel
+  logic signed [RBX_ADC_W-1:0] adc1_data;
   logic [RBX_GAIN_W-1:0] agc1_gain;
   logic [RBX_TC_TDATA_W-1:0] tc1_tdata;
   logic tc1_tvalid;
-  logic tc1_tready = 1'b0;
+  logic tc1_tready;
   logic tc1_bit;
   logic tc1_clk;
   logic tc1_lock;
@@ -76,6 +76,8 @@ module tb_top;
   real bb_q;
   real carrier_phase;
   real code_phase;
+  real if_sample1;
+  real carrier_phase1;
 
   rbx_top #(
       .BUILD   (BUILD),
@@ -118,14 +120,17 @@ module tb_top;
   );
 
   rbx_uplink_gen #(
-      .SEED(1)
+      .SEED    (1),
+      .CHANNELS(CHANNELS)
   ) u_gen (
-      .clk          (clk),
-      .if_sample    (if_sample),
-      .bb_i         (bb_i),
-      .bb_q         (bb_q),
-      .carrier_phase(carrier_phase),
-      .code_phase   (code_phase)
+      .clk           (clk),
+      .if_sample     (if_sample),
+      .bb_i          (bb_i),
+      .bb_q          (bb_q),
+      .carrier_phase (carrier_phase),
+      .code_phase    (code_phase),
+      .if_sample1    (if_sample1),
+      .carrier_phase1(carrier_phase1)
   );
 
   rbx_adc_model #(
@@ -136,6 +141,17 @@ module tb_top;
       .if_sample(if_sample),
       .agc_gain (agc_gain),
       .adc_data (adc_data)
+  );
+
+  // channel 1's converter and VGA, fed by the generator's second antenna
+  rbx_adc_model #(
+      .ADC_W (RBX_ADC_W),
+      .GAIN_W(RBX_GAIN_W)
+  ) u_adc1 (
+      .clk      (clk),
+      .if_sample(if_sample1),
+      .agc_gain (agc1_gain),
+      .adc_data (adc1_data)
   );
 
   rbx_apb_bfm #(
@@ -179,10 +195,24 @@ module tb_top;
       .tc_lock  (tc_lock)
   );
 
+  rbx_tc_sink #(
+      .SEED(29)
+  ) u_tc1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tc_tdata (tc1_tdata),
+      .tc_tvalid(tc1_tvalid),
+      .tc_tready(tc1_tready),
+      .tc_bit   (tc1_bit),
+      .tc_clk   (tc1_clk),
+      .tc_lock  (tc1_lock)
+  );
+
   rbx_pps_model u_pps (.pps(pps));
 
   rbx_ref_model #(
-      .BUILD(BUILD)
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
   ) u_ref (
       .clk    (clk),
       .paddr  (paddr),
@@ -228,7 +258,8 @@ module tb_top;
   task automatic finish_test();
     int unsigned checker_errors;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
-        u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors;
+        u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors +
+        u_tc1.protocol_errors;
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
     if (channel1_busy != 0) fail($sformatf("channel 1 outputs not zero in %0d clocks", channel1_busy));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));
@@ -307,7 +338,7 @@ module tb_top;
   // Plain accesses are handed to this one process, which makes them on the APB and fails the test
   // on PSLVERR. Verilator copies a task into every place that calls it, so the APB handshake and
   // its checks then exist once rather than in every access of every test.
-  logic [11:0] access_addr;
+  logic [RBX_APB_AW-1:0] access_addr;
   logic [31:0] access_data;
   bit access_write;
   bit access_req = 1'b0;
@@ -317,15 +348,15 @@ module tb_top;
     wait (access_req);
     if (access_write) begin
       u_apb.write(access_addr, access_data, err);
-      if (err) fail($sformatf("PSLVERR on write of 0x%08h to 0x%03h", access_data, access_addr));
+      if (err) fail($sformatf("PSLVERR on write of 0x%08h to 0x%04h", access_data, access_addr));
     end else begin
       u_apb.read(access_addr, access_data, err);
-      if (err) fail($sformatf("PSLVERR on read of 0x%03h", access_addr));
+      if (err) fail($sformatf("PSLVERR on read of 0x%04h", access_addr));
     end
     access_req = 1'b0;
   end
 
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+  task automatic reg_write(input logic [RBX_APB_AW-1:0] addr, input logic [31:0] data);
     wait (!access_req);
     access_write = 1'b1;
     access_addr = addr;
@@ -334,15 +365,15 @@ module tb_top;
     wait (!access_req);
   endtask
 
-  task automatic reg_write_expect(input logic [11:0] addr, input logic [31:0] data,
+  task automatic reg_write_expect(input logic [RBX_APB_AW-1:0] addr, input logic [31:0] data,
                                   input bit expect_err, input string what);
     bit err;
     u_apb.write(addr, data, err);
     check(err == expect_err, $sformatf(
-          "%s: write 0x%03h PSLVERR %0d, expected %0d", what, addr, err, expect_err));
+          "%s: write 0x%04h PSLVERR %0d, expected %0d", what, addr, err, expect_err));
   endtask
 
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+  task automatic reg_read(input logic [RBX_APB_AW-1:0] addr, output logic [31:0] data);
     wait (!access_req);
     access_write = 1'b0;
     access_addr = addr;
@@ -351,35 +382,53 @@ module tb_top;
     data = access_data;
   endtask
 
+  // Receiver page of the accesses below: 1 sends the receiver blocks, COMMIT, FLAGS, IRQ_EN and
+  // IRQ_STATUS to channel 1's copies, so the unit helpers serve either channel. Other words
+  // stay where they are.
+  bit rx_page = 1'b0;
+
+  function automatic logic [RBX_APB_AW-1:0] rx_addr(input logic [11:0] addr);
+    bit paged;
+    case (addr[11:8])
+      RBX_BLK_DDC, RBX_BLK_AGC, RBX_BLK_ACQ, RBX_BLK_CPLL, RBX_BLK_TCD: paged = 1'b1;
+      RBX_BLK_SYS:
+      paged = addr == RBX_SYS_COMMIT || addr == RBX_SYS_FLAGS || addr == RBX_SYS_IRQ_EN ||
+          addr == RBX_SYS_IRQ_STATUS;
+      default: paged = 1'b0;
+    endcase
+    return {rx_page && paged, addr};
+  endfunction
+
   task automatic cfg_write(input logic [3:0] block, input int word, input logic [31:0] data);
-    reg_write(u_ref.cfg_addr(block, word), data);
+    reg_write(rx_addr(u_ref.cfg_addr(block, word)), data);
   endtask
 
   task automatic stat_read(input logic [3:0] block, input int word, output logic [31:0] data);
-    reg_read(u_ref.stat_addr(block, word), data);
+    reg_read(rx_addr(u_ref.stat_addr(block, word)), data);
   endtask
 
   // Commit groups and wait until the pending bits clear.
   task automatic commit(input logic [RBX_GRP_N-1:0] groups, input longint unsigned max_clocks);
     logic [31:0] pending;
     longint unsigned start;
-    reg_write(RBX_SYS_COMMIT, 32'(groups));
+    reg_write(rx_addr(RBX_SYS_COMMIT), 32'(groups));
     start = cycle;
     forever begin
-      reg_read(RBX_SYS_COMMIT, pending);
+      reg_read(rx_addr(RBX_SYS_COMMIT), pending);
       if ((pending[RBX_GRP_N-1:0] & groups) == '0) break;
       if (cycle - start > max_clocks)
         fail($sformatf("commit 0x%03h still pending after %0d clocks", groups, max_clocks));
     end
-    u_ref.commits_taken(groups);
+    if (rx_page) u_ref.commits_taken1(groups);
+    else u_ref.commits_taken(groups);
   endtask
 
   task automatic read_flags(output logic [31:0] flags);
-    reg_read(RBX_SYS_FLAGS, flags);
+    reg_read(rx_addr(RBX_SYS_FLAGS), flags);
   endtask
 
   task automatic clear_flags();
-    reg_write(RBX_SYS_FLAGS, '1);
+    reg_write(rx_addr(RBX_SYS_FLAGS), '1);
   endtask
 
   // ---------------------------------------------------------------------
@@ -686,6 +735,7 @@ module tb_top;
     int start_clocks;
     start_clocks = 4 + $urandom_range(0, 5);
     u_adc.set_vga(0.25, 8, 1.0, 0.0);
+    u_adc1.set_vga(0.25, 8, 1.0, 0.0);
     reset_all(start_clocks);
     repeat (4) @(posedge clk);
   endtask
@@ -738,6 +788,7 @@ module tb_top;
   always @(posedge clk) begin
     while (tc_ref_fed < u_gen.tc_sent.size()) begin
       u_tc.ref_push(u_gen.tc_sent[tc_ref_fed], u_gen.tc_sent_clock[tc_ref_fed]);
+      u_tc1.ref_push(u_gen.tc_sent[tc_ref_fed], u_gen.tc_sent_clock[tc_ref_fed]);
       tc_ref_fed++;
     end
   end

@@ -74,7 +74,7 @@ task automatic test_regs_top();
     u_apb.read({block[3:0], 8'h00}, data, err);
     check(err && data == '0, $sformatf("read of block %0d, a unit not in this release", block));
   end
-  u_apb.read(12'h01C, data, err);
+  u_apb.read(12'h020, data, err);
   check(err && data == '0, "read of a reserved system word");
   reg_write_expect(RBX_SYS_STATUS, 32'h1, 1'b1, "write to STATUS");
   reg_read(RBX_SYS_STATUS, data);
