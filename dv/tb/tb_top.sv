@@ -782,6 +782,9 @@ module tb_top;
 `ifdef RBX_FIGURE_TESTS
   `define RBX_TC_COMMON
 `endif
+`ifdef RBX_SWITCH_TESTS
+  `define RBX_TC_COMMON
+`endif
 `ifdef RBX_TC_COMMON
   // The telecommand tests are built apart, like the ranging tests.
   int tc_ref_fed = 0;
@@ -832,6 +835,24 @@ module tb_top;
   `RBX_TEST("meas_code_p60k", test_meas_code(60.0e3))
   `RBX_TEST("meas_code_m200k", test_meas_code(-200.0e3))
   `RBX_TEST("regen_coh_switch", test_coh_switch_ranging())
+`endif
+`ifdef RBX_SWITCH_TESTS
+  // reference switch and channel reset with two channels, regenerative build
+  `include "transp_common.svh"
+  `include "rng_delay.svh"
+  `include "ref_switch_common.svh"
+  `include "dual_switch.svh"
+  `include "dual_chan_reset.svh"
+  `RBX_TEST("dual_fade_switch", test_dual_fade_switch())
+  `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
+  `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())
+  `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
+`endif
+`ifdef RBX_SWITCH_TRANSP_TESTS
+  `include "transp_common.svh"
+  `include "ref_switch_common.svh"
+  `include "dual_transp_switch.svh"
+  `RBX_TEST("dual_transp_switch", test_dual_transp_switch())
 `endif
 `ifdef RBX_TRANSP_TESTS
   `include "transp_common.svh"

@@ -1,0 +1,178 @@
+// dual_fade_switch, dual_fixed_switch, dual_commits_after_switch: the reference switch while
+// ranging in the regenerative build with two channels
+
+task automatic switch_ranging_up(input real doppler_hz);
+  longint unsigned clocks;
+  rng_set_code(6, 2, 7, 11, 15, 19, 23, 2);
+  rng_rate_settings(2.0e6);
+  switch_start(doppler_hz);
+  rng_wait_code_lock(rng_code_lock_clocks(), clocks);
+  $display("code lock %0d clocks after both carrier locks", clocks);
+endtask
+
+// code lock and the chip-count checker across the switches since switch_watch_start
+task automatic switch_check_chips(input longint unsigned checks_before, input longint unsigned since,
+                                input string what);
+  longint unsigned checks;
+  checks = u_dut.u_rgen_chk.check_count - checks_before;
+  if (switch_code_fall >= 0)
+    $display("%s: code lock fell at clock %0d, first switch at %0d", what, switch_code_fall,
+             switch_clock.size() > 0 ? switch_clock[0] : -1);
+  check(switch_code_fall < 0, $sformatf("%s: code lock held across the switch", what));
+  check(checks + 16 >= cycle - since, $sformatf(
+        "%s: chip count checked in %0d of %0d clocks", what, checks, cycle - since));
+endtask
+
+// delay against the nominal plus the path difference of the active antenna
+task automatic switch_check_delay(input real path_ns, input string what);
+  real mean_ns;
+  real spread_ns;
+  real nominal;
+  nominal = rng_nominal_clocks;
+  rng_measure_delay(rng_record_clocks(), RNG_SEGMENTS, mean_ns, spread_ns);
+  $display("RNG_RESULT %s %s: delay %.3f ns, nominal %.3f ns plus %.1f ns of path", test_name,
+           what, mean_ns, nominal * RNG_CLOCK_NS, path_ns);
+  rng_nominal_clocks = nominal + path_ns / RNG_CLOCK_NS;
+  rng_check_nominal(mean_ns, what);
+  rng_nominal_clocks = nominal;
+endtask
+
+task automatic test_dual_fade_switch();
+  longint unsigned turn_before;
+  longint unsigned chips_before;
+  longint unsigned since;
+  real baseline;
+  logic [31:0] flags;
+  set_watchdog(3_000_000);
+  switch_ranging_up(60.0e3);
+  switch_policy_commit(RBX_REF_MODE_AUTO, 1'b0);
+  switch_ref_check(1'b0, 0, "automatic policy with both channels in lock");
+  wait_clocks(rng_settle_clocks());
+
+  // Channel 0's noise starts here and channel 1 stays clean, so the fade takes channel 0 to
+  // 48 dBHz, below the lock floor.
+  u_gen.set_noise(1, -300.0);
+  u_gen.set_cn0(SWITCH_NOISE_CN0);
+  cfg_write(RBX_BLK_CPLL, RBX_CPLL_W_AMP_FLOOR, 32'(amp_floor_for(SWITCH_FADED_AMP_FLOOR)));
+  commit(1 << RBX_GRP_CPLL, 4000);
+  wait_clocks(8192);
+  check(carrier_locked(), "channel 0 in lock with its noise and the lower amplitude floor");
+  clear_flags();
+  switch_watch_start($itor(RNG_M) / $itor(RNG_N));
+  wait_clocks(32_768);
+  baseline = switch_step_max;
+  turn_before = u_dut.u_turnaround_chk.fail_count;
+  chips_before = u_dut.u_rgen_chk.check_count;
+  since = cycle;
+
+  u_gen.set_fade(0, SWITCH_FADE_DB, SWITCH_FADE_S);
+  switch_wait(1, SWITCH_WAIT_MAX, "fade of channel 0");
+  check(switch_to[0] == 1'b1, "the reference moves to channel 1");
+  switch_check_continuity(0, baseline, "fade of channel 0");
+  switch_check_exact(0, SWITCH_EXACT_MAX_CLOCKS, "fade of channel 0");
+  check(u_dut.u_turnaround_chk.fail_count == turn_before, "turnaround relation never broken");
+  switch_check_chips(chips_before, since, "fade of channel 0");
+  switch_check_residual("fade of channel 0");
+  switch_ref_check(1'b1, 1, "after the fade");
+  read_flags(flags);
+  check(flags[RBX_FLAG_REF_CHANGE], "FLAGS.REF_CHANGE set by the switch");
+
+  wait_clocks(rng_settle_clocks());
+  switch_check_delay(SWITCH_PATH_NS, "after the switch");
+  switch_watch = 1'b0;
+  rng_check_locked("after the switch");
+  switch_ref_check(1'b1, 1, "at the end");
+endtask
+
+task automatic test_dual_fixed_switch();
+  longint unsigned chips_before;
+  longint unsigned since;
+  real baseline;
+  set_watchdog(2_000_000);
+  switch_ranging_up(-80.0e3);
+  wait_clocks(rng_settle_clocks());
+  clear_flags();
+  switch_watch_start($itor(RNG_M) / $itor(RNG_N));
+  wait_clocks(32_768);
+  baseline = switch_step_max;
+  chips_before = u_dut.u_rgen_chk.check_count;
+  since = cycle;
+
+  switch_policy_commit(RBX_REF_MODE_CH1, 1'b0);
+  switch_wait(1, 256, "commit of channel 1");
+  check(switch_to[0] == 1'b1, "the reference moves to channel 1");
+  check(switch_clock[0] == switch_commit_clock + 2, $sformatf(
+        "switch clock %0d, 2 clocks after the COMMIT access at %0d", switch_clock[0],
+        switch_commit_clock));
+  switch_check_continuity(0, baseline, "commit of channel 1");
+  switch_check_exact(0, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 1");
+  switch_ref_check(1'b1, 1, "fixed policy of channel 1");
+  wait_clocks(32_768);
+
+  switch_policy_commit(RBX_REF_MODE_CH0, 1'b0);
+  switch_wait(2, 256, "commit of channel 0");
+  check(switch_to[1] == 1'b0, "the reference returns to channel 0");
+  switch_check_continuity(1, baseline, "commit of channel 0");
+  switch_check_exact(1, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 0");
+  switch_ref_check(1'b0, 2, "fixed policy of channel 0");
+  switch_check_chips(chips_before, since, "both switches");
+  switch_check_residual("both switches");
+  switch_watch = 1'b0;
+  rng_check_locked("after the switches");
+endtask
+
+// After a switch and the relock of the preferred channel, commits of other groups leave the
+// reference where it is, and only a commit of the policy group takes the policy again.
+task automatic test_dual_commits_after_switch();
+  longint unsigned clocks;
+  real up_hz;
+  real nc_hz;
+  int rise;
+  set_watchdog(3_000_000);
+  switch_ranging_up(40.0e3);
+  switch_policy_commit(RBX_REF_MODE_AUTO, 1'b0);
+  switch_ref_check(1'b0, 0, "automatic policy with both channels in lock");
+  wait_clocks(rng_settle_clocks());
+  switch_watch_start(0.0);
+
+  // channel 0 held and released: the reference moves and stays
+  chan_reset_write(2'b01);
+  switch_wait(1, 256, "channel reset of channel 0");
+  check(switch_clock[0] == switch_chan_reset_clock + 2, $sformatf(
+        "switch clock %0d, 2 clocks after the CHAN_RESET access at %0d", switch_clock[0],
+        switch_chan_reset_clock));
+  switch_ref_check(1'b1, 1, "channel 0 held");
+  chan_reset_write(2'b00);
+  switch_wait_locks(1'b1, 1'b1, 1_400_000, "channel 0 released");
+  switch_ref_check(1'b1, 1, "channel 0 in lock again (non-revertive)");
+  rng_wait_code_lock(rng_code_lock_clocks(), clocks);
+
+  // a mode change, then back to coherent mode with a new M and N
+  true_frequency(up_hz);
+  nc_hz = up_hz * $itor(RNG_M) / $itor(RNG_N) + 200.0;
+  xnco_write(1'b1, 1'b0, RNG_M, RNG_N, nc_hz);
+  commit(1 << RBX_GRP_XNCO, 4_000);
+  wait_clocks(4096);
+  check(u_dut.xnco_exact === 1'b0, "EXACT low in non-coherent mode");
+  switch_ref_check(1'b1, 1, "after the commit into non-coherent mode");
+  xnco_write(1'b1, 1'b1, 880, 749, nc_hz);
+  commit(1 << RBX_GRP_XNCO, 4_000);
+  rise = 0;
+  switch_wait_exact(1'b1, 8_000, rise);
+  check(u_dut.xnco_exact === 1'b1 && u_dut.xnco_m == 12'd880 && u_dut.xnco_n == 12'd749,
+        $sformatf("EXACT back with M/N 880/749 %0d clocks after the commit", rise));
+  wait_clocks(16_384);
+  switch_ref_check(1'b1, 1, "after the commit of M/N 880/749");
+  rng_check_locked("after the turnaround commits");
+
+  // the policy group itself
+  switch_policy_commit(RBX_REF_MODE_AUTO, 1'b0);
+  switch_wait(2, 256, "commit of the policy group");
+  check(switch_to[1] == 1'b0, "the policy commit returns the reference to channel 0");
+  check(switch_clock[1] == switch_commit_clock + 2, $sformatf(
+        "switch clock %0d, 2 clocks after the COMMIT access at %0d", switch_clock[1],
+        switch_commit_clock));
+  switch_check_exact(1, SWITCH_EXACT_MAX_CLOCKS, "commit of the policy group");
+  switch_ref_check(1'b0, 2, "after the commit of the policy group");
+  switch_watch = 1'b0;
+endtask
