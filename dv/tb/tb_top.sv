@@ -782,6 +782,9 @@ module tb_top;
 `ifdef RBX_FIGURE_TESTS
   `define RBX_TC_COMMON
 `endif
+`ifdef RBX_DUAL_TESTS
+  `define RBX_TC_COMMON
+`endif
 `ifdef RBX_TC_COMMON
   // The telecommand tests are built apart, like the ranging tests.
   int tc_ref_fed = 0;
@@ -801,6 +804,19 @@ module tb_top;
   `include "tc_step.svh"
   `include "tc_reset.svh"
   `include "tc_cmdrx.svh"
+`endif
+`ifdef RBX_DUAL_TESTS
+  // both uplink channels, and channel 1's pages in either channel count
+  `include "dual_common.svh"
+  `include "dual_lock_cmd.svh"
+  `include "dual_pages.svh"
+  `include "dual_ref.svh"
+  `RBX_TEST_IF(test_name == "dual_lock_cmd" || test_name == "dual_lock_cmd_regen", test_dual_lock_cmd())
+  `RBX_TEST_IF(test_name == "dual_pages" || test_name == "dual_pages_one", test_dual_pages())
+  `RBX_TEST("dual_step_20db", test_dual_step_20db())
+  `RBX_TEST("dual_startup_blocked", test_dual_startup_blocked())
+  `RBX_TEST("dual_both_loss", test_dual_both_loss())
+  `RBX_TEST("dual_relock_stays", test_dual_relock_stays())
 `endif
 `ifdef RBX_TC_LOCK_TESTS
   // bits under lock from the first, and the carrier taken away while commands flow
