@@ -68,12 +68,18 @@ task automatic test_dual_both_loss();
   ref_expect(s, 1'b0, 0, "both in lock");
   dual_ref_flag(1'b0, "both in lock");
 
-  // both lost: no channel to move to
-  u_gen.set_antenna(0, 1'b0);
+  // Both lost, channel 1 first: the active channel 0 keeps its lock while channel 1 goes,
+  // and then there is no channel to move to. Blocking both at once would leave the order to
+  // the lock windows.
   u_gen.set_antenna(1, 1'b0);
-  ref_wait_lock(0, 1'b0, DUAL_LOSS_MAX, clocks, s);
   ref_wait_lock(1, 1'b0, DUAL_LOSS_MAX, clocks, s);
+  ref_expect(s, 1'b0, 0, "channel 1 lost");
+  u_gen.set_antenna(0, 1'b0);
+  ref_wait_lock(0, 1'b0, DUAL_LOSS_MAX, clocks, s);
+  wait_clocks(1000);
+  ref_read(s);
   $display("both out of lock (%s)", ref_text(s));
+  check(!s.lock0 && !s.lock1, $sformatf("both out of lock: %s", ref_text(s)));
   ref_expect(s, 1'b0, 0, "both lost");
   dual_ref_flag(1'b0, "both lost");
 
