@@ -1,6 +1,9 @@
 // Two uplink channels: start-up of both receivers, the reference registers and the switch watch
 
+// dual_common.svh brings the reference registers where both groups share a build
+`ifndef RBX_DUAL_TESTS
 `include "rbx_ref_regs.vh"
+`endif
 
 // channel 1's antenna sits 3 ns further down the path, with its own carrier phase
 localparam real SWITCH_PATH_NS = 3.0;
