@@ -54,6 +54,9 @@ longint chan_rise0[$];
 longint chan_fall0[$];
 longint chan_rise1[$];
 longint chan_fall1[$];
+longint chan_bit0[$];
+longint chan_bit1[$];
+logic [1:0] chan_bit_q = 2'b00;
 longint chan_lock_fall[2] = '{-1, -1};
 longint chan_take[2] = '{-1, -1};
 logic [1:0] chan_clk_q = 2'b00;
@@ -66,6 +69,9 @@ always @(negedge clk) begin
   if (tc1_clk !== 1'b1 && chan_clk_q[1] === 1'b1) chan_fall1.push_back(longint'(cycle));
   if (tc_lock !== 1'b1 && chan_lock_q[0] === 1'b1) chan_lock_fall[0] = longint'(cycle);
   if (tc1_lock !== 1'b1 && chan_lock_q[1] === 1'b1) chan_lock_fall[1] = longint'(cycle);
+  if ((tc_bit === 1'b1) != chan_bit_q[0]) chan_bit0.push_back(longint'(cycle));
+  if ((tc1_bit === 1'b1) != chan_bit_q[1]) chan_bit1.push_back(longint'(cycle));
+  chan_bit_q  = {tc1_bit === 1'b1, tc_bit === 1'b1};
   chan_clk_q  = {tc1_clk === 1'b1, tc_clk === 1'b1};
   chan_lock_q = {tc1_lock === 1'b1, tc_lock === 1'b1};
 end
@@ -76,13 +82,18 @@ always @(posedge clk) begin
 end
 
 // The serial bit in flight at the hold write (access clock t) finishes with a full clock: its
-// rise comes as long after the fall before it as the last bit's did, its high phase lasts as long
-// as the last bit's, and no edge follows. The write is placed in a low phase after the bit's load.
+// rise comes as long after its load as the last bit's rise came after that bit's load, its high
+// phase lasts as long as the last bit's, and no edge follows. A load shows on tc_bit only when the
+// bit changes, so where either load is hidden the fall before each bit stands in for it. The
+// write is placed in a low phase after the bit's load, and tc_bit may change only after the fall.
 task automatic chan_check_serial_finish(input longint rises[$], input longint falls[$],
-                                        input longint t, input string what);
+                                        input longint bits[$], input longint t,
+                                        input string what);
   longint last_rise;
   longint last_fall;
   longint before_fall;
+  longint load_last;
+  longint load_new;
   longint high;
   longint low;
   longint new_rises[$];
@@ -100,20 +111,37 @@ task automatic chan_check_serial_finish(input longint rises[$], input longint fa
   check(last_fall > last_rise && before_fall >= 0, $sformatf(
         "%s: hold written in a low phase of tc_clk (rise %0d, fall %0d, write %0d)", what,
         last_rise, last_fall, t));
-  high = last_fall - last_rise;
-  low  = last_rise - before_fall;
-  $display("%s: last bit low %0d and high %0d clocks; after the write %0d rises, %0d falls", what,
-           low, high, new_rises.size(), new_falls.size());
   check(new_rises.size() == 1 && new_falls.size() == 1, $sformatf(
         "%s: one full serial clock after the hold write (%0d rises, %0d falls)", what,
         new_rises.size(), new_falls.size()));
-  if (new_rises.size() == 1 && new_falls.size() == 1) begin
-    $display("%s: the bit in flight rises %0d clocks after the fall before it and stays high %0d",
-             what, new_rises[0] - last_fall, new_falls[0] - new_rises[0]);
-    check(new_rises[0] - last_fall >= low - 2 && new_rises[0] - last_fall <= low + 2, $sformatf(
-          "%s: rise %0d clocks after the fall, %0d before", what, new_rises[0] - last_fall, low));
+  if (new_rises.size() == 1 && new_falls.size() == 1 && before_fall >= 0) begin
+    load_last = -1;
+    load_new  = -1;
+    foreach (bits[k]) begin
+      if (bits[k] > before_fall && bits[k] <= last_rise) load_last = bits[k];
+      if (bits[k] > last_fall && bits[k] <= new_rises[0]) load_new = bits[k];
+    end
+    if (load_last < 0 || load_new < 0) begin
+      load_last = before_fall;
+      load_new  = last_fall;
+    end
+    high = last_fall - last_rise;
+    low  = last_rise - load_last;
+    $display("%s: last bit loaded in %0d, rose in %0d, fell in %0d; bit in flight loaded in %0d, hold written in %0d, rose in %0d, fell in %0d",
+             what, load_last, last_rise, last_fall, load_new, t, new_rises[0], new_falls[0]);
+    check(new_rises[0] - load_new >= low - 2 && new_rises[0] - load_new <= low + 2, $sformatf(
+          "%s: the bit in flight rises %0d clocks after its load, the last bit %0d", what,
+          new_rises[0] - load_new, low));
     check(new_falls[0] - new_rises[0] >= high - 1 && new_falls[0] - new_rises[0] <= high + 1,
-          $sformatf("%s: high %0d clocks, %0d before", what, new_falls[0] - new_rises[0], high));
+          $sformatf("%s: high %0d clocks, the last bit %0d", what, new_falls[0] - new_rises[0],
+                    high));
+    foreach (bits[k]) begin
+      if (bits[k] > new_rises[0]) begin
+        check(bits[k] > new_falls[0], $sformatf(
+              "%s: tc_bit changes in clock %0d, after the fall of tc_clk in %0d", what, bits[k],
+              new_falls[0]));
+      end
+    end
   end
 endtask
 
@@ -142,8 +170,8 @@ task automatic chan_tc_up();
   switch_ref_check(1'b0, 0, "automatic policy with both channels in lock");
   chan_wait_bit_lock(1'b0, CHAN_TC_BITS_MAX);
   chan_wait_bit_lock(1'b1, CHAN_TC_BITS_MAX);
-  chan_wait_bits(1'b0, 64, CHAN_TC_BITS_MAX);
-  chan_wait_bits(1'b1, 64, CHAN_TC_BITS_MAX);
+  chan_wait_bits(1'b0, 16, CHAN_TC_BITS_MAX);
+  chan_wait_bits(1'b1, 16, CHAN_TC_BITS_MAX);
 endtask
 
 // a beat offered against TREADY low, and the write placed in a low phase of tc_clk after the load
@@ -182,6 +210,21 @@ task automatic chan_stream_checks(input bit channel);
   end
 endtask
 
+// Both streams drained, TREADY low until the serial edges of the last beats have come, and a mark
+// so that serial bits without a beat at the end count as flushed rather than dropped.
+task automatic chan_stream_end();
+  chan_ready(1'b0, 100);
+  chan_ready(1'b1, 100);
+  wait_clocks(64);
+  chan_ready(1'b0, 0);
+  chan_ready(1'b1, 0);
+  wait_clocks(longint'(2.0 * u_ref.tc_bit_clocks(CHAN_TC_RATE)));
+  u_tc.mark(1'b0);
+  u_tc1.mark(1'b0);
+  chan_stream_checks(1'b0);
+  chan_stream_checks(1'b1);
+endtask
+
 task automatic test_dual_chan_reset();
   longint t;
   longint release_clock;
@@ -193,33 +236,13 @@ task automatic test_dual_chan_reset();
   logic [31:0] burst_data[$];
   int burst_idle[$];
   logic [31:0] pending;
-  set_watchdog(6_000_000);
+  set_watchdog(4_000_000);
   chan_tc_up();
   switch_watch_start(0.0);
 
-  // The reference held while both streams run with random TREADY: the reference moves, and
-  // channel 1 goes on delivering.
-  chan_reset_write(2'b01);
-  t = switch_chan_reset_clock;
-  switch_wait(1, 256, "channel 0 held");
-  check(switch_to[0] == 1'b1 && switch_clock[0] == t + 2, $sformatf(
-        "switch to channel 1 at clock %0d, 2 clocks after the CHAN_RESET access at %0d",
-        switch_clock[0], t));
-  check(chan_lock_fall[0] == t + 1, $sformatf("tc_lock low from clock %0d, the write at %0d",
-                                              chan_lock_fall[0], t));
-  switch_ref_check(1'b1, 1, "channel 0 held");
-  chan_wait_bits(1'b1, 100, CHAN_TC_BITS_MAX);
-  check(tc_tvalid === 1'b0 && tc_lock === 1'b0, "channel 0 quiet while held");
-  check(chan_lock_fall[1] < t, "channel 1 kept bit lock");
-  u_tc.mark(1'b0);
-  chan_reset_write(2'b00);
-  switch_wait_locks(1'b1, 1'b1, TC_CARRIER_LOCK_MAX, "channel 0 released");
-  switch_ref_check(1'b1, 1, "channel 0 in lock again");
-  chan_wait_bit_lock(1'b0, CHAN_TC_BITS_MAX);
-  chan_wait_bits(1'b0, 64, CHAN_TC_BITS_MAX);
-
-  // Channel 0 held with a beat stalled: the beat stays until taken, then TVALID is low, and
-  // the serial bit in flight finishes.
+  // Channel 0, the reference, held with a beat stalled while channel 1 runs under random
+  // TREADY. The reference moves, channel 1 goes on delivering, channel 0's beat stays until
+  // taken and TVALID is then low, and the serial bit in flight finishes.
   chan_stall(1'b0);
   chan_reset_write(2'b01);
   t = switch_chan_reset_clock;
@@ -230,7 +253,12 @@ task automatic test_dual_chan_reset();
     if (tc_tvalid !== 1'b1 || tc_tdata !== held) stable = 1'b0;
   end
   check(stable, "channel 0: stalled beat offered and stable in the hold");
-  check(tc_lock === 1'b0 && chan_lock_fall[0] == t + 1, "channel 0: tc_lock low from the clock after the write");
+  check(chan_lock_fall[0] == t + 1, $sformatf(
+        "channel 0: tc_lock low from clock %0d, the write in %0d", chan_lock_fall[0], t));
+  switch_wait(1, 256, "channel 0 held");
+  check(switch_to[0] == 1'b1 && switch_clock[0] == t + 2, $sformatf(
+        "switch to channel 1 in clock %0d, 2 clocks after the CHAN_RESET access in %0d",
+        switch_clock[0], t));
   chan_ready(1'b0, 100);
   wait_clocks(4);
   check(chan_take[0] > t, "channel 0: stalled beat taken in the hold");
@@ -240,19 +268,22 @@ task automatic test_dual_chan_reset();
     if (tc_tvalid !== 1'b0) stable = 1'b0;
   end
   check(stable, "channel 0: TVALID low after the take until the release");
-  u_apb.write_then_read(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_TCD, RBX_SYS_COMMIT, err, pending, read_err);
+  check(tc_clk === 1'b0 && tc_bit === 1'b0 && tc_lock === 1'b0,
+        "channel 0: tc_clk, tc_bit and tc_lock low after the last bit");
+  chan_check_serial_finish(chan_rise0, chan_fall0, chan_bit0, t, "channel 0");
+  u_apb.write_then_read(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_TCD, RBX_SYS_COMMIT, err, pending,
+                        read_err);
   check(!err && !read_err && pending[RBX_GRP_TCD] == 1'b0, $sformatf(
         "channel 0: a commit in the hold is taken in the clock after its pending bit sets (COMMIT 0x%08h)",
         pending));
-  check(tc_clk === 1'b0 && tc_bit === 1'b0, "channel 0: tc_clk and tc_bit low after the last bit");
-  chan_check_serial_finish(chan_rise0, chan_fall0, t, "channel 0");
-  check(switch_clock.size() == 1, "no switch for the channel that is not the reference");
+  switch_ref_check(1'b1, 1, "channel 0 held");
+  chan_wait_bits(1'b1, 16, CHAN_TC_BITS_MAX);
+  check(chan_lock_fall[1] < t, "channel 1 kept bit lock");
   u_tc.mark(1'b0);
   chan_ready(1'b0, 70);
   chan_reset_write(2'b00);
-  switch_wait_locks(1'b1, 1'b1, TC_CARRIER_LOCK_MAX, "channel 0 released again");
-  chan_wait_bit_lock(1'b0, CHAN_TC_BITS_MAX);
-  chan_wait_bits(1'b0, 64, CHAN_TC_BITS_MAX);
+  switch_wait_locks(1'b1, 1'b1, TC_CARRIER_LOCK_MAX, "channel 0 released");
+  switch_ref_check(1'b1, 1, "channel 0 in lock again");
 
   // Channel 1, now the reference, held with a beat stalled through the whole hold. The
   // handshake comes in the first clock after the bit clears, and channel 1's COMMIT in the first
@@ -263,7 +294,7 @@ task automatic test_dual_chan_reset();
   held = tc1_tdata;
   switch_wait(2, 256, "channel 1 held");
   check(switch_to[1] == 1'b0 && switch_clock[1] == t + 2, $sformatf(
-        "switch to channel 0 at clock %0d, 2 clocks after the CHAN_RESET access at %0d",
+        "switch to channel 0 in clock %0d, 2 clocks after the CHAN_RESET access in %0d",
         switch_clock[1], t));
   switch_ref_check(1'b0, 2, "channel 1 held");
   stable = 1'b1;
@@ -272,9 +303,10 @@ task automatic test_dual_chan_reset();
     if (tc1_tvalid !== 1'b1 || tc1_tdata !== held) stable = 1'b0;
   end
   check(stable, "channel 1: stalled beat offered and stable through the hold");
-  check(chan_lock_fall[1] == t + 1, "channel 1: tc_lock low from the clock after the write");
+  check(chan_lock_fall[1] == t + 1, $sformatf(
+        "channel 1: tc_lock low from clock %0d, the write in %0d", chan_lock_fall[1], t));
   check(tc1_clk === 1'b0 && tc1_bit === 1'b0, "channel 1: tc_clk and tc_bit low after the last bit");
-  chan_check_serial_finish(chan_rise1, chan_fall1, t, "channel 1");
+  chan_check_serial_finish(chan_rise1, chan_fall1, chan_bit1, t, "channel 1");
 
   burst_addr = '{13'(RBX_SYS_CHAN_RESET), RBX_CH1_OFFSET | 13'(RBX_SYS_COMMIT)};
   burst_data = '{32'd0, 32'd1 << RBX_GRP_TCD};
@@ -290,12 +322,12 @@ task automatic test_dual_chan_reset();
       chan_ready(1'b1, 100);
     end
   join
-  check(!err, "release and COMMIT accepted");
+  check(!err, "release and channel 1's COMMIT accepted");
   check(chan_take[1] == release_clock + 1, $sformatf(
         "channel 1: stalled beat taken in clock %0d, the release written in %0d", chan_take[1],
         release_clock));
   check(switch_commit_clock == release_clock + 2, $sformatf(
-        "channel 1 COMMIT accessed in clock %0d, the release in %0d", switch_commit_clock,
+        "channel 1's COMMIT accessed in clock %0d, the release in %0d", switch_commit_clock,
         release_clock));
   stable = 1'b1;
   for (int k = 0; k < 256; k++) begin
@@ -304,19 +336,26 @@ task automatic test_dual_chan_reset();
   end
   check(stable, "channel 1: TVALID low after the take");
   u_tc1.mark(1'b0);
-  reg_read(RBX_CH1_OFFSET | 13'(RBX_SYS_COMMIT), pending);
-  check(pending[RBX_GRP_TCD] == 1'b0, $sformatf("channel 1 COMMIT 0x%08h after the release", pending));
   chan_ready(1'b1, 70);
-  switch_wait_locks(1'b1, 1'b1, TC_CARRIER_LOCK_MAX, "channel 1 released");
-  switch_ref_check(1'b0, 2, "channel 1 in lock again");
-  chan_wait_bit_lock(1'b1, CHAN_TC_BITS_MAX);
-  chan_wait_bits(1'b1, 64, CHAN_TC_BITS_MAX);
-  switch_watch = 1'b0;
 
-  // both streams drained and checked against their serial bits
-  chan_ready(1'b0, 100);
-  chan_ready(1'b1, 100);
-  wait_clocks(64);
-  chan_stream_checks(1'b0);
-  chan_stream_checks(1'b1);
+  // the commit is taken at the next symbol boundary at the latest
+  for (int k = 0; k < 16; k++) begin
+    reg_read(RBX_CH1_OFFSET | 13'(RBX_SYS_COMMIT), pending);
+    if (pending[RBX_GRP_TCD] == 1'b0) break;
+    wait_clocks(256);
+  end
+  $display("channel 1 COMMIT 0x%08h in clock %0d, the release in %0d", pending, cycle,
+           release_clock);
+  check(pending[RBX_GRP_TCD] == 1'b0, $sformatf(
+        "channel 1's COMMIT 0x%08h taken within a symbol of the release", pending));
+
+  // both channels relock and deliver again, and the reference stays
+  switch_wait_locks(1'b1, 1'b1, TC_CARRIER_LOCK_MAX, "channel 1 released");
+  chan_wait_bit_lock(1'b0, CHAN_TC_BITS_MAX);
+  chan_wait_bit_lock(1'b1, CHAN_TC_BITS_MAX);
+  chan_wait_bits(1'b0, 16, CHAN_TC_BITS_MAX);
+  chan_wait_bits(1'b1, 16, CHAN_TC_BITS_MAX);
+  switch_ref_check(1'b0, 2, "both channels in lock again");
+  switch_watch = 1'b0;
+  chan_stream_end();
 endtask

@@ -146,6 +146,7 @@ task automatic test_dual_commits_after_switch();
   switch_wait_locks(1'b1, 1'b1, 1_400_000, "channel 0 released");
   switch_ref_check(1'b1, 1, "channel 0 in lock again (non-revertive)");
   rng_wait_code_lock(rng_code_lock_clocks(), clocks);
+  clear_flags();
 
   // a mode change, then back to coherent mode with a new M and N
   true_frequency(up_hz);

@@ -180,6 +180,10 @@ real switch_up_step = 0.0;
 real switch_expect = 0.0;
 real switch_dac_last = 0.0;
 stats_t switch_downlink_residual;
+longint switch_residual_low_clock = -1;
+longint switch_residual_high_clock = -1;
+real switch_lag_steps[RNG_XNCO_LAG+1];
+int switch_lag_fill = 0;
 
 longint switch_clock[$];
 bit switch_to[$];
@@ -235,9 +239,19 @@ always @(posedge clk) begin
     if (BUILD == RBX_BUILD_REGEN && switch_code_fall < 0 && u_dut.rdll_code_lock !== 1'b1)
       switch_code_fall = longint'(cycle);
 
-    if (switch_expect_on) begin
-      switch_expect += switch_ratio * step;
-      switch_downlink_residual = stats_add(switch_downlink_residual, u_dac.phase_cycles - switch_expect);
+    // the DAC shows the turnaround NCO RNG_XNCO_LAG clocks late
+    for (int k = RNG_XNCO_LAG; k > 0; k--) switch_lag_steps[k] = switch_lag_steps[k-1];
+    switch_lag_steps[0] = step;
+    if (switch_expect_on && switch_lag_fill <= RNG_XNCO_LAG) begin
+      switch_lag_fill++;
+      switch_expect = u_dac.phase_cycles;
+    end else if (switch_expect_on) begin
+      real residual;
+      switch_expect += switch_ratio * switch_lag_steps[RNG_XNCO_LAG];
+      residual = u_dac.phase_cycles - switch_expect;
+      if (residual < switch_downlink_residual.low) switch_residual_low_clock = longint'(cycle);
+      if (residual > switch_downlink_residual.high) switch_residual_high_clock = longint'(cycle);
+      switch_downlink_residual = stats_add(switch_downlink_residual, residual);
     end
     switch_dac_last = u_dac.phase_cycles;
     switch_sel_q = sel;
@@ -262,6 +276,8 @@ task automatic switch_watch_start(input real ratio);
   switch_ratio = ratio;
   switch_expect = u_dac.phase_cycles;
   switch_downlink_residual = stats_empty();
+  foreach (switch_lag_steps[k]) switch_lag_steps[k] = 0.0;
+  switch_lag_fill = 0;
   switch_expect_on = ratio > 0.0;
   switch_step_max = 0.0;
   foreach (switch_step_ring[k]) switch_step_ring[k] = 0.0;
@@ -278,9 +294,8 @@ task automatic switch_wait(input int count, input longint unsigned max_clocks,
     if (cycle - start > max_clocks)
       fail($sformatf("%s: no switch of the reference within %0d clocks", what, max_clocks));
   end
-  $display("%s: switch to channel %0d at clock %0d, %0d clocks after the cause", what,
-           switch_to[count-1], switch_clock[count-1],
-           switch_clock[count-1] - longint'(start));
+  $display("%s: switch to channel %0d at clock %0d", what, switch_to[count-1],
+           switch_clock[count-1]);
   wait_clocks(SWITCH_STEP_SPAN + 2);
 endtask
 
@@ -293,8 +308,8 @@ task automatic switch_check_exact(input int k, input int max_clocks, input strin
   $display("%s: EXACT %0d in the switch clock, high again %0d clocks after it", what,
            switch_exact[k], switch_exact_rise[k] - switch_clock[k]);
   check(switch_exact[k] === 1'b0, $sformatf("%s: EXACT low in the switch clock", what));
-  check(switch_exact_rise[k] >= 0 && switch_exact_rise[k] - switch_clock[k] <= max_clocks,
-        $sformatf("%s: EXACT back within %0d clocks of the switch (took %0d)", what, max_clocks,
+  check(switch_exact_rise[k] - switch_clock[k] >= 48 && switch_exact_rise[k] - switch_clock[k] <= max_clocks,
+        $sformatf("%s: EXACT back 48 to %0d clocks after the switch (took %0d)", what, max_clocks,
                   switch_exact_rise[k] - switch_clock[k]));
   checks_at_load = u_dut.u_turnaround_chk.check_count;
   span = 16_384;
@@ -318,8 +333,9 @@ endtask
 task automatic switch_check_residual(input string what);
   real swing;
   swing = 2.0 * RNG_DOWN_INDEX / TWO_PI;
-  $display("%s: downlink against M/N times the reference %.5f to %.5f cycle (ranging swing %.4f)",
-           what, switch_downlink_residual.low, switch_downlink_residual.high, swing);
+  $display("%s: downlink against M/N times the reference %.5f to %.5f cycle at clocks %0d and %0d (ranging swing %.4f)",
+           what, switch_downlink_residual.low, switch_downlink_residual.high,
+           switch_residual_low_clock, switch_residual_high_clock, swing);
   check(switch_downlink_residual.high - switch_downlink_residual.low < swing + 0.01, $sformatf(
         "%s: downlink phase continuous", what));
 endtask

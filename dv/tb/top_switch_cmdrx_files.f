@@ -1,0 +1,7 @@
+-f rtl/rbx_ram_models.f
+-f rtl/rbx_cmdrx.f
+-f dv/tb/top_tb_files.f
++define+RBX_BUILD=2
++define+RBX_CHANNELS=2
++define+RBX_SWITCH_TESTS
+dv/tb/tb_top.sv
