@@ -83,9 +83,9 @@ end
 
 // The serial bit in flight at the hold write (access clock t) finishes with a full clock: its
 // rise comes as long after its load as the last bit's rise came after that bit's load, its high
-// phase lasts as long as the last bit's, and no edge follows. A load shows on tc_bit only when the
-// bit changes, so where either load is hidden the fall before each bit stands in for it. The
-// write is placed in a low phase after the bit's load, and tc_bit may change only after the fall.
+// phase lasts as long as the last bit's, and no edge follows. The write is placed in a low phase
+// after a load that shows on tc_bit, with the load before it shown as well, and tc_bit may change
+// only after the fall, as the command decoder model requires of every bit.
 task automatic chan_check_serial_finish(input longint rises[$], input longint falls[$],
                                         input longint bits[$], input longint t,
                                         input string what);
@@ -121,10 +121,8 @@ task automatic chan_check_serial_finish(input longint rises[$], input longint fa
       if (bits[k] > before_fall && bits[k] <= last_rise) load_last = bits[k];
       if (bits[k] > last_fall && bits[k] <= new_rises[0]) load_new = bits[k];
     end
-    if (load_last < 0 || load_new < 0) begin
-      load_last = before_fall;
-      load_new  = last_fall;
-    end
+    check(load_last >= 0 && load_new >= 0, $sformatf(
+          "%s: both loads show on tc_bit (%0d, %0d)", what, load_last, load_new));
     high = last_fall - last_rise;
     low  = last_rise - load_last;
     $display("%s: last bit loaded in %0d, rose in %0d, fell in %0d; bit in flight loaded in %0d, hold written in %0d, rose in %0d, fell in %0d",
@@ -174,18 +172,34 @@ task automatic chan_tc_up();
   chan_wait_bits(1'b1, 16, CHAN_TC_BITS_MAX);
 endtask
 
-// a beat offered against TREADY low, and the write placed in a low phase of tc_clk after the load
+// A beat offered against TREADY low, and the write placed in a low phase of tc_clk after the load
+// of a bit. The load shows on tc_bit only when the bit differs from the one before, so we wait for
+// two bits in a row that show theirs.
 task automatic chan_stall(input bit channel);
   longint unsigned start;
+  bit shown;
+  bit shown_before;
+  logic value;
   chan_ready(channel, 0);
   start = cycle;
   while (chan_tvalid(channel) !== 1'b1) begin
     @(posedge clk);
     if (cycle - start > 20_000) fail($sformatf("channel %0d: no beat offered", channel));
   end
-  if (channel) @(negedge tc1_clk);
-  else @(negedge tc_clk);
-  wait_clocks(200);
+  shown_before = 1'b0;
+  for (int b = 0; b < 12; b++) begin
+    if (channel) @(negedge tc1_clk);
+    else @(negedge tc_clk);
+    value = channel ? tc1_bit : tc_bit;
+    shown = 1'b0;
+    for (int k = 0; k < 400 && !shown; k++) begin
+      @(negedge clk);
+      if ((channel ? tc1_bit : tc_bit) !== value) shown = 1'b1;
+    end
+    if (shown && shown_before) break;
+    shown_before = shown;
+  end
+  wait_clocks(100);
 endtask
 
 task automatic chan_stream_checks(input bit channel);
