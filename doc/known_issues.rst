@@ -55,6 +55,26 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
+   * - ``dual_fade_switch``
+     - Code lock ends at every switch of the automatic policy. When channel 0's carrier lock fails under the fade,
+       the reference's lock that the DLL sees is low in the decision clock, and the DLL leaves code tracking as on
+       any loss of carrier lock, so code lock is low from the switch clock and RDLL_LOSS is raised. The
+       specification says that the DLL keeps its state across a switch. The rest of the test passes on the
+       integrated RTL: EXACT is back 102 clocks after the switch, the DAC phase step at the switch is 0.0335 cycle
+       against 0.0386 before, and the delay after the switch reads 2346.71 ns against 2346.75 ns.
+   * - ``dual_commits_after_switch``
+     - A channel reset of the reference breaks the exact relation for one clock. In the first clock of the hold,
+       the decision clock, the reference is still channel 0 and EXACT is still high, but the held channel's NCO
+       phase is already at its reset value, so ``rbx_turnaround_chk`` fails there (M 240, N 221). EXACT clears on
+       the edge that ends the decision clock, as the switch rows say. The downlink itself does not jump. After the
+       relock of channel 0 the reference stays on channel 1 through a commit into non-coherent mode and one back
+       with M/N 880/749, and the policy commit returns it to channel 0, all as specified.
+   * - ``dual_chan_reset``
+     - At the end of the serial bit that finishes under a channel reset, ``tc_bit`` drops to zero on the same edge
+       as ``tc_clk`` falls. The command decoder model counts that as a change while ``tc_clk`` was high, as it
+       does for every bit. The specification says that the clock falls and ``tc_bit`` and ``tc_clk`` then stay
+       low, and the 15 us hold after the rising edge is met, so the model or the RTL has to move. Every other
+       check of the test passes.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
@@ -164,6 +184,9 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
+   * - ``dual_fade_switch``, ``dual_commits_after_switch``, ``dual_chan_reset``, ``dual_transp_switch``
+     - 87 CPU seconds for ``dual_fade_switch`` in Verilator; the other three not run in Verilator yet. The command
+       receiver and transparent two-channel builds have no Verilator build in CI.
 
 Weaknesses
 ----------
@@ -293,6 +316,16 @@ Weaknesses
        the narrower levels would need seconds of signal. The STATE step count has three bits, so it cannot show the
        eighth step of such a hand-over. The K1 in force is in no status word, so the tests check the step count, d,
        TRACK_SET and the time of each step, not the bandwidth of each level.
+   * - reference switch and channel reset tests
+     - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
+       (a turnaround commit pending at the switch, a new reference whose loop makes no words, a second switch before
+       the load) are not covered at the top level. The fade holds code lock only with a DLL lock threshold of 0.008
+       of the clean prompt and the largest loss count, because the DLL's loss count covers at most 255 updates while
+       the carrier loop needs at least one failing window of 2^14 samples. The DAC phase step check cannot see a
+       jump smaller than the step of a ranging chip edge (about 0.03 cycle a clock), and the residual against M/N
+       times the reference's NCO resolves 0.01 cycle. An APB access cannot fall in the first clock after a channel
+       release, because the release write's access ends the clock before it, so the commit of ``dual_chan_reset``
+       is accessed in the clock after that.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.

@@ -188,6 +188,33 @@ Test plan
        two clocks after the access and two clocks before the next carrier word. The apply is read from the step of
        the uplink NCO and each take from the ratio in force
      - ``xnco_write_after_take``
+   * - reference switch on a fade while ranging, two channels: channel 0's antenna faded by 35 dB from 83 dBHz under
+       the automatic policy, so that its lock floor (0xFFFF) fails while its DLL still sees the prompt. The
+       reference moves to channel 1, no DAC phase step within 1024 clocks of the switch exceeds the largest of the
+       32,768 clocks before the fade, and the downlink stays within the ranging swing of M/N times the
+       reference's NCO. EXACT is low in the switch clock and back 48 to 562 clocks later, and the turnaround
+       checker then runs in every clock. Code lock holds and the chip-count checker runs across the switch, and
+       the delay after the switch is the nominal plus the 3 ns path difference within 2 ns
+     - ``dual_fade_switch``
+   * - switches of the fixed policy by commit while ranging, channel 0 to 1 and back: each switch two clocks after
+       the COMMIT access, EXACT and the DAC phase as above, code lock and the chip count kept, CHANGES 2
+     - ``dual_fixed_switch``
+   * - commits after a switch (channel 0 held and released) and the relock of the preferred channel: a commit into
+       non-coherent mode and one back with M/N 880/749 leave ACTIVE and CHANGES as they were, and a commit of the
+       policy group returns the reference to channel 0 two clocks after its access, with EXACT as above
+     - ``dual_commits_after_switch``
+   * - channel reset with commands on both channels (command receiver): the reference held with a beat stalled
+       while the other channel delivers, the reference moving two clocks after the CHAN_RESET access and
+       ``tc_lock`` low from the clock after it, the beat stable until it is taken and TVALID low after, the
+       serial bit in flight rising as long after its load as the bit before it and high as long, a commit in
+       the hold taken at once; then channel 1 held with its beat stalled through the hold, the beat taken in the
+       first clock after the release, channel 1's COMMIT in the next access and taken within a symbol, and both
+       channels relocking and delivering bits that match the sent ones on both interfaces
+     - ``dual_chan_reset``
+   * - reference switch in the transparent build, two channels: channel 0's antenna blocked under the automatic
+       policy, the switch checked as in ``dual_fade_switch``, and the delay after it the nominal plus the 3 ns path
+       difference within 2 ns
+     - ``dual_transp_switch``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,
        and the output-stage checker bound in every telecommand test
@@ -283,6 +310,11 @@ runs that stay out of CI are these.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
+   * - Verilator runs of ``dual_fade_switch``, ``dual_commits_after_switch``, ``dual_chan_reset`` and
+       ``dual_transp_switch``
+     - The regenerative ones take longer in Verilator than a new run may take in CI (``dual_fade_switch``
+       87 CPU seconds), and the other two would each add a Verilator build of about five minutes.
+       ``dual_fixed_switch`` runs the switch in Verilator in CI.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
