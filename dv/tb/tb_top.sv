@@ -861,6 +861,7 @@ module tb_top;
   `include "dual_chan_reset.svh"
   `RBX_TEST("dual_fade_switch", test_dual_fade_switch())
   `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
+  `RBX_TEST("dual_switch_rows", test_dual_switch_rows())
   `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())
   `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
 `endif

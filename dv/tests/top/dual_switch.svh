@@ -1,5 +1,5 @@
-// dual_fade_switch, dual_fixed_switch, dual_commits_after_switch: the reference switch while
-// ranging in the regenerative build with two channels
+// dual_fade_switch, dual_fixed_switch, dual_switch_rows, dual_commits_after_switch: the reference
+// switch while ranging in the regenerative build with two channels
 
 task automatic switch_ranging_up(input real doppler_hz);
   longint unsigned clocks;
@@ -69,7 +69,7 @@ task automatic test_dual_fade_switch();
   switch_wait(1, SWITCH_WAIT_MAX, "fade of channel 0");
   check(switch_to[0] == 1'b1, "the reference moves to channel 1");
   switch_check_continuity(0, baseline, "fade of channel 0");
-  switch_check_exact(0, SWITCH_EXACT_MAX_CLOCKS, "fade of channel 0");
+  switch_check_exact(0, 48, SWITCH_EXACT_MAX_CLOCKS, "fade of channel 0");
   check(u_dut.u_turnaround_chk.fail_count == turn_before, "turnaround relation never broken");
   switch_check_chips(chips_before, since, "fade of channel 0");
   switch_check_residual("fade of channel 0");
@@ -105,7 +105,7 @@ task automatic test_dual_fixed_switch();
         "switch clock %0d, 2 clocks after the COMMIT access at %0d", switch_clock[0],
         switch_commit_clock));
   switch_check_continuity(0, baseline, "commit of channel 1");
-  switch_check_exact(0, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 1");
+  switch_check_exact(0, 48, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 1");
   switch_ref_check(1'b1, 1, "fixed policy of channel 1");
   wait_clocks(32_768);
 
@@ -113,12 +113,77 @@ task automatic test_dual_fixed_switch();
   switch_wait(2, 256, "commit of channel 0");
   check(switch_to[1] == 1'b0, "the reference returns to channel 0");
   switch_check_continuity(1, baseline, "commit of channel 0");
-  switch_check_exact(1, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 0");
+  switch_check_exact(1, 48, SWITCH_EXACT_MAX_CLOCKS, "commit of channel 0");
   switch_ref_check(1'b0, 2, "fixed policy of channel 0");
   switch_check_chips(chips_before, since, "both switches");
   switch_check_residual("both switches");
   switch_watch = 1'b0;
   rng_check_locked("after the switches");
+endtask
+
+task automatic test_dual_switch_rows();
+  set_watchdog(1_500_000);
+  switch_ranging_up(150.0e3);
+  clear_flags();
+  switch_watch_start(0.0);
+  switch_turnaround_rows();
+  switch_watch = 1'b0;
+endtask
+
+// Rows T15, T13 and T14 of the turnaround table under the fixed policy, from channel 0 as the
+// reference. The writes go back to back, two clocks apart.
+task automatic switch_turnaround_rows();
+  logic [RBX_APB_AW-1:0] addr[$];
+  logic [31:0] data[$];
+  int idle[$];
+  bit err;
+  int k;
+  switch_expect_on = 1'b0;
+
+  // T15: a second switch four clocks after the first, before any load
+  k = switch_clock.size();
+  addr = '{u_ref.cfg_addr(RBX_BLK_REF, RBX_REF_W_POLICY), 13'(RBX_SYS_COMMIT),
+           u_ref.cfg_addr(RBX_BLK_REF, RBX_REF_W_POLICY), 13'(RBX_SYS_COMMIT)};
+  data = '{32'(RBX_REF_MODE_CH1), 32'd1 << RBX_GRP_REF, 32'(RBX_REF_MODE_CH0),
+           32'd1 << RBX_GRP_REF};
+  idle = '{0, 0, 0, 0};
+  u_apb.write_burst(addr, data, idle, err);
+  check(!err, "T15: policy words and commits accepted back to back");
+  switch_wait(k + 2, 256, "T15, second switch");
+  check(switch_to[k] == 1'b1 && switch_to[k+1] == 1'b0 && switch_clock[k+1] - switch_clock[k] == 4,
+        $sformatf("T15: switches to channel 1 in clock %0d and back in %0d", switch_clock[k],
+                  switch_clock[k+1]));
+  check(switch_exact_rise[k] < 0, "T15: no load for the first switch");
+  switch_check_exact(k + 1, 48, SWITCH_EXACT_MAX_CLOCKS, "T15, second switch");
+
+  // T13: an M/N commit made after the switch and before the new reference's first word waits
+  // for that word and is taken in its clock
+  k = switch_clock.size();
+  addr = '{u_ref.cfg_addr(RBX_BLK_REF, RBX_REF_W_POLICY), 13'(RBX_SYS_COMMIT),
+           u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_M), u_ref.cfg_addr(RBX_BLK_XNCO, RBX_XNCO_W_N),
+           13'(RBX_SYS_COMMIT)};
+  data = '{32'(RBX_REF_MODE_CH1), 32'd1 << RBX_GRP_REF, 32'd880, 32'd749, 32'd1 << RBX_GRP_XNCO};
+  idle = '{0, 0, 0, 0, 0};
+  u_apb.write_burst(addr, data, idle, err);
+  check(!err, "T13: policy, M, N and commits accepted back to back");
+  switch_wait(k + 1, 256, "T13");
+  switch_check_exact(k, 48, SWITCH_EXACT_MAX_CLOCKS, "T13");
+  $display("T13: M/N taken in clock %0d, %0d clocks after the switch, EXACT %0d clocks after the take",
+           switch_m_clock, switch_m_clock - switch_clock[k], switch_exact_rise[k] - switch_m_clock);
+  check(u_dut.xnco_m == 12'd880 && u_dut.xnco_n == 12'd749, "T13: M/N 880/749 in use");
+  check(switch_m_clock > switch_clock[k] && switch_exact_rise[k] - switch_m_clock == 48, $sformatf(
+        "T13: M/N taken %0d clocks after the switch and loaded 48 clocks after the take (%0d)",
+        switch_m_clock - switch_clock[k], switch_exact_rise[k] - switch_m_clock));
+  rng_check_locked("T15 and T13");
+
+  // T14: a switch to a channel held in reset divides its word in use at once
+  k = switch_clock.size();
+  chan_reset_write(2'b01);
+  switch_policy_commit(RBX_REF_MODE_CH0, 1'b0);
+  switch_wait(k + 1, 256, "T14, switch to the held channel 0");
+  check(switch_to[k] == 1'b0, "T14: the fixed policy moves the reference to the held channel");
+  switch_check_exact(k, 24, 26, "T14");
+  chan_reset_write(2'b00);
 endtask
 
 // After a switch and the relock of the preferred channel, commits of other groups leave the
@@ -173,7 +238,7 @@ task automatic test_dual_commits_after_switch();
   check(switch_clock[1] == switch_commit_clock + 2, $sformatf(
         "switch clock %0d, 2 clocks after the COMMIT access at %0d", switch_clock[1],
         switch_commit_clock));
-  switch_check_exact(1, SWITCH_EXACT_MAX_CLOCKS, "commit of the policy group");
+  switch_check_exact(1, 48, SWITCH_EXACT_MAX_CLOCKS, "commit of the policy group");
   switch_ref_check(1'b0, 2, "after the commit of the policy group");
   switch_watch = 1'b0;
 endtask

@@ -25,7 +25,7 @@ task automatic test_dual_transp_switch();
   switch_wait(1, SWITCH_WAIT_MAX, "antenna of channel 0 blocked");
   check(switch_to[0] == 1'b1, "the reference moves to channel 1");
   switch_check_continuity(0, baseline, "antenna of channel 0 blocked");
-  switch_check_exact(0, SWITCH_EXACT_MAX_CLOCKS, "antenna of channel 0 blocked");
+  switch_check_exact(0, 48, SWITCH_EXACT_MAX_CLOCKS, "antenna of channel 0 blocked");
   switch_check_residual("antenna of channel 0 blocked");
   switch_ref_check(1'b1, 1, "after the block");
   switch_watch = 1'b0;

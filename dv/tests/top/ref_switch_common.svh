@@ -191,6 +191,8 @@ logic switch_exact[$];
 longint switch_exact_rise[$];
 real switch_step[$];
 longint switch_exact_fall = -1;
+longint switch_m_clock = -1;
+logic [11:0] switch_m_q = '0;
 longint switch_code_fall = -1;
 real switch_step_max = 0.0;
 real switch_step_ring[SWITCH_STEP_SPAN];
@@ -236,6 +238,8 @@ always @(posedge clk) begin
                u_dut.xnco_exact !== 1'b1 && switch_exact_fall < 0)
         switch_exact_fall = longint'(cycle);
     end
+    if (u_dut.xnco_m !== switch_m_q) switch_m_clock = longint'(cycle);
+    switch_m_q = u_dut.xnco_m;
     if (BUILD == RBX_BUILD_REGEN && switch_code_fall < 0 && u_dut.rdll_code_lock !== 1'b1)
       switch_code_fall = longint'(cycle);
 
@@ -270,6 +274,8 @@ task automatic switch_watch_start(input real ratio);
   switch_exact_fall = -1;
   switch_code_fall = -1;
   switch_sel_q = switch_ref_sel();
+  switch_m_q = u_dut.xnco_m;
+  switch_m_clock = -1;
   switch_up_last = cpll_phase_cycles();
   switch_up_step = 0.0;
   switch_dac_last = u_dac.phase_cycles;
@@ -299,17 +305,20 @@ task automatic switch_wait(input int count, input longint unsigned max_clocks,
   wait_clocks(SWITCH_STEP_SPAN + 2);
 endtask
 
-// Rows T12 to T14 for switch k: EXACT low in the switch clock, high again within the given
+// Rows T12 to T15 for switch k: EXACT low in the switch clock, high again within the given
 // clocks, and from then on the turnaround checker runs in every clock.
-task automatic switch_check_exact(input int k, input int max_clocks, input string what);
+task automatic switch_check_exact(input int k, input int min_clocks, input int max_clocks,
+                                  input string what);
   longint unsigned checks_at_load;
   longint unsigned span;
   while (switch_exact_rise[k] < 0 && cycle - switch_clock[k] <= max_clocks + 4) @(posedge clk);
   $display("%s: EXACT %0d in the switch clock, high again %0d clocks after it", what,
            switch_exact[k], switch_exact_rise[k] - switch_clock[k]);
   check(switch_exact[k] === 1'b0, $sformatf("%s: EXACT low in the switch clock", what));
-  check(switch_exact_rise[k] - switch_clock[k] >= 48 && switch_exact_rise[k] - switch_clock[k] <= max_clocks,
-        $sformatf("%s: EXACT back 48 to %0d clocks after the switch (took %0d)", what, max_clocks,
+  check(switch_exact_rise[k] - switch_clock[k] >= min_clocks &&
+            switch_exact_rise[k] - switch_clock[k] <= max_clocks,
+        $sformatf("%s: EXACT back %0d to %0d clocks after the switch (took %0d)", what, min_clocks,
+                  max_clocks,
                   switch_exact_rise[k] - switch_clock[k]));
   checks_at_load = u_dut.u_turnaround_chk.check_count;
   span = 16_384;
