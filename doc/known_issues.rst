@@ -62,6 +62,12 @@ Failing tests
        specification says that the DLL keeps its state across a switch. The rest of the test passes on the
        integrated RTL: EXACT is back 102 clocks after the switch, the DAC phase step at the switch is 0.0335 cycle
        against 0.0386 before, and the delay after the switch reads 2346.71 ns against 2346.75 ns.
+   * - ``dual_switch_rows``
+     - Row T14 fails. After a commit of the fixed policy that names a channel held in reset, EXACT stays low for
+       the 17,000 clocks that the test watches, where the held channel's word in use should be divided from the
+       switch clock and loaded as soon as the result is ready, about 25 clocks later. Rows T15 (a second switch
+       four clocks after the first) and T13 (an M/N commit made two clocks after the switch, taken in the clock of
+       the new reference's first word and loaded 48 clocks later) pass.
    * - ``dual_commits_after_switch``
      - A channel reset of the reference breaks the exact relation for one clock. In the first clock of the hold,
        the decision clock, the reference is still channel 0 and EXACT is still high, but the held channel's NCO
@@ -184,8 +190,9 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
-   * - ``dual_fade_switch``, ``dual_commits_after_switch``, ``dual_chan_reset``, ``dual_transp_switch``
-     - 87 CPU seconds for ``dual_fade_switch`` in Verilator; the other three not run in Verilator yet. The command
+   * - ``dual_fade_switch``, ``dual_switch_rows``, ``dual_commits_after_switch``, ``dual_chan_reset``,
+       ``dual_transp_switch``
+     - 87 CPU seconds for ``dual_fade_switch`` in Verilator; the other four not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
 
 Weaknesses
@@ -318,14 +325,14 @@ Weaknesses
        TRACK_SET and the time of each step, not the bandwidth of each level.
    * - reference switch and channel reset tests
      - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
-       (a turnaround commit pending at the switch, a new reference whose loop makes no words, a second switch before
-       the load) are not covered at the top level. The fade holds code lock only with a DLL lock threshold of 0.008
+       are taken once each, T13 only with a commit made after the switch (not one pending in the decision clock)
+       and T14 only with a held channel (not a disabled carrier loop). The fade holds code lock only with a DLL lock threshold of 0.008
        of the clean prompt and the largest loss count, because the DLL's loss count covers at most 255 updates while
        the carrier loop needs at least one failing window of 2^14 samples. The DAC phase step check cannot see a
        jump smaller than the step of a ranging chip edge (about 0.03 cycle a clock), and the residual against M/N
        times the reference's NCO resolves 0.01 cycle. An APB access cannot fall in the first clock after a channel
-       release, because the release write's access ends the clock before it, so the commit of ``dual_chan_reset``
-       is accessed in the clock after that.
+       release, because the setup phase of the next transfer takes that clock, so the commit of
+       ``dual_chan_reset`` is accessed in the clock after it.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.

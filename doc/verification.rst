@@ -199,6 +199,11 @@ Test plan
    * - switches of the fixed policy by commit while ranging, channel 0 to 1 and back: each switch two clocks after
        the COMMIT access, EXACT and the DAC phase as above, code lock and the chip count kept, CHANGES 2
      - ``dual_fixed_switch``
+   * - rows T13 to T15 of the turnaround table at the top level: a second policy commit four clocks after the
+       first (T15, EXACT 48 to 562 clocks after the second switch), an M/N commit made right after a switch,
+       which must be taken in the clock of the new reference's first word and loaded 48 clocks later (T13), and a
+       switch to a channel held in reset, whose word in use must be loaded 24 to 26 clocks after the switch (T14)
+     - ``dual_switch_rows``
    * - commits after a switch (channel 0 held and released) and the relock of the preferred channel: a commit into
        non-coherent mode and one back with M/N 880/749 leave ACTIVE and CHANGES as they were, and a commit of the
        policy group returns the reference to channel 0 two clocks after its access, with EXACT as above
@@ -310,8 +315,8 @@ runs that stay out of CI are these.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
-   * - Verilator runs of ``dual_fade_switch``, ``dual_commits_after_switch``, ``dual_chan_reset`` and
-       ``dual_transp_switch``
+   * - Verilator runs of ``dual_fade_switch``, ``dual_switch_rows``, ``dual_commits_after_switch``,
+       ``dual_chan_reset`` and ``dual_transp_switch``
      - The regenerative ones take longer in Verilator than a new run may take in CI (``dual_fade_switch``
        87 CPU seconds), and the other two would each add a Verilator build of about five minutes.
        ``dual_fixed_switch`` runs the switch in Verilator in CI.
