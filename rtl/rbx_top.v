@@ -10,7 +10,7 @@ module rbx_top #(
     input  wire [13:0] adc_data,
     output wire [13:0] dac_data,
     output wire [ 7:0] agc_gain,
-    input  wire [11:0] paddr,
+    input  wire [12:0] paddr,
     input  wire        psel,
     input  wire        penable,
     input  wire        pwrite,
@@ -55,6 +55,7 @@ module rbx_top #(
   `include "rbx_rgen_regs.vh"
   `include "rbx_tcd_regs.vh"
   `include "rbx_meas_regs.vh"
+  `include "rbx_ref_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer HAS_DOWNLINK = (BUILD != RBX_BUILD_CMDRX) ? 1 : 0;
@@ -160,6 +161,44 @@ module rbx_top #(
   wire meas_stat_rd;
   wire [4:0] meas_stat_rd_index;
 
+  wire [32*RBX_DDC_NCFG-1:0] ddc1_cfg_shadow;
+  wire [32*RBX_DDC_NCFG-1:0] ddc1_cfg_committed;
+  wire ddc1_cfg_pending;
+  wire ddc1_cfg_ack;
+  wire [32*RBX_DDC_NSTAT-1:0] ddc1_stat_data;
+
+  wire [32*RBX_AGC_NCFG-1:0] agc1_cfg_shadow;
+  wire [32*RBX_AGC_NCFG-1:0] agc1_cfg_committed;
+  wire agc1_cfg_pending;
+  wire agc1_cfg_ack;
+  wire [32*RBX_AGC_NSTAT-1:0] agc1_stat_data;
+
+  wire [32*RBX_ACQ_NCFG-1:0] acq1_cfg_shadow;
+  wire [32*RBX_ACQ_NCFG-1:0] acq1_cfg_committed;
+  wire acq1_cfg_pending;
+  wire acq1_cfg_ack;
+  wire [32*RBX_ACQ_NSTAT-1:0] acq1_stat_data;
+
+  wire [32*RBX_CPLL_NCFG-1:0] cpll1_cfg_shadow;
+  wire [32*RBX_CPLL_NCFG-1:0] cpll1_cfg_committed;
+  wire cpll1_cfg_pending;
+  wire cpll1_cfg_ack;
+  wire [32*RBX_CPLL_NSTAT-1:0] cpll1_stat_data;
+
+  wire [32*RBX_TCD_NCFG-1:0] tcd1_cfg_shadow;
+  wire [32*RBX_TCD_NCFG-1:0] tcd1_cfg_committed;
+  wire tcd1_cfg_pending;
+  wire tcd1_cfg_ack;
+  wire [32*RBX_TCD_NSTAT-1:0] tcd1_stat_data;
+
+  wire [32*RBX_REF_NCFG-1:0] ref_cfg_shadow;
+  wire [32*RBX_REF_NCFG-1:0] ref_cfg_committed;
+  wire ref_cfg_pending;
+  wire ref_cfg_ack;
+  wire [32*RBX_REF_NSTAT-1:0] ref_stat_data;
+
+  wire [1:0] chan_reset;
+
   // events
   wire ddc_evt_sat;
   wire agc_evt_fullscale;
@@ -183,7 +222,9 @@ module rbx_top #(
   wire tcd_evt_sat;
   wire meas_evt_latch;
   wire meas_evt_overrun;
+  wire ref_evt_change;
   wire [RBX_FLAG_N-1:0] evt;
+  wire [RBX_FLAG_N-1:0] evt1;
 
   assign evt[RBX_FLAG_AGC_FULLSCALE] = agc_evt_fullscale;
   assign evt[RBX_FLAG_AGC_SAT] = agc_evt_sat;
@@ -207,9 +248,11 @@ module rbx_top #(
   assign evt[RBX_FLAG_RDLL_SAT] = rdll_evt_sat;
   assign evt[RBX_FLAG_MEAS_LATCH] = meas_evt_latch;
   assign evt[RBX_FLAG_MEAS_OVERRUN] = meas_evt_overrun;
+  assign evt[RBX_FLAG_REF_CHANGE] = ref_evt_change;
 
   rbx_regs #(
-      .BUILD(BUILD)
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
   ) u_regs (
       .clk                (clk),
       .apb_rst_n          (apb_rst_n),
@@ -282,7 +325,39 @@ module rbx_top #(
       .meas_cfg_ack       (meas_cfg_ack),
       .meas_stat_data     (meas_stat_data),
       .meas_stat_rd       (meas_stat_rd),
-      .meas_stat_rd_index (meas_stat_rd_index)
+      .meas_stat_rd_index (meas_stat_rd_index),
+      .ddc1_cfg_shadow    (ddc1_cfg_shadow),
+      .ddc1_cfg_committed (ddc1_cfg_committed),
+      .ddc1_cfg_pending   (ddc1_cfg_pending),
+      .ddc1_cfg_ack       (ddc1_cfg_ack),
+      .ddc1_stat_data     (ddc1_stat_data),
+      .agc1_cfg_shadow    (agc1_cfg_shadow),
+      .agc1_cfg_committed (agc1_cfg_committed),
+      .agc1_cfg_pending   (agc1_cfg_pending),
+      .agc1_cfg_ack       (agc1_cfg_ack),
+      .agc1_stat_data     (agc1_stat_data),
+      .acq1_cfg_shadow    (acq1_cfg_shadow),
+      .acq1_cfg_committed (acq1_cfg_committed),
+      .acq1_cfg_pending   (acq1_cfg_pending),
+      .acq1_cfg_ack       (acq1_cfg_ack),
+      .acq1_stat_data     (acq1_stat_data),
+      .cpll1_cfg_shadow   (cpll1_cfg_shadow),
+      .cpll1_cfg_committed(cpll1_cfg_committed),
+      .cpll1_cfg_pending  (cpll1_cfg_pending),
+      .cpll1_cfg_ack      (cpll1_cfg_ack),
+      .cpll1_stat_data    (cpll1_stat_data),
+      .tcd1_cfg_shadow    (tcd1_cfg_shadow),
+      .tcd1_cfg_committed (tcd1_cfg_committed),
+      .tcd1_cfg_pending   (tcd1_cfg_pending),
+      .tcd1_cfg_ack       (tcd1_cfg_ack),
+      .tcd1_stat_data     (tcd1_stat_data),
+      .ref_cfg_shadow     (ref_cfg_shadow),
+      .ref_cfg_committed  (ref_cfg_committed),
+      .ref_cfg_pending    (ref_cfg_pending),
+      .ref_cfg_ack        (ref_cfg_ack),
+      .ref_stat_data      (ref_stat_data),
+      .evt1               (evt1),
+      .chan_reset         (chan_reset)
   );
 
   // 8 Msps strobe phase, shared by every channel
@@ -294,17 +369,22 @@ module rbx_top #(
       .strobe_phase(strobe_phase)
   );
 
+  // active reference
+  wire ref_sel;
+  wire ref_change;
+
   // uplink channel 0
-  wire [39:0] cpll_phase;
-  wire [39:0] cpll_freq;
-  wire [39:0] cpll_freq_next;
-  wire        cpll_freq_new;
-  wire        cpll_apply;
+  wire [39:0] rx0_cpll_phase;
+  wire [39:0] rx0_cpll_freq;
+  wire [39:0] rx0_cpll_freq_next;
+  wire        rx0_cpll_freq_new;
+  wire        rx0_cpll_apply;
+  wire        rx0_cpll_lock;
+  wire        rx0_cpll_run;
+  wire        rx0_wo_valid;
+  wire [15:0] rx0_wo_i;
+  wire [15:0] rx0_wo_q;
   wire        xnco_apply_hold;
-  wire        cpll_lock;
-  wire        wo_valid;
-  wire [15:0] wo_i;
-  wire [15:0] wo_q;
 
   rbx_rx #(
       .DDC_NCFG  (RBX_DDC_NCFG),
@@ -320,6 +400,7 @@ module rbx_top #(
   ) u_rx0 (
       .clk                (clk),
       .rst_n              (core_rst_n),
+      .hold               (chan_reset[0]),
       .cfg_reload         (cfg_reload),
       .strobe_phase       (strobe_phase),
       .adc_data           (adc_data),
@@ -363,16 +444,17 @@ module rbx_top #(
       .tcd_evt_loss       (tcd_evt_loss),
       .tcd_evt_fifo_ovf   (tcd_evt_fifo_ovf),
       .tcd_evt_sat        (tcd_evt_sat),
-      .apply_hold         (xnco_apply_hold),
-      .cpll_phase         (cpll_phase),
-      .cpll_freq          (cpll_freq),
-      .cpll_freq_next     (cpll_freq_next),
-      .cpll_freq_new      (cpll_freq_new),
-      .cpll_apply         (cpll_apply),
-      .cpll_lock          (cpll_lock),
-      .wo_valid           (wo_valid),
-      .wo_i               (wo_i),
-      .wo_q               (wo_q),
+      .apply_hold         (xnco_apply_hold & ~ref_sel),
+      .cpll_phase         (rx0_cpll_phase),
+      .cpll_freq          (rx0_cpll_freq),
+      .cpll_freq_next     (rx0_cpll_freq_next),
+      .cpll_freq_new      (rx0_cpll_freq_new),
+      .cpll_apply         (rx0_cpll_apply),
+      .cpll_lock          (rx0_cpll_lock),
+      .cpll_run           (rx0_cpll_run),
+      .wo_valid           (rx0_wo_valid),
+      .wo_i               (rx0_wo_i),
+      .wo_q               (rx0_wo_q),
       .tc_tdata           (tc_tdata),
       .tc_tvalid          (tc_tvalid),
       .tc_tready          (tc_tready),
@@ -380,6 +462,166 @@ module rbx_top #(
       .tc_clk             (tc_clk),
       .tc_lock            (tc_lock)
   );
+
+
+  // uplink channel 1
+  wire [39:0] rx1_cpll_phase;
+  wire [39:0] rx1_cpll_freq;
+  wire [39:0] rx1_cpll_freq_next;
+  wire        rx1_cpll_freq_new;
+  wire        rx1_cpll_apply;
+  wire        rx1_cpll_lock;
+  wire        rx1_cpll_run;
+  wire        rx1_wo_valid;
+  wire [15:0] rx1_wo_i;
+  wire [15:0] rx1_wo_q;
+
+  generate
+    if (CHANNELS == 2) begin : g_rx1
+      rbx_rx #(
+          .DDC_NCFG  (RBX_DDC_NCFG),
+          .DDC_NSTAT (RBX_DDC_NSTAT),
+          .AGC_NCFG  (RBX_AGC_NCFG),
+          .AGC_NSTAT (RBX_AGC_NSTAT),
+          .ACQ_NCFG  (RBX_ACQ_NCFG),
+          .ACQ_NSTAT (RBX_ACQ_NSTAT),
+          .CPLL_NCFG (RBX_CPLL_NCFG),
+          .CPLL_NSTAT(RBX_CPLL_NSTAT),
+          .TCD_NCFG  (RBX_TCD_NCFG),
+          .TCD_NSTAT (RBX_TCD_NSTAT)
+      ) u_rx1 (
+          .clk                (clk),
+          .rst_n              (core_rst_n),
+          .hold               (chan_reset[1]),
+          .cfg_reload         (cfg_reload),
+          .strobe_phase       (strobe_phase),
+          .adc_data           (adc1_data),
+          .agc_gain           (agc1_gain),
+          .ddc_cfg_shadow     (ddc1_cfg_shadow),
+          .ddc_cfg_committed  (ddc1_cfg_committed),
+          .ddc_cfg_pending    (ddc1_cfg_pending),
+          .ddc_cfg_ack        (ddc1_cfg_ack),
+          .ddc_stat_data      (ddc1_stat_data),
+          .agc_cfg_shadow     (agc1_cfg_shadow),
+          .agc_cfg_committed  (agc1_cfg_committed),
+          .agc_cfg_pending    (agc1_cfg_pending),
+          .agc_cfg_ack        (agc1_cfg_ack),
+          .agc_stat_data      (agc1_stat_data),
+          .acq_cfg_shadow     (acq1_cfg_shadow),
+          .acq_cfg_committed  (acq1_cfg_committed),
+          .acq_cfg_pending    (acq1_cfg_pending),
+          .acq_cfg_ack        (acq1_cfg_ack),
+          .acq_stat_data      (acq1_stat_data),
+          .cpll_cfg_shadow    (cpll1_cfg_shadow),
+          .cpll_cfg_committed (cpll1_cfg_committed),
+          .cpll_cfg_pending   (cpll1_cfg_pending),
+          .cpll_cfg_ack       (cpll1_cfg_ack),
+          .cpll_stat_data     (cpll1_stat_data),
+          .tcd_cfg_shadow     (tcd1_cfg_shadow),
+          .tcd_cfg_committed  (tcd1_cfg_committed),
+          .tcd_cfg_pending    (tcd1_cfg_pending),
+          .tcd_cfg_ack        (tcd1_cfg_ack),
+          .tcd_stat_data      (tcd1_stat_data),
+          .ddc_evt_sat        (evt1[RBX_FLAG_DDC_SAT]),
+          .agc_evt_fullscale  (evt1[RBX_FLAG_AGC_FULLSCALE]),
+          .agc_evt_sat        (evt1[RBX_FLAG_AGC_SAT]),
+          .acq_evt_done       (evt1[RBX_FLAG_ACQ_DONE]),
+          .acq_evt_fail       (evt1[RBX_FLAG_ACQ_FAIL]),
+          .cpll_evt_lock      (evt1[RBX_FLAG_CPLL_LOCK]),
+          .cpll_evt_loss      (evt1[RBX_FLAG_CPLL_LOSS]),
+          .cpll_evt_timeout   (evt1[RBX_FLAG_CPLL_TIMEOUT]),
+          .cpll_evt_false_lock(evt1[RBX_FLAG_CPLL_FALSE_LOCK]),
+          .cpll_evt_sat       (evt1[RBX_FLAG_CPLL_SAT]),
+          .tcd_evt_lock       (evt1[RBX_FLAG_TCD_LOCK]),
+          .tcd_evt_loss       (evt1[RBX_FLAG_TCD_LOSS]),
+          .tcd_evt_fifo_ovf   (evt1[RBX_FLAG_TCD_FIFO_OVF]),
+          .tcd_evt_sat        (evt1[RBX_FLAG_TCD_SAT]),
+          .apply_hold         (xnco_apply_hold & ref_sel),
+          .cpll_phase         (rx1_cpll_phase),
+          .cpll_freq          (rx1_cpll_freq),
+          .cpll_freq_next     (rx1_cpll_freq_next),
+          .cpll_freq_new      (rx1_cpll_freq_new),
+          .cpll_apply         (rx1_cpll_apply),
+          .cpll_lock          (rx1_cpll_lock),
+          .cpll_run           (rx1_cpll_run),
+          .wo_valid           (rx1_wo_valid),
+          .wo_i               (rx1_wo_i),
+          .wo_q               (rx1_wo_q),
+          .tc_tdata           (tc1_tdata),
+          .tc_tvalid          (tc1_tvalid),
+          .tc_tready          (tc1_tready),
+          .tc_bit             (tc1_bit),
+          .tc_clk             (tc1_clk),
+          .tc_lock            (tc1_lock)
+      );
+      assign evt1[RBX_FLAG_N-1:RBX_FLAG_TCD_SAT+1] = {(RBX_FLAG_N - RBX_FLAG_TCD_SAT - 1) {1'b0}};
+
+      rbx_refsel #(
+          .NCFG (RBX_REF_NCFG),
+          .NSTAT(RBX_REF_NSTAT)
+      ) u_refsel (
+          .clk          (clk),
+          .rst_n        (core_rst_n),
+          .cfg_shadow   (ref_cfg_shadow),
+          .cfg_committed(ref_cfg_committed),
+          .cfg_reload   (cfg_reload),
+          .cfg_pending  (ref_cfg_pending),
+          .cfg_ack      (ref_cfg_ack),
+          .stat_data    (ref_stat_data),
+          .lock0        (rx0_cpll_lock),
+          .lock1        (rx1_cpll_lock),
+          .ref_sel      (ref_sel),
+          .ref_change   (ref_change),
+          .evt_change   (ref_evt_change)
+      );
+    end else begin : g_no_rx1
+      assign agc1_gain = 8'd0;
+      assign tc1_tdata = 8'd0;
+      assign tc1_tvalid = 1'b0;
+      assign tc1_bit = 1'b0;
+      assign tc1_clk = 1'b0;
+      assign tc1_lock = 1'b0;
+      assign ddc1_cfg_ack = 1'b0;
+      assign ddc1_stat_data = {32 * RBX_DDC_NSTAT{1'b0}};
+      assign agc1_cfg_ack = 1'b0;
+      assign agc1_stat_data = {32 * RBX_AGC_NSTAT{1'b0}};
+      assign acq1_cfg_ack = 1'b0;
+      assign acq1_stat_data = {32 * RBX_ACQ_NSTAT{1'b0}};
+      assign cpll1_cfg_ack = 1'b0;
+      assign cpll1_stat_data = {32 * RBX_CPLL_NSTAT{1'b0}};
+      assign tcd1_cfg_ack = 1'b0;
+      assign tcd1_stat_data = {32 * RBX_TCD_NSTAT{1'b0}};
+      assign evt1 = {RBX_FLAG_N{1'b0}};
+      assign rx1_cpll_phase = {RBX_NCO_W{1'b0}};
+      assign rx1_cpll_freq = {RBX_NCO_W{1'b0}};
+      assign rx1_cpll_freq_next = {RBX_NCO_W{1'b0}};
+      assign rx1_cpll_freq_new = 1'b0;
+      assign rx1_cpll_apply = 1'b0;
+      assign rx1_cpll_lock = 1'b0;
+      assign rx1_cpll_run = 1'b0;
+      assign rx1_wo_valid = 1'b0;
+      assign rx1_wo_i = {RBX_IQ_W{1'b0}};
+      assign rx1_wo_q = {RBX_IQ_W{1'b0}};
+      assign ref_cfg_ack = 1'b0;
+      assign ref_stat_data = {32 * RBX_REF_NSTAT{1'b0}};
+      assign ref_sel = 1'b0;
+      assign ref_change = 1'b0;
+      assign ref_evt_change = 1'b0;
+    end
+  endgenerate
+
+  // The active reference's carrier and wipe-off stream. Both channels' streams carry their samples
+  // on the same clocks, so a change of ref_sel moves every consumer to the new channel's next sample.
+  wire [39:0] cpll_phase = ref_sel ? rx1_cpll_phase : rx0_cpll_phase;
+  wire [39:0] cpll_freq = ref_sel ? rx1_cpll_freq : rx0_cpll_freq;
+  wire [39:0] cpll_freq_next = ref_sel ? rx1_cpll_freq_next : rx0_cpll_freq_next;
+  wire cpll_freq_new = ref_sel ? rx1_cpll_freq_new : rx0_cpll_freq_new;
+  wire cpll_apply = ref_sel ? rx1_cpll_apply : rx0_cpll_apply;
+  wire cpll_lock = ref_sel ? rx1_cpll_lock : rx0_cpll_lock;
+  wire cpll_run = ref_sel ? rx1_cpll_run : rx0_cpll_run;
+  wire wo_valid = ref_sel ? rx1_wo_valid : rx0_wo_valid;
+  wire [15:0] wo_i = ref_sel ? rx1_wo_i : rx0_wo_i;
+  wire [15:0] wo_q = ref_sel ? rx1_wo_q : rx0_wo_q;
 
   // ranging channel
   wire [11:0] rng_data;
@@ -536,6 +778,9 @@ module rbx_top #(
   wire [63:0] cpll_rate_words = {
     cpll_stat_data[32*RBX_CPLL_S_RATE_HI+:32], cpll_stat_data[32*RBX_CPLL_S_RATE_LO+:32]
   };
+  wire [63:0] cpll1_rate_words = {
+    cpll1_stat_data[32*RBX_CPLL_S_RATE_HI+:32], cpll1_stat_data[32*RBX_CPLL_S_RATE_LO+:32]
+  };
 
   rbx_meas #(
       .BUILD(BUILD)
@@ -551,9 +796,13 @@ module rbx_top #(
       .stat_rd        (meas_stat_rd),
       .stat_rd_index  (meas_stat_rd_index),
       .pps_sync       (pps_sync),
-      .cpll_phase     (cpll_phase),
-      .cpll_freq      (cpll_freq),
+      .cpll_phase     (rx0_cpll_phase),
+      .cpll_freq      (rx0_cpll_freq),
       .cpll_rate      (cpll_rate_words),
+      .cpll1_phase    (rx1_cpll_phase),
+      .cpll1_freq     (rx1_cpll_freq),
+      .cpll1_rate     (cpll1_rate_words),
+      .ref_sel        (ref_sel),
       .rdll_comp_phase(rdll_comp_phase),
       .rdll_code_phase(rdll_code_phase),
       .rdll_chip_count(rdll_chip_count),
@@ -584,6 +833,9 @@ module rbx_top #(
           .cpll_freq_next(cpll_freq_next),
           .cpll_freq_new (cpll_freq_new),
           .cpll_apply    (cpll_apply),
+          .ref_change    (ref_change),
+          .ref_run       (cpll_run),
+          .cpll_freq     (cpll_freq),
           .apply_hold    (xnco_apply_hold),
           .xnco_phase    (xnco_phase),
           .xnco_rem      (xnco_rem),
@@ -627,114 +879,6 @@ module rbx_top #(
   assign dac_data = dlmod_dac_data;
   assign tm_clk = dlmod_tm_clk;
 
-  // Uplink channel 1. Its register pages do not exist yet, so its units run on the reset
-  // configuration, which leaves every one of them disabled.
-  generate
-    if (CHANNELS == 2) begin : g_rx1
-      // verilator lint_off UNUSEDSIGNAL
-      // nothing reads the second channel's status, events or carrier yet
-      wire [32*RBX_DDC_NSTAT-1:0] rx1_ddc_stat_data;
-      wire [32*RBX_AGC_NSTAT-1:0] rx1_agc_stat_data;
-      wire [32*RBX_ACQ_NSTAT-1:0] rx1_acq_stat_data;
-      wire [32*RBX_CPLL_NSTAT-1:0] rx1_cpll_stat_data;
-      wire [32*RBX_TCD_NSTAT-1:0] rx1_tcd_stat_data;
-      wire [4:0] rx1_cfg_ack;
-      wire [13:0] rx1_evt;
-      wire [39:0] rx1_cpll_phase;
-      wire [39:0] rx1_cpll_freq;
-      wire [39:0] rx1_cpll_freq_next;
-      wire rx1_cpll_freq_new;
-      wire rx1_cpll_apply;
-      wire rx1_cpll_lock;
-      wire rx1_wo_valid;
-      wire [15:0] rx1_wo_i;
-      wire [15:0] rx1_wo_q;
-      // verilator lint_on UNUSEDSIGNAL
-
-      rbx_rx #(
-          .DDC_NCFG  (RBX_DDC_NCFG),
-          .DDC_NSTAT (RBX_DDC_NSTAT),
-          .AGC_NCFG  (RBX_AGC_NCFG),
-          .AGC_NSTAT (RBX_AGC_NSTAT),
-          .ACQ_NCFG  (RBX_ACQ_NCFG),
-          .ACQ_NSTAT (RBX_ACQ_NSTAT),
-          .CPLL_NCFG (RBX_CPLL_NCFG),
-          .CPLL_NSTAT(RBX_CPLL_NSTAT),
-          .TCD_NCFG  (RBX_TCD_NCFG),
-          .TCD_NSTAT (RBX_TCD_NSTAT)
-      ) u_rx1 (
-          .clk                (clk),
-          .rst_n              (core_rst_n),
-          .cfg_reload         (cfg_reload),
-          .strobe_phase       (strobe_phase),
-          .adc_data           (adc1_data),
-          .agc_gain           (agc1_gain),
-          .ddc_cfg_shadow     (RBX_DDC_CFG_RESET),
-          .ddc_cfg_committed  (RBX_DDC_CFG_RESET),
-          .ddc_cfg_pending    (1'b0),
-          .ddc_cfg_ack        (rx1_cfg_ack[0]),
-          .ddc_stat_data      (rx1_ddc_stat_data),
-          .agc_cfg_shadow     (RBX_AGC_CFG_RESET),
-          .agc_cfg_committed  (RBX_AGC_CFG_RESET),
-          .agc_cfg_pending    (1'b0),
-          .agc_cfg_ack        (rx1_cfg_ack[1]),
-          .agc_stat_data      (rx1_agc_stat_data),
-          .acq_cfg_shadow     (RBX_ACQ_CFG_RESET),
-          .acq_cfg_committed  (RBX_ACQ_CFG_RESET),
-          .acq_cfg_pending    (1'b0),
-          .acq_cfg_ack        (rx1_cfg_ack[2]),
-          .acq_stat_data      (rx1_acq_stat_data),
-          .cpll_cfg_shadow    (RBX_CPLL_CFG_RESET),
-          .cpll_cfg_committed (RBX_CPLL_CFG_RESET),
-          .cpll_cfg_pending   (1'b0),
-          .cpll_cfg_ack       (rx1_cfg_ack[3]),
-          .cpll_stat_data     (rx1_cpll_stat_data),
-          .tcd_cfg_shadow     (RBX_TCD_CFG_RESET),
-          .tcd_cfg_committed  (RBX_TCD_CFG_RESET),
-          .tcd_cfg_pending    (1'b0),
-          .tcd_cfg_ack        (rx1_cfg_ack[4]),
-          .tcd_stat_data      (rx1_tcd_stat_data),
-          .ddc_evt_sat        (rx1_evt[0]),
-          .agc_evt_fullscale  (rx1_evt[1]),
-          .agc_evt_sat        (rx1_evt[2]),
-          .acq_evt_done       (rx1_evt[3]),
-          .acq_evt_fail       (rx1_evt[4]),
-          .cpll_evt_lock      (rx1_evt[5]),
-          .cpll_evt_loss      (rx1_evt[6]),
-          .cpll_evt_timeout   (rx1_evt[7]),
-          .cpll_evt_false_lock(rx1_evt[8]),
-          .cpll_evt_sat       (rx1_evt[9]),
-          .tcd_evt_lock       (rx1_evt[10]),
-          .tcd_evt_loss       (rx1_evt[11]),
-          .tcd_evt_fifo_ovf   (rx1_evt[12]),
-          .tcd_evt_sat        (rx1_evt[13]),
-          .apply_hold         (1'b0),
-          .cpll_phase         (rx1_cpll_phase),
-          .cpll_freq          (rx1_cpll_freq),
-          .cpll_freq_next     (rx1_cpll_freq_next),
-          .cpll_freq_new      (rx1_cpll_freq_new),
-          .cpll_apply         (rx1_cpll_apply),
-          .cpll_lock          (rx1_cpll_lock),
-          .wo_valid           (rx1_wo_valid),
-          .wo_i               (rx1_wo_i),
-          .wo_q               (rx1_wo_q),
-          .tc_tdata           (tc1_tdata),
-          .tc_tvalid          (tc1_tvalid),
-          .tc_tready          (tc1_tready),
-          .tc_bit             (tc1_bit),
-          .tc_clk             (tc1_clk),
-          .tc_lock            (tc1_lock)
-      );
-    end else begin : g_no_rx1
-      assign agc1_gain  = 8'd0;
-      assign tc1_tdata  = 8'd0;
-      assign tc1_tvalid = 1'b0;
-      assign tc1_bit    = 1'b0;
-      assign tc1_clk    = 1'b0;
-      assign tc1_lock   = 1'b0;
-    end
-  endgenerate
-
   // verilator lint_off UNUSEDSIGNAL
   // The regenerated chip count goes to no unit in this block yet. The other signals are unused only in the
   // builds that leave out their consumers.
@@ -744,10 +888,16 @@ module rbx_top #(
                           dlmod_cfg_committed, dlmod_cfg_pending, rdll_cfg_shadow, rdll_cfg_committed, rdll_cfg_pending,
                           racq_cfg_shadow, racq_cfg_committed, racq_cfg_pending, rgen_cfg_shadow, rgen_cfg_committed,
                           rgen_cfg_pending, xnco_phase, rng_data, rng_enable, rdll_code_phase, rdll_code_freq,
-                          rdll_chip_end, rdll_chip, rdll_chip_next, rdll_code_lock};
+                          rdll_chip_end, rdll_chip, rdll_chip_next, rdll_code_lock, cpll_phase,
+                          cpll_run, ref_change};
 
-  // the second channel's inputs are left open in the one-channel build
-  wire unused_channel1 = &{1'b0, adc1_data, tc1_tready, channels_must_be_1_or_2};
+  // the second channel's inputs and register groups are left open in the one-channel build
+  wire unused_channel1 = &{1'b0, adc1_data, tc1_tready, channels_must_be_1_or_2, ddc1_cfg_shadow,
+                           ddc1_cfg_committed, ddc1_cfg_pending, agc1_cfg_shadow, agc1_cfg_committed,
+                           agc1_cfg_pending, acq1_cfg_shadow, acq1_cfg_committed, acq1_cfg_pending,
+                           cpll1_cfg_shadow, cpll1_cfg_committed, cpll1_cfg_pending, tcd1_cfg_shadow,
+                           tcd1_cfg_committed, tcd1_cfg_pending, ref_cfg_shadow, ref_cfg_committed,
+                           ref_cfg_pending, evt1};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
