@@ -13,10 +13,20 @@ bind rbx_top rbx_turnaround_chk u_turnaround_chk (
 bind rbx_top rbx_sat_chk u_sat_chk (
     .clk         (clk),
     .rst_n       (core_rst_n),
-    .cpll_lock   (cpll_lock),
+    .cpll_lock   (rx0_cpll_lock),
     .ddc_evt_sat (ddc_evt_sat),
     .agc_evt_sat (agc_evt_sat),
     .cpll_evt_sat(cpll_evt_sat)
+);
+
+// channel 1, whose signals are zero with one channel
+bind rbx_top rbx_sat_chk u_sat1_chk (
+    .clk         (clk),
+    .rst_n       (core_rst_n),
+    .cpll_lock   (rx1_cpll_lock),
+    .ddc_evt_sat (evt1[RBX_FLAG_DDC_SAT]),
+    .agc_evt_sat (evt1[RBX_FLAG_AGC_SAT]),
+    .cpll_evt_sat(evt1[RBX_FLAG_CPLL_SAT])
 );
 
 bind rbx_top rbx_rgen_chk #(
