@@ -15,7 +15,7 @@ module rbx_top #(
     input  wire [13:0] adc_data,
     output wire [13:0] dac_data,
     output wire [ 7:0] agc_gain,
-    input  wire [11:0] paddr,
+    input  wire [12:0] paddr,
     input  wire        psel,
     input  wire        penable,
     input  wire        pwrite,
@@ -45,6 +45,7 @@ module rbx_top #(
     output wire        tc1_lock
 );
 
+  `include "rbx_regmap.vh"
   `include "rbx_rgen_regs.vh"
 
   // netlist
@@ -172,10 +173,19 @@ module rbx_top #(
   rbx_sat_chk u_sat_chk (
       .clk         (clk),
       .rst_n       (u_rtl.core_rst_n),
-      .cpll_lock   (u_rtl.cpll_lock),
+      .cpll_lock   (u_rtl.rx0_cpll_lock),
       .ddc_evt_sat (u_rtl.ddc_evt_sat),
       .agc_evt_sat (u_rtl.agc_evt_sat),
       .cpll_evt_sat(u_rtl.cpll_evt_sat)
+  );
+
+  rbx_sat_chk u_sat1_chk (
+      .clk         (clk),
+      .rst_n       (u_rtl.core_rst_n),
+      .cpll_lock   (u_rtl.rx1_cpll_lock),
+      .ddc_evt_sat (u_rtl.evt1[RBX_FLAG_DDC_SAT]),
+      .agc_evt_sat (u_rtl.evt1[RBX_FLAG_AGC_SAT]),
+      .cpll_evt_sat(u_rtl.evt1[RBX_FLAG_CPLL_SAT])
   );
 
   rbx_rgen_chk #(
