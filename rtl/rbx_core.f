@@ -43,3 +43,4 @@ rtl/units/rbx_tcd_out.v
 rtl/units/rbx_tcd.v
 rtl/units/rbx_rx.v
 rtl/units/rbx_meas.v
+rtl/units/rbx_refsel.v
