@@ -55,6 +55,9 @@ module fv_xnco (
       .cpll_freq_next(cpll_freq_next),
       .cpll_freq_new (cpll_freq_new),
       .cpll_apply    (cpll_apply),
+      .cpll_freq     (cpll_freq),
+      .ref_run       (1'b1),
+      .ref_change    (1'b0),
       .apply_hold    (apply_hold),
       .xnco_phase    (xnco_phase),
       .xnco_rem      (xnco_rem),
@@ -113,6 +116,9 @@ module fv_xnco (
       assert (req_pending == (nco_outstanding && nco_count >= 7'd1));
       assert (req_word == cpll_freq_next || cpll_freq_new);
       assert (up_word == cpll_freq);
+
+      // one reference, so no switch is ever in progress
+      assert (!u_xnco.xnco_switch_q);
 
       // ratio unit
       assert (u_props.start_word == u_xnco.u_ratio.model_word_q);

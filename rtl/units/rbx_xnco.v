@@ -7,6 +7,8 @@
 // until the result is there, or, with no word waiting, for the word in use and loads it at once. A new
 // word that arrives during such a run waits for it. In non-coherent mode the increment is the register
 // word. Commits only ever change increments, never the phase, so every switch is phase continuous.
+// A change of the reference clears EXACT, keeps q and r, and divides the new reference's first word
+// made after it, or its word in use if it makes no words.
 module rbx_xnco #(
     parameter integer NCFG  = 5,
     parameter integer NSTAT = 4
@@ -22,6 +24,9 @@ module rbx_xnco #(
     input  wire [        39:0] cpll_freq_next,
     input  wire                cpll_freq_new,
     input  wire                cpll_apply,
+    input  wire [        39:0] cpll_freq,
+    input  wire                ref_run,
+    input  wire                ref_change,
     output wire                apply_hold,
     output wire [        39:0] xnco_phase,
     output wire [        11:0] xnco_rem,
@@ -50,11 +55,13 @@ module rbx_xnco #(
   localparam [WAIT_W-1:0] WAIT_TOP = {WAIT_W{1'b1}};
 
   // Active configuration. Every clock is a boundary except the ones the unit defers: an apply, so
-  // that a commit never lands on the edge that loads q and r, and a clock late in a held apply for a
-  // commit that reruns the divider. The deferral also holds while the unit is disabled, where the
-  // idle rule would otherwise take the commit at once.
+  // that a commit never lands on the edge that loads q and r, a clock late in a held apply for a
+  // commit that reruns the divider, and the wait after a reference switch, so that the switch's run
+  // uses the new M and N. The deferral also holds while the unit is disabled, where the idle rule
+  // would otherwise take the commit at once.
   wire cfg_load;
   wire xnco_commit_late;
+  wire xnco_switch_wait;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits and the frequency words are read from the source at the load
   wire [32*NCFG-1:0] xnco_cfg;
@@ -73,7 +80,7 @@ module rbx_xnco #(
       .cfg_pending  (cfg_pending),
       .boundary     (1'b1),
       .idle         (1'b0),
-      .defer        (cpll_apply | xnco_commit_late),
+      .defer        (cpll_apply | xnco_commit_late | xnco_switch_wait),
       .cfg_ack      (cfg_ack),
       .cfg_load     (cfg_load),
       .cfg_active   (xnco_cfg)
@@ -116,11 +123,13 @@ module rbx_xnco #(
   wire xnco_enter_coherent = cfg_load & xnco_src_coherent & (cfg_reload | ~xnco_coherent_q | xnco_ratio_changed);
   wire xnco_leave_coherent = cfg_load & ~xnco_src_coherent;
 
-  // uplink word tracking
+  // Uplink word tracking. After a reference switch the word in use is the new reference's, which is
+  // copied from cpll_freq until its next apply.
   reg [NW-1:0] xnco_up_word_q;
   reg [NW-1:0] xnco_req_word_q;
   reg xnco_req_pending_q;
   reg [WAIT_W-1:0] xnco_wait_q;
+  reg xnco_switch_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +152,13 @@ module rbx_xnco #(
       end
       if (cpll_apply) begin
         xnco_up_word_q <= cpll_freq_next;
+      end else if (xnco_switch_q) begin
+        xnco_up_word_q <= cpll_freq;
+      end
+
+      // the old reference's waiting word is forgotten
+      if (ref_change) begin
+        xnco_req_pending_q <= 1'b0;
       end
     end
   end
@@ -151,12 +167,19 @@ module rbx_xnco #(
   assign xnco_commit_late = xnco_req_pending_q & (xnco_wait_q > WAIT_LAST) & xnco_src_coherent &
       (~xnco_coherent_q | xnco_ratio_changed);
 
-  // Ratio requests. Every run of the divider starts from one of three causes: a new word, a commit
-  // that enters coherent mode or changes M or N, and a word queued behind a run for the word in use.
-  // A start abandons the run in flight. A run is for the waiting word, or for the word in use when
-  // nothing waits. A new word during a run for the word in use is queued, so that the result in
-  // flight is still loaded. Its own run then starts at most 23 clocks late and is ready before its
-  // apply.
+  // Ratio requests. Every run of the divider starts from one of four causes: a new word, a commit
+  // that enters coherent mode or changes M or N, a word queued behind a run for the word in use, and
+  // a reference switch. A start abandons the run in flight. A run is for the waiting word, or for
+  // the word in use when nothing waits. A new word during a run for the word in use is queued, so
+  // that the result in flight is still loaded. Its own run then starts at most 23 clocks late and is
+  // ready before its apply.
+  //
+  // A switch starts nothing in its decision clock. From the switch clock xnco_switch_q blocks every
+  // load, so no result for the old reference is loaded, and the new reference's applies of words
+  // made before the switch load nothing. The switch's run starts with the new reference's first
+  // word, or at once in the first clock without an apply if that reference makes no words. A word
+  // made before the switch can still be applied after that run has started, which changes the word
+  // in use under it. Such an apply, the only one with no word waiting, arms the switch again.
   reg xnco_run_current_q;
   reg xnco_queued_q;
   wire xnco_ratio_busy;
@@ -165,28 +188,40 @@ module rbx_xnco #(
   wire xnco_request_word = cpll_freq_new & ~xnco_current_busy;
   wire xnco_request_commit = xnco_enter_coherent;
   wire xnco_request_queued = xnco_queued_q & ((xnco_run_current_q & xnco_ratio_ready) | cpll_apply);
-  wire xnco_ratio_start = xnco_request_word | xnco_request_commit | xnco_request_queued;
+  wire xnco_request_switch = xnco_switch_q & (cpll_freq_new | (~ref_run & ~cpll_apply));
+  wire xnco_apply_unseen = cpll_apply & ~xnco_req_pending_q;
+  wire xnco_ratio_start = ~ref_change &
+      (xnco_request_word | xnco_request_commit | xnco_request_queued | xnco_request_switch);
   wire xnco_ratio_waiting = cpll_freq_new | xnco_req_pending_q;
+
+  assign xnco_switch_wait = ref_change | (xnco_switch_q & ~xnco_request_switch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xnco_run_current_q <= 1'b0;
       xnco_queued_q      <= 1'b0;
+      xnco_switch_q      <= 1'b0;
     end else begin
       if (xnco_ratio_start) begin
         xnco_run_current_q <= ~xnco_ratio_waiting | cpll_apply;
       end else if (cpll_apply) begin
         xnco_run_current_q <= 1'b1;
       end
-      if (xnco_ratio_start) begin
+      if (xnco_ratio_start | ref_change) begin
         xnco_queued_q <= 1'b0;
       end else if (cpll_freq_new) begin
         xnco_queued_q <= 1'b1;
       end
+      if (ref_change | xnco_apply_unseen) begin
+        xnco_switch_q <= 1'b1;
+      end else if (xnco_request_switch) begin
+        xnco_switch_q <= 1'b0;
+      end
     end
   end
 
-  wire [NW-1:0] xnco_ratio_word = cpll_freq_new ? cpll_freq_next : xnco_req_pending_q ? xnco_req_word_q : xnco_up_word_q;
+  wire [NW-1:0] xnco_in_use_word = xnco_switch_q ? cpll_freq : xnco_up_word_q;
+  wire [NW-1:0] xnco_ratio_word = cpll_freq_new ? cpll_freq_next : xnco_req_pending_q ? xnco_req_word_q : xnco_in_use_word;
   wire [MW-1:0] xnco_ratio_m = cfg_load ? xnco_src_m : xnco_m_q;
   wire [MW-1:0] xnco_ratio_n = cfg_load ? xnco_src_n : xnco_n_q;
   wire [NW-1:0] xnco_ratio_q;
@@ -214,8 +249,10 @@ module rbx_xnco #(
   // Load on the apply, or at once when the result is for the word in use. A due apply is held while
   // the result for the waiting word is not there yet, which only a commit can cause.
   wire xnco_waiting_ready = xnco_ratio_ready & ~xnco_run_current_q;
-  wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_waiting_ready;
-  wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & xnco_run_current_q & ~cpll_apply;
+  wire xnco_switch_block = ref_change | xnco_switch_q;
+  wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_waiting_ready & ~xnco_switch_block;
+  wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & xnco_run_current_q & ~cpll_apply &
+      ~xnco_switch_block;
   assign apply_hold = xnco_req_pending_q & (xnco_coherent_q | cfg_load) &
       (~xnco_waiting_ready | xnco_ratio_start);
 
@@ -266,6 +303,10 @@ module rbx_xnco #(
         xnco_exact_q <= 1'b0;
       end else if (xnco_enter_coherent) begin
         xnco_frac_q  <= {MW{1'b0}};
+        xnco_exact_q <= 1'b0;
+      end
+
+      if (ref_change) begin
         xnco_exact_q <= 1'b0;
       end
     end
