@@ -398,9 +398,13 @@ NCO phase in every clock.
      - outcome
    * - T12
      - Switch with the new reference's loop making words, no commit pending.
-     - EXACT clears in the switch clock. q and r stay until the new reference's first word made
-       in the switch clock or later is divided and loaded on its apply, 48 clocks after that word
-       (as T1). EXACT is set from that apply.
+     - EXACT clears in the switch clock, and in the decision clock no commit is taken and no
+       division starts. q and r stay until the new reference's first word made in the switch clock
+       or later is divided and loaded on its apply, 48 clocks after that word (as T1). EXACT is set
+       from that apply. Applies of the new reference's words made before the switch load nothing.
+       Counted from the decision clock, a word made j clocks after it (1 to 64 with words every
+       64 clocks) loads q and r in clock j + 48 and EXACT is set from clock j + 49, so at the latest
+       from clock 113.
    * - T13
      - Switch with a turnaround commit pending in the decision clock, or a commit made before the
        new reference's first word.
@@ -409,11 +413,17 @@ NCO phase in every clock.
        mode takes effect on the same clock, as T8.
    * - T14
      - Switch to a channel whose carrier PLL is disabled or held in reset.
-     - The new reference's word in use is divided from the switch clock, and q and r load as
-       soon as the result is ready, as in T2. A pending commit is taken in the switch clock.
+     - The new reference's word in use is divided from the switch clock, or from the clock after
+       it if the switch clock is an apply, and q and r load as soon as the result is ready, as in
+       T2. Counted from the decision clock, they load in clock 25 and EXACT is set from clock 26. A
+       pending commit is taken in the clock in which the division starts. The same holds from the
+       clock in which the new reference stops making words, if that comes before its first word.
+       If the new reference applies a word made before the switch after the division has started,
+       that apply clears EXACT and the switch starts again in the next clock, as T12 or T14.
    * - T15
      - A second switch before the load of T12, T13 or T14.
-     - The run for the first switch is abandoned and the second switch starts again as its own row.
+     - The run for the first switch is abandoned and the second switch starts again as its own row,
+       counted from its own decision clock.
 
 Channel reset
 ~~~~~~~~~~~~~
