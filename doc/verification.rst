@@ -98,6 +98,9 @@ Test plan
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
+   * - reference selection between the uplink channels: fixed and automatic policies, takes on commit and
+       reload, events and the change count
+     - ``refsel_rules``
    * - downlink modulator, carrier phase from reset, SFDR
      - ``dlmod_model``, ``dlmod_sfdr``, ``dlmod_phase``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
