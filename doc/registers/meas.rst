@@ -39,8 +39,10 @@ Configuration word
 Status words
 ------------
 
-Words 32 to 46 hold the snapshot. They change only on the edge that ends a latch clock, and they
-read zero after a core reset until the first snapshot. Word 47 is read live.
+Words 32 to 46 and 48 to 54 hold the snapshot. They change only on the edge that ends a latch
+clock, and they read zero after a core reset until the first snapshot. Word 47 is read live.
+Words 33 to 35 and 41 to 44 are channel 0's carrier fields, and words 48 to 54 are channel 1's,
+taken on the same latch clock. With ``CHANNELS = 1`` words 48 to 54 and REF read zero.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +69,10 @@ read zero after a core reset until the first snapshot. Word 47 is read live.
      -
      - 18
      - LOST. The snapshot replaced one whose SEQ word had not been read (the overrun case).
+   * -
+     -
+     - 19
+     - REF. The active reference in the latch clock, 0 for channel 0 and 1 for channel 1.
    * - 33
      - CARR_CYCLES
      - 31:0
@@ -106,6 +112,22 @@ read zero after a core reset until the first snapshot. Word 47 is read live.
      - 0, 1, 2, 5:4
      - EN and PPS_EN as used, UNREAD (a snapshot was taken and its SEQ word has not been read
        since), and the BUILD parameter.
+   * - 48
+     - CH1_CARR_CYCLES
+     - 31:0
+     - Channel 1's whole carrier cycles, as CARR_CYCLES.
+   * - 49, 50
+     - CH1_CARR_FRAC_LO, CH1_CARR_FRAC_HI
+     - 31:0, 7:0
+     - Channel 1's NCO phase, as CARR_FRAC_LO and CARR_FRAC_HI.
+   * - 51, 52
+     - CH1_DOPPLER_LO, CH1_DOPPLER_HI
+     - 31:0, 31:0
+     - Channel 1's frequency word in use, as DOPPLER_LO and DOPPLER_HI.
+   * - 53, 54
+     - CH1_RATE_LO, CH1_RATE_HI
+     - 31:0, 31:0
+     - Channel 1's carrier PLL RATE_LO and RATE_HI, as RATE_LO and RATE_HI.
 
 The code words (CODE_PHASE_LO to CHIPS_HI) read zero in the transparent build and the command
 receiver, which have no code DLL.
@@ -118,8 +140,10 @@ clocks. It reads 0 in the reload clock after a core reset and advances by one ev
 wraps after about 50 days. The carrier cycle count and the NCO phase together form a 72-bit
 phase P, in 2^-40 cycle, that is zero in the reload clock and grows by the sign-extended frequency
 word F in every clock, modulo 2^72. The difference of P between two snapshots is therefore exactly
-the sum of F over the clocks from the first latch clock up to the clock before the second. The
-code fields are the DLL's generator outputs in the latch clock.
+the sum of F over the clocks from the first latch clock up to the clock before the second. Channel
+1's cycle count and NCO phase form its own 72-bit phase in the same way, from its own frequency
+word. The code fields are the DLL's generator outputs in the latch clock. The DLL works on the
+samples of the active reference, which REF gives.
 
 The fields describe the uplink at ``adc_data`` a fixed time before the latch clock, counted like
 the turnaround delay from the clock edge that takes the ADC sample into the block. The code fields

@@ -10,8 +10,9 @@ module rbx_meas_chk #(
     input logic                evt_overrun
 );
 
-  // the snapshot is every status word but the last, which is read live
-  localparam int SNAP_W = 32 * (NSTAT - 1);
+  // the snapshot is every status word but STATE (word 15), which is read live
+  localparam int LIVE = 15;
+  localparam logic [32*NSTAT-1:0] LIVE_MASK = {{(32 * (NSTAT - 1)) {1'b0}}, 32'hFFFF_FFFF} << (32 * LIVE);
 
   // Properties wait for the first reset, because a random start state has no defined past before it.
   logic chk_reset_seen;
@@ -27,7 +28,7 @@ module rbx_meas_chk #(
 
   int fail_count = 0;
 
-  wire [SNAP_W-1:0] snapshot = stat_data[SNAP_W-1:0];
+  wire [32*NSTAT-1:0] snapshot = stat_data & ~LIVE_MASK;
   wire [15:0] seq = stat_data[15:0];
 
   a_overrun_latch :

@@ -1,14 +1,14 @@
 // Measurement latch: carrier and code phase, Doppler and a time tag, taken on one clock
 //
-// A free-running clock counter and a 32-bit carrier cycle count run from the core reset. The
-// cycle count follows the carry and borrow of the uplink NCO adder, so it and the NCO phase form
-// one 72-bit phase. A PPS rising edge or a commit with SW_LATCH copies every field into the
-// snapshot on the same clock, and a read of the SEQ word marks the snapshot as read, which is what
-// the overrun flag checks.
+// A free-running clock counter and a 32-bit carrier cycle count per channel run from the core
+// reset. Each cycle count follows the carry and borrow of its channel's uplink NCO adder, so it and
+// the NCO phase form one 72-bit phase. A PPS rising edge or a commit with SW_LATCH copies every
+// field of both channels and the active reference into the snapshot on the same clock, and a read
+// of the SEQ word marks the snapshot as read, which is what the overrun flag checks.
 module rbx_meas #(
     parameter integer BUILD = 0,
     parameter integer NCFG  = 1,
-    parameter integer NSTAT = 16
+    parameter integer NSTAT = 23
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -24,6 +24,10 @@ module rbx_meas #(
     input  wire [        39:0] cpll_phase,
     input  wire [        39:0] cpll_freq,
     input  wire [        63:0] cpll_rate,
+    input  wire [        39:0] cpll1_phase,
+    input  wire [        39:0] cpll1_freq,
+    input  wire [        63:0] cpll1_rate,
+    input  wire                ref_sel,
     input  wire [        35:0] rdll_comp_phase,
     input  wire [        39:0] rdll_code_phase,
     input  wire [        47:0] rdll_chip_count,
@@ -101,51 +105,62 @@ module rbx_meas #(
     end
   end
 
-  // carrier cycles: carry or borrow of the NCO adder in this clock, with a carry select on the
-  // upper half so that the counter waits for half a carry chain
+  // Carrier cycles of each channel: carry or borrow of the NCO adder in this clock, with a carry
+  // select on the upper half so that the counter waits for half a carry chain.
   localparam integer LOW_W = RBX_NCO_W / 2;
   localparam integer HIGH_W = RBX_NCO_W - LOW_W + 2;
-  wire [LOW_W:0] meas_nco_low = {1'b0, cpll_phase[LOW_W-1:0]} + {1'b0, cpll_freq[LOW_W-1:0]};
-  wire [HIGH_W-1:0] meas_nco_phase_high = {2'b00, cpll_phase[RBX_NCO_W-1:LOW_W]};
-  wire [HIGH_W-1:0] meas_nco_freq_high = {
-    {2{cpll_freq[RBX_NCO_W-1]}}, cpll_freq[RBX_NCO_W-1:LOW_W]
-  };
-  wire [HIGH_W-1:0] meas_nco_high = meas_nco_phase_high + meas_nco_freq_high;
-  wire [HIGH_W-1:0] meas_nco_high_up = meas_nco_phase_high + meas_nco_freq_high +
-      {{(HIGH_W - 1) {1'b0}}, 1'b1};
-  // verilator lint_off UNUSEDSIGNAL
-  // only the carry and borrow bits are used
-  wire [RBX_NCO_W+1:0] meas_nco_sum = {
-    meas_nco_low[LOW_W] ? meas_nco_high_up : meas_nco_high, meas_nco_low[LOW_W-1:0]
-  };
-  // verilator lint_on UNUSEDSIGNAL
-  wire meas_cycle_down = meas_nco_sum[RBX_NCO_W+1];
-  wire meas_cycle_up = meas_nco_sum[RBX_NCO_W] & ~meas_nco_sum[RBX_NCO_W+1];
 
-  // The count takes each carry or borrow one clock late, and the snapshot adds the one still in
-  // flight, so it holds exactly the count of the clocks before the latch.
-  reg meas_cycle_up_q;
-  reg meas_cycle_down_q;
-  reg [CYC_W-1:0] meas_cycles_q;
+  wire [2*RBX_NCO_W-1:0] meas_phase_all = {cpll1_phase, cpll_phase};
+  wire [2*RBX_NCO_W-1:0] meas_freq_all = {cpll1_freq, cpll_freq};
+  wire [2*CYC_W-1:0] meas_cycles_all;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_cycle_up_q   <= 1'b0;
-      meas_cycle_down_q <= 1'b0;
-      meas_cycles_q     <= {CYC_W{1'b0}};
-    end else begin
-      meas_cycle_up_q   <= meas_cycle_up;
-      meas_cycle_down_q <= meas_cycle_down;
-      if (meas_cycle_up_q) begin
-        meas_cycles_q <= meas_cycles_q + {{(CYC_W - 1) {1'b0}}, 1'b1};
-      end else if (meas_cycle_down_q) begin
-        meas_cycles_q <= meas_cycles_q - {{(CYC_W - 1) {1'b0}}, 1'b1};
+  genvar c;
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_chan
+      wire [RBX_NCO_W-1:0] phase = meas_phase_all[RBX_NCO_W*c+:RBX_NCO_W];
+      wire [RBX_NCO_W-1:0] freq = meas_freq_all[RBX_NCO_W*c+:RBX_NCO_W];
+      wire [LOW_W:0] nco_low = {1'b0, phase[LOW_W-1:0]} + {1'b0, freq[LOW_W-1:0]};
+      wire [HIGH_W-1:0] nco_phase_high = {2'b00, phase[RBX_NCO_W-1:LOW_W]};
+      wire [HIGH_W-1:0] nco_freq_high = {{2{freq[RBX_NCO_W-1]}}, freq[RBX_NCO_W-1:LOW_W]};
+      wire [HIGH_W-1:0] nco_high = nco_phase_high + nco_freq_high;
+      wire [HIGH_W-1:0] nco_high_up = nco_phase_high + nco_freq_high +
+          {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      // verilator lint_off UNUSEDSIGNAL
+      // only the carry and borrow bits are used
+      wire [RBX_NCO_W+1:0] nco_sum = {nco_low[LOW_W] ? nco_high_up : nco_high, nco_low[LOW_W-1:0]};
+      // verilator lint_on UNUSEDSIGNAL
+      wire cycle_down = nco_sum[RBX_NCO_W+1];
+      wire cycle_up = nco_sum[RBX_NCO_W] & ~nco_sum[RBX_NCO_W+1];
+
+      // The count takes each carry or borrow one clock late, and the snapshot adds the one still
+      // in flight, so it holds exactly the count of the clocks before the latch.
+      reg cycle_up_q;
+      reg cycle_down_q;
+      reg [CYC_W-1:0] cycles_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cycle_up_q   <= 1'b0;
+          cycle_down_q <= 1'b0;
+          cycles_q     <= {CYC_W{1'b0}};
+        end else begin
+          cycle_up_q   <= cycle_up;
+          cycle_down_q <= cycle_down;
+          if (cycle_up_q) begin
+            cycles_q <= cycles_q + {{(CYC_W - 1) {1'b0}}, 1'b1};
+          end else if (cycle_down_q) begin
+            cycles_q <= cycles_q - {{(CYC_W - 1) {1'b0}}, 1'b1};
+          end
+        end
       end
-    end
-  end
 
-  wire [CYC_W-1:0] meas_cycles_now = meas_cycles_q + {{(CYC_W - 1) {meas_cycle_down_q}},
-      meas_cycle_up_q | meas_cycle_down_q};
+      assign meas_cycles_all[CYC_W*c+:CYC_W] = cycles_q + {{(CYC_W - 1) {cycle_down_q}},
+          cycle_up_q | cycle_down_q};
+    end
+  endgenerate
+
+  wire [CYC_W-1:0] meas_cycles_now = meas_cycles_all[0+:CYC_W];
+  wire [CYC_W-1:0] meas_cycles1_now = meas_cycles_all[CYC_W+:CYC_W];
 
   // read tracking
   wire meas_seq_read = stat_rd & (stat_rd_index == RBX_MEAS_S_SEQ[4:0]);
@@ -175,6 +190,11 @@ module rbx_meas #(
   reg [RBX_NCO_W-1:0] meas_snap_freq_q;
   reg [63:0] meas_snap_rate_q;
   reg [TAG_W-1:0] meas_snap_tag_q;
+  reg meas_snap_ref_q;
+  reg [CYC_W-1:0] meas_snap_cycles1_q;
+  reg [RBX_NCO_W-1:0] meas_snap_phase1_q;
+  reg [RBX_NCO_W-1:0] meas_snap_freq1_q;
+  reg [63:0] meas_snap_rate1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +210,11 @@ module rbx_meas #(
       meas_snap_freq_q      <= {RBX_NCO_W{1'b0}};
       meas_snap_rate_q      <= 64'd0;
       meas_snap_tag_q       <= {TAG_W{1'b0}};
+      meas_snap_ref_q       <= 1'b0;
+      meas_snap_cycles1_q   <= {CYC_W{1'b0}};
+      meas_snap_phase1_q    <= {RBX_NCO_W{1'b0}};
+      meas_snap_freq1_q     <= {RBX_NCO_W{1'b0}};
+      meas_snap_rate1_q     <= 64'd0;
     end else if (meas_latch) begin
       meas_seq_q            <= meas_seq_q + {{(SEQ_W - 1) {1'b0}}, 1'b1};
       meas_src_pps_q        <= meas_latch_pps;
@@ -203,6 +228,11 @@ module rbx_meas #(
       meas_snap_freq_q      <= cpll_freq;
       meas_snap_rate_q      <= cpll_rate;
       meas_snap_tag_q       <= meas_tag_q;
+      meas_snap_ref_q       <= ref_sel;
+      meas_snap_cycles1_q   <= meas_cycles1_now;
+      meas_snap_phase1_q    <= cpll1_phase;
+      meas_snap_freq1_q     <= cpll1_freq;
+      meas_snap_rate1_q     <= cpll1_rate;
     end
   end
 
@@ -230,6 +260,7 @@ module rbx_meas #(
     meas_stat[32*RBX_MEAS_S_SEQ+RBX_MEAS_SEQ_PPS] = meas_src_pps_q;
     meas_stat[32*RBX_MEAS_S_SEQ+RBX_MEAS_SEQ_SW] = meas_src_sw_q;
     meas_stat[32*RBX_MEAS_S_SEQ+RBX_MEAS_SEQ_LOST] = meas_lost_q;
+    meas_stat[32*RBX_MEAS_S_SEQ+RBX_MEAS_SEQ_REF] = meas_snap_ref_q;
     meas_stat[32*RBX_MEAS_S_CARR_CYCLES+:32] = meas_snap_cycles_q;
     meas_stat[32*RBX_MEAS_S_CARR_FRAC_LO+:32] = meas_snap_phase_q[31:0];
     meas_stat[32*RBX_MEAS_S_CARR_FRAC_HI+:8] = meas_snap_phase_q[39:32];
@@ -252,6 +283,15 @@ module rbx_meas #(
     meas_stat[32*RBX_MEAS_S_STATE+RBX_MEAS_STATE_PPS_EN] = meas_pps_en;
     meas_stat[32*RBX_MEAS_S_STATE+RBX_MEAS_STATE_UNREAD] = meas_unread_q;
     meas_stat[32*RBX_MEAS_S_STATE+RBX_MEAS_STATE_BUILD_LSB+:2] = BUILD[1:0];
+    meas_stat[32*RBX_MEAS_S_CH1_CARR_CYCLES+:32] = meas_snap_cycles1_q;
+    meas_stat[32*RBX_MEAS_S_CH1_CARR_FRAC_LO+:32] = meas_snap_phase1_q[31:0];
+    meas_stat[32*RBX_MEAS_S_CH1_CARR_FRAC_HI+:8] = meas_snap_phase1_q[39:32];
+    meas_stat[32*RBX_MEAS_S_CH1_DOPPLER_LO+:32] = meas_snap_freq1_q[31:0];
+    meas_stat[32*RBX_MEAS_S_CH1_DOPPLER_HI+:32] = {
+      {24{meas_snap_freq1_q[39]}}, meas_snap_freq1_q[39:32]
+    };
+    meas_stat[32*RBX_MEAS_S_CH1_RATE_LO+:32] = meas_snap_rate1_q[31:0];
+    meas_stat[32*RBX_MEAS_S_CH1_RATE_HI+:32] = meas_snap_rate1_q[63:32];
   end
 
   // verilator lint_off UNUSEDSIGNAL

@@ -1,4 +1,5 @@
-// rbx_meas against a cycle model: carrier cycle extension, PPS delay, collisions, overrun (200 k clocks)
+// rbx_meas against a cycle model: carrier cycle extension, PPS delay, collisions, overrun (200 k clocks).
+// With +channels channel 1's carrier and the active reference are driven too (meas_channels).
 module tb_meas;
 
   `include "rbx_meas_regs.vh"
@@ -38,6 +39,12 @@ module tb_meas;
   reg [35:0] comp = '0;
   reg [39:0] code_phase = '0;
   reg [47:0] chips = '0;
+  reg [39:0] nco1_phase = '0;
+  reg [39:0] nco1_freq = '0;
+  reg [63:0] rate1 = '0;
+  reg ref_sel = 1'b0;
+  bit channels = 1'b0;
+  string test_name = "meas";
   wire evt_latch;
   wire evt_overrun;
 
@@ -60,6 +67,10 @@ module tb_meas;
       .cpll_phase     (nco_phase),
       .cpll_freq      (nco_freq),
       .cpll_rate      (rate),
+      .cpll1_phase    (nco1_phase),
+      .cpll1_freq     (nco1_freq),
+      .cpll1_rate     (rate1),
+      .ref_sel        (ref_sel),
       .rdll_comp_phase(comp),
       .rdll_code_phase(code_phase),
       .rdll_chip_count(chips),
@@ -79,6 +90,7 @@ module tb_meas;
 
   // model state, all as seen in the clock that the current edge ends
   logic [71:0] m_phase72 = '0;
+  logic [71:0] m_phase72_1 = '0;
   longint unsigned m_tag = 0;
   logic [31:0] m_active = '0;
   bit m_run = 1'b0;
@@ -100,6 +112,8 @@ module tb_meas;
   int down_wraps = 0;
   int up_wraps = 0;
   int cycle_checks = 0;
+  int ref_latches[2] = '{0, 0};
+  int ch1_wraps = 0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -115,6 +129,7 @@ module tb_meas;
   // The edge ends clock c: compare the outputs of clock c, then step the model to clock c + 1.
   always @(posedge clk) begin
     logic [71:0] next_phase;
+    logic [71:0] next_phase1;
     bit sw_req;
     bit pps_req;
     bit latch;
@@ -149,7 +164,19 @@ module tb_meas;
         else pps_latches++;
         if (overrun) overruns++;
         m_seq = m_seq + 16'd1;
-        m_snap[RBX_MEAS_S_SEQ] = {13'd0, overrun, sw_req, pps_req, m_seq};
+        m_snap[RBX_MEAS_S_SEQ] = {12'd0, ref_sel, overrun, sw_req, pps_req, m_seq};
+        ref_latches[ref_sel]++;
+        m_snap[RBX_MEAS_S_CH1_CARR_CYCLES] = m_phase72_1[71:40];
+        m_snap[RBX_MEAS_S_CH1_CARR_FRAC_LO] = m_phase72_1[31:0];
+        m_snap[RBX_MEAS_S_CH1_CARR_FRAC_HI] = {24'd0, m_phase72_1[39:32]};
+        m_snap[RBX_MEAS_S_CH1_DOPPLER_LO] = nco1_freq[31:0];
+        m_snap[RBX_MEAS_S_CH1_DOPPLER_HI] = {{24{nco1_freq[39]}}, nco1_freq[39:32]};
+        m_snap[RBX_MEAS_S_CH1_RATE_LO] = rate1[31:0];
+        m_snap[RBX_MEAS_S_CH1_RATE_HI] = rate1[63:32];
+        if (m_phase72_1[39:0] !== nco1_phase) begin
+          failures++;
+          $display("testbench channel 1 NCO and 72-bit model apart");
+        end
         m_snap[RBX_MEAS_S_CARR_CYCLES] = m_phase72[71:40];
         m_snap[RBX_MEAS_S_CARR_FRAC_LO] = m_phase72[31:0];
         m_snap[RBX_MEAS_S_CARR_FRAC_HI] = {24'd0, m_phase72[39:32]};
@@ -182,6 +209,9 @@ module tb_meas;
       if (next_phase[71:40] == m_phase72[71:40] + 32'd1) up_wraps++;
       if (next_phase[71:40] == m_phase72[71:40] - 32'd1) down_wraps++;
       m_phase72 = next_phase;
+      next_phase1 = m_phase72_1 + {{32{nco1_freq[39]}}, nco1_freq};
+      if (next_phase1[71:40] != m_phase72_1[71:40]) ch1_wraps++;
+      m_phase72_1 = next_phase1;
       m_tag = m_tag + 1;
       m_run = 1'b1;
     end
@@ -191,6 +221,7 @@ module tb_meas;
   // testbench NCO with the carrier NCO's register timing, and live code and rate inputs
   always @(posedge clk) begin
     if (rst_n) nco_phase <= nco_phase + nco_freq;
+    if (rst_n) nco1_phase <= nco1_phase + nco1_freq;
   end
 
   // commit handshake as the register file does it
@@ -235,19 +266,37 @@ module tb_meas;
   // software reads: random status words, sometimes SEQ
   always @(posedge clk) begin
     stat_rd <= ($urandom_range(9, 0) == 0);
-    stat_rd_index <= ($urandom_range(3, 0) == 0) ? 5'(RBX_MEAS_S_SEQ) : 5'($urandom_range(15, 0));
+    stat_rd_index <= ($urandom_range(3, 0) == 0) ? 5'(RBX_MEAS_S_SEQ) : 5'($urandom_range(NSTAT - 1, 0));
     if ($urandom_range(3, 0) == 0) begin
       rate <= {$urandom, $urandom};
       comp <= {$urandom, $urandom};
       code_phase <= {$urandom, $urandom};
       chips <= {$urandom, $urandom};
     end
+    if (channels && $urandom_range(3, 0) == 0) rate1 <= {$urandom, $urandom};
+    if (channels && $urandom_range(99, 0) == 0) ref_sel <= ~ref_sel;
   end
+
+  // channel 1's frequency, independent of channel 0's
+  task automatic random_freq1();
+    if (!channels) return;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: nco1_freq <= 40'h7F_FFFF_FFFF - 40'($urandom_range(1000, 0));
+      1: nco1_freq <= 40'h80_0000_0000 + 40'($urandom_range(1000, 0));
+      2: nco1_freq <= {$urandom, $urandom} & 40'hFF_FFFF_FFFF;
+      default: nco1_freq <= 40'($signed(32'($urandom_range(200000, 0)) - 32'sd100000));
+    endcase
+  endtask
 
   initial begin
     int tick;
     for (int k = 0; k < NSTAT; k++) m_snap[k] = '0;
+    channels = $test$plusargs("channels");
+    if (channels) test_name = "meas_channels";
     nco_freq = 40'h80_0000_0000;
+    if (channels) nco1_freq = 40'h7F_FFFF_FF00;
     repeat (3) @(posedge clk);
     // leave reset with the reload of a committed word that has SW_LATCH set: no snapshot
     cfg_committed = 32'h7;
@@ -262,6 +311,7 @@ module tb_meas;
     // PPS edges and software latches at random points, with the frequency word jumping
     for (tick = 0; tick < RUN; tick += 250) begin
       if ($urandom_range(3, 0) == 0) random_freq();
+      if ($urandom_range(3, 0) == 0) random_freq1();
       case ($urandom_range(
           7, 0
       ))
@@ -295,12 +345,18 @@ module tb_meas;
     check(overruns > 10 && read_in_latch > 0, "overrun cases not reached");
     check(up_wraps > 1000 && down_wraps > 1000, "too few cycle wraps");
     check(u_chk.fail_count == 0, "bound checker failures");
+    if (channels) begin
+      $display("%0d latches with reference 0, %0d with reference 1, %0d channel 1 cycle wraps",
+               ref_latches[0], ref_latches[1], ch1_wraps);
+      check(ref_latches[0] > 50 && ref_latches[1] > 50, "too few latches with each reference");
+      check(ch1_wraps > 1000, "too few channel 1 cycle wraps");
+    end
     if (failures == 0) begin
-      $display("TEST PASSED: meas");
+      $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin
-      $display("TEST FAILED: meas: %0d checks failed", failures);
-      $fatal(1, "meas");
+      $display("TEST FAILED: %s: %0d checks failed", test_name, failures);
+      $fatal(1, test_name);
     end
   end
 
