@@ -33,6 +33,7 @@ module rbx_cpll #(
     output wire [        15:0] wo_i,
     output wire [        15:0] wo_q,
     output wire                cpll_lock,
+    output wire                cpll_run,
     output wire                evt_lock,
     output wire                evt_loss,
     output wire                evt_timeout,
@@ -218,8 +219,10 @@ module rbx_cpll #(
   );
 
   // sequencer
+  // cpll_run is the sequencer's loop_run, high while its state is PULL_IN or LOCK. In those states
+  // the loop filter turns each dump into an NCO word, except a dump skipped while the reciprocal of
+  // a new amplitude floor is formed. It is low in IDLE (EN clear), SEARCH and WAIT_ACQ, and in reset.
   wire [2:0] cpll_state;
-  wire cpll_run;
   wire cpll_restart;
   wire cpll_preset_req;
   wire [39:0] cpll_preset_word;

@@ -166,6 +166,7 @@ module tb_cpll;
       .wo_i          (wo_i),
       .wo_q          (wo_q),
       .cpll_lock     (cpll_lock),
+      .cpll_run    (),
       .evt_lock      (evt_lock),
       .evt_loss      (evt_loss),
       .evt_timeout   (evt_timeout),
