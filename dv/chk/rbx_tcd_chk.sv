@@ -1,8 +1,9 @@
-// Bound assertions for rbx_tcd: stream hold rules, FIFO accounting, lock gating, commit boundary and
-// the shared loop multiplier
+// Bound assertions for rbx_tcd: stream hold rules, FIFO accounting, lock gating, commit boundary,
+// the channel reset and the shared loop multiplier
 module rbx_tcd_chk (
     input logic       clk,
     input logic       rst_n,
+    input logic       hold,
     input logic       cfg_reload,
     input logic       cfg_pending,
     input logic       cfg_ack,
@@ -75,8 +76,10 @@ module rbx_tcd_chk (
   assert property (tc_tvalid == (fifo_count != 5'd0))
   else $error("rbx_tcd_chk: tc_tvalid does not follow the FIFO count");
 
+  // a channel reset flushes the queue behind the stream register
   count_step :
-  assert property (##1 fifo_count == $past(fifo_count) + $past(chk_push) - $past(chk_pop))
+  assert property (disable iff (!rst_n || !chk_reset_seen || hold)
+                   ##1 fifo_count == $past(fifo_count) + $past(chk_push) - $past(chk_pop))
   else $error("rbx_tcd_chk: FIFO count moved without a push or pop");
 
   drop_only_full :
@@ -99,7 +102,7 @@ module rbx_tcd_chk (
   logic chk_loaded_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_loaded_q <= 1'b0;
-    else if (!run) chk_loaded_q <= 1'b0;
+    else if (!run && !hold) chk_loaded_q <= 1'b0;
     else if (chk_take) chk_loaded_q <= 1'b1;
     else if (tc_clk && !$past(tc_clk)) chk_loaded_q <= 1'b0;
   end
@@ -111,6 +114,15 @@ module rbx_tcd_chk (
   bit_stable_at_clock :
   assert property ($rose(tc_clk) |-> $stable(tc_bit))
   else $error("rbx_tcd_chk: tc_bit changed on the rising edge of tc_clk");
+
+  // channel reset: the offered beat is the last one and nothing is locked
+  held_no_new_beat :
+  assert property (hold && !tc_tvalid |=> !tc_tvalid)
+  else $error("rbx_tcd_chk: new beat offered under the channel reset");
+
+  held_unlocked :
+  assert property (hold |-> !tc_lock && !evt_lock && !evt_loss && !evt_fifo_ovf && !evt_sat)
+  else $error("rbx_tcd_chk: lock or event under the channel reset");
 
   // commit boundary
   ack_needs_pending :

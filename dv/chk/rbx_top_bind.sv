@@ -36,6 +36,7 @@ bind rbx_top rbx_rgen_chk #(
 bind rbx_tcd rbx_tcd_chk u_tcd_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .hold        (hold),
     .cfg_reload  (cfg_reload),
     .cfg_pending (cfg_pending),
     .cfg_ack     (cfg_ack),

@@ -32,6 +32,8 @@ module fv_tcd_out (
   ) u_out (
       .clk         (clk),
       .rst_n       (rst_n),
+      .chan_rst_n  (rst_n),
+      .hold        (1'b0),
       .out_en      (out_en),
       .count_clear (count_clear),
       .bit_lock    (bit_lock),

@@ -3,13 +3,16 @@
 // Q of the wipe-off is decimated by a 3-stage CIC to 1 Msps and split into I and Q arms by the subcarrier
 // NCO. A Costas loop steers the subcarrier NCO and a DTTL the symbol NCO, and the symbol dumps give soft
 // bits, bit lock and the Eb/N0 estimate. Settings outside the specified rates hold the unit idle, and a
-// commit is taken at the first sample of a symbol, or at once while the unit is idle.
+// commit is taken at the first sample of a symbol, or at once while the unit is idle. Everything but
+// the stream register and the serial stage runs on the channel reset chan_rst_n.
 module rbx_tcd #(
     parameter integer NCFG  = 16,
     parameter integer NSTAT = 12
 ) (
     input  wire                clk,
     input  wire                rst_n,
+    input  wire                chan_rst_n,
+    input  wire                hold,
     input  wire [ 32*NCFG-1:0] cfg_shadow,
     input  wire [ 32*NCFG-1:0] cfg_committed,
     input  wire                cfg_reload,
@@ -55,7 +58,7 @@ module rbx_tcd #(
       .EN_BIT(32 * RBX_TCD_W_CTRL + RBX_TCD_CTRL_EN)
   ) u_cfg (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (chan_rst_n),
       .cfg_shadow   (cfg_shadow),
       .cfg_committed(cfg_committed),
       .cfg_reload   (cfg_reload),
@@ -98,8 +101,8 @@ module rbx_tcd #(
   reg tcd_run_q;
   wire tcd_run = tcd_run_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tcd_run_q <= 1'b0;
+  always @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) tcd_run_q <= 1'b0;
     else tcd_run_q <= tcd_en_bit & ~tcd_range_err;
   end
 
@@ -146,7 +149,7 @@ module rbx_tcd #(
       .OUT_W(16)
   ) u_cic (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (chan_rst_n),
       .in_valid (wo_valid),
       .in_data  (wo_q),
       .out_valid(tcd_cic_valid),
@@ -171,7 +174,7 @@ module rbx_tcd #(
 
   rbx_tcd_mix u_mix (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (chan_rst_n),
       .mix_en        (tcd_run),
       .mix_freq      (tcd_sc_freq),
       .mix_step      (tcd_sc_step),
@@ -197,7 +200,7 @@ module rbx_tcd #(
 
   rbx_tcd_costas u_costas (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (chan_rst_n),
       .costas_en              (tcd_run),
       .costas_hold            (tcd_hold),
       .arm_valid              (tcd_arm_valid),
@@ -244,7 +247,7 @@ module rbx_tcd #(
 
   rbx_tcd_dttl u_dttl (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (chan_rst_n),
       .dttl_en         (tcd_run),
       .dttl_hold       (tcd_hold),
       .arm_valid       (tcd_arm_valid),
@@ -287,7 +290,7 @@ module rbx_tcd #(
       .STAGES(4)
   ) u_loop_mul (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (chan_rst_n),
       .in_valid (1'b0),
       .a        (tcd_costas_mul_a | tcd_dttl_mul_a),
       .b        (tcd_costas_mul_b | tcd_dttl_mul_b),
@@ -311,7 +314,7 @@ module rbx_tcd #(
 
   rbx_tcd_lock u_lock (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (chan_rst_n),
       .lock_en       (tcd_run),
       .dump_valid    (tcd_dump_valid),
       .dump_i        (tcd_dump_i),
@@ -347,6 +350,8 @@ module rbx_tcd #(
   ) u_out (
       .clk         (clk),
       .rst_n       (rst_n),
+      .chan_rst_n  (chan_rst_n),
+      .hold        (hold),
       .out_en      (tcd_run),
       .count_clear (~tcd_en_bit),
       .bit_lock    (tcd_bit_lock),
@@ -371,8 +376,8 @@ module rbx_tcd #(
   reg [7:0] tcd_sats_q;
   wire tcd_sat_now = tcd_run & (tcd_cic_sat | tcd_costas_sat | tcd_dttl_sat);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
       tcd_evt_sat_q <= 1'b0;
       tcd_gains_q   <= 8'd0;
       tcd_losses_q  <= 8'd0;
@@ -412,7 +417,8 @@ module rbx_tcd #(
     tcd_stat[32*RBX_TCD_S_EBN0+RBX_TCD_EBN0_VALID] = tcd_ebn0_valid;
     tcd_stat[32*RBX_TCD_S_BITS+:32] = tcd_bit_count;
     tcd_stat[32*RBX_TCD_S_DROPS+:16] = tcd_drop_count;
-    tcd_stat[32*RBX_TCD_S_FIFO+:5] = tcd_fifo_count;
+    // an offered beat stays in the stream register under a channel reset, but FIFO reads 0
+    tcd_stat[32*RBX_TCD_S_FIFO+:5] = hold ? 5'd0 : tcd_fifo_count;
     tcd_stat[32*RBX_TCD_S_AMPLITUDE+:24] = tcd_sym_amp;
     tcd_stat[32*RBX_TCD_S_LOCK_METRIC+:24] = tcd_metric;
     tcd_stat[32*RBX_TCD_S_EVENTS+:8] = tcd_gains_q;

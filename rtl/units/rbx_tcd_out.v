@@ -1,14 +1,17 @@
-// Soft-bit FIFO, AXI4-Stream and serial output of the telecommand demodulator
+// Soft-bit queue, AXI4-Stream and serial output of the telecommand demodulator
 //
-// A soft bit decided while bit lock is high goes to the FIFO and to tc_bit in the same clock. A bit that
-// finds the FIFO full with no transfer in that clock is dropped and counted. tc_clk rises at the next
-// mid-symbol after tc_bit changed and falls at the following symbol start, so tc_bit is stable around
-// every rising edge.
+// A soft bit decided while bit lock is high goes to the queue and to tc_bit in the same clock. The
+// stream's output register and the serial stage run on the core reset, while the queue behind the
+// register and the counters run on the channel reset, so a channel reset flushes the queue but lets
+// an offered beat be taken and a serial bit finish with the last bit's phase lengths. A bit that finds
+// the queue full with no transfer in that clock is dropped and counted.
 module rbx_tcd_out #(
     parameter integer FIFO_DEPTH = 16
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
+    input  wire                            chan_rst_n,
+    input  wire                            hold,
     input  wire                            out_en,
     input  wire                            count_clear,
     input  wire                            bit_lock,
@@ -34,45 +37,76 @@ module rbx_tcd_out #(
 
   localparam integer SW = RBX_TCD_SOFT_W;
   localparam integer NW = RBX_TCD_DROP_W;
+  localparam integer QUEUE_DEPTH = FIFO_DEPTH - 1;
+  localparam integer QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
+  localparam integer COUNT_W = $clog2(FIFO_DEPTH + 1);
+  // serial phase lengths, enough for half a symbol at 4 bit/s and more
+  localparam integer LEN_W = 24;
 
-  wire out_take = out_en & bit_lock & soft_valid;
+  wire out_take = out_en & bit_lock & soft_valid & ~hold;
 
-  // FIFO
-  wire out_in_ready;
-  wire [SW-1:0] out_data;
+  // queue behind the output register
+  reg out_valid_q;
+  reg [SW-1:0] out_data_q;
+  wire out_free = ~out_valid_q | tc_tready;
+  wire queue_valid;
+  wire queue_in_ready;
+  wire [SW-1:0] queue_data;
+  wire [QUEUE_CW-1:0] queue_count;
+  wire out_direct = out_take & out_free & ~queue_valid;
   // verilator lint_off UNUSEDSIGNAL
   // full and empty repeat what count and the handshakes already give
-  wire out_full;
-  wire out_empty;
+  wire queue_full;
+  wire queue_empty;
   // verilator lint_on UNUSEDSIGNAL
 
   rbx_fifo #(
-      .DEPTH(FIFO_DEPTH),
+      .DEPTH(QUEUE_DEPTH),
       .WIDTH(SW)
   ) u_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_take),
-      .in_ready (out_in_ready),
+      .rst_n    (chan_rst_n),
+      .in_valid (out_take & ~out_direct),
+      .in_ready (queue_in_ready),
       .in_data  (soft_bit),
-      .out_valid(tc_tvalid),
-      .out_ready(tc_tready),
-      .out_data (out_data),
-      .count    (fifo_count),
-      .full     (out_full),
-      .empty    (out_empty)
+      .out_valid(queue_valid),
+      .out_ready(out_free),
+      .out_data (queue_data),
+      .count    (queue_count),
+      .full     (queue_full),
+      .empty    (queue_empty)
   );
 
-  assign tc_tdata = {{(RBX_TC_TDATA_W - SW) {1'b0}}, out_data};
+  // stream output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_data_q  <= {SW{1'b0}};
+    end else if (out_free) begin
+      if (queue_valid) begin
+        out_valid_q <= 1'b1;
+        out_data_q  <= queue_data;
+      end else if (out_take) begin
+        out_valid_q <= 1'b1;
+        out_data_q  <= soft_bit;
+      end else begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tc_tvalid  = out_valid_q;
+  assign tc_tdata   = {{(RBX_TC_TDATA_W - SW) {1'b0}}, out_data_q};
+  assign fifo_count = {{(COUNT_W - QUEUE_CW) {1'b0}}, queue_count} + {{(COUNT_W - 1) {1'b0}}, out_valid_q};
 
   // counters
-  wire out_drop = out_take & ~out_in_ready;
+  wire out_drop = out_take & ~(out_direct | queue_in_ready);
   reg [31:0] out_bits_q;
   reg [NW-1:0] out_drops_q;
   reg out_evt_ovf_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
       out_bits_q    <= 32'd0;
       out_drops_q   <= {NW{1'b0}};
       out_evt_ovf_q <= 1'b0;
@@ -92,6 +126,17 @@ module rbx_tcd_out #(
   reg out_clk_q;
   reg out_armed_q;
   reg out_half_q;
+  reg [LEN_W-1:0] out_phase_q;
+  reg [LEN_W-1:0] out_low_q;
+  reg [LEN_W-1:0] out_high_q;
+  reg out_fell_q;
+  reg out_timed_q;
+
+  wire out_live = out_armed_q | out_clk_q;
+  wire out_finish = out_live & out_timed_q;
+  wire out_rise = out_armed_q & sym_half & ~out_half_q;
+  wire out_fall = out_clk_q & ~sym_half;
+  wire [LEN_W-1:0] out_phase_next = (&out_phase_q) ? out_phase_q : out_phase_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,27 +144,68 @@ module rbx_tcd_out #(
       out_clk_q   <= 1'b0;
       out_armed_q <= 1'b0;
       out_half_q  <= 1'b0;
+      out_phase_q <= {LEN_W{1'b0}};
+      out_low_q   <= {LEN_W{1'b0}};
+      out_high_q  <= {LEN_W{1'b0}};
+      out_fell_q  <= 1'b0;
+      out_timed_q <= 1'b0;
+    end else if (hold) begin
+      // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
+      out_half_q  <= 1'b0;
+      out_fell_q  <= 1'b0;
+      out_phase_q <= out_phase_next;
+      if (!out_finish) begin
+        out_bit_q   <= 1'b0;
+        out_clk_q   <= 1'b0;
+        out_armed_q <= 1'b0;
+        out_timed_q <= 1'b0;
+      end else if (out_armed_q) begin
+        if (out_phase_q >= out_low_q) begin
+          out_clk_q   <= 1'b1;
+          out_armed_q <= 1'b0;
+          out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
+        end
+      end else if (out_phase_q >= out_high_q) begin
+        out_bit_q <= 1'b0;
+        out_clk_q <= 1'b0;
+      end
     end else if (!out_en) begin
       out_bit_q   <= 1'b0;
       out_clk_q   <= 1'b0;
       out_armed_q <= 1'b0;
       out_half_q  <= 1'b0;
+      out_fell_q  <= 1'b0;
+      if (out_fell_q) out_timed_q <= 1'b1;
     end else begin
-      out_half_q <= sym_half;
+      out_half_q  <= sym_half;
+      out_phase_q <= out_phase_next;
+      // A bit counts as timed one clock after its fall, so the flag and tc_clk never change on
+      // the same edge and the output gate below cannot glitch there.
+      out_fell_q  <= 1'b0;
+      if (out_fell_q) out_timed_q <= 1'b1;
       if (out_take) begin
         out_bit_q   <= ~soft_bit[SW-1];
         out_armed_q <= 1'b1;
-      end else if (out_armed_q && sym_half && !out_half_q) begin
+        out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
+      end else if (out_rise) begin
         out_clk_q   <= 1'b1;
         out_armed_q <= 1'b0;
-      end else if (out_clk_q && !sym_half) begin
-        out_clk_q <= 1'b0;
+        out_low_q   <= out_phase_q;
+        out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
+      end else if (out_fall) begin
+        out_clk_q  <= 1'b0;
+        out_high_q <= out_phase_q;
+        out_fell_q <= 1'b1;
       end
     end
   end
 
-  assign tc_bit       = out_bit_q;
-  assign tc_clk       = out_clk_q;
+  // The channel reset bit is a flop, so the outputs go low in the first held clock only through a
+  // gate. tc_clk can carry a runt pulse if a first bit's clock rises on the very edge that sets
+  // hold, because the two flops then change together.
+  wire out_drop_serial = hold & ~out_timed_q;
+  assign tc_bit       = out_bit_q & ~(hold & ~out_finish);
+  assign tc_clk       = out_clk_q & ~out_drop_serial;
   assign bit_count    = out_bits_q;
   assign drop_count   = out_drops_q;
   assign evt_fifo_ovf = out_evt_ovf_q;

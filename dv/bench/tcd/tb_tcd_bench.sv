@@ -200,6 +200,7 @@ module tb_tcd_bench;
       .wo_i(wo_i),
       .wo_q(wo_q),
       .cpll_lock(cpll_lock),
+      .cpll_run(),
       .evt_lock(cpll_evt_lock),
       .evt_loss(cpll_evt_loss),
       .evt_timeout(cpll_evt_timeout),
@@ -238,6 +239,8 @@ module tb_tcd_bench;
   rbx_tcd u_tcd (
       .clk(clk),
       .rst_n(rst_n),
+      .chan_rst_n(rst_n),
+      .hold(1'b0),
       .cfg_shadow(tcd_shadow),
       .cfg_committed(tcd_committed),
       .cfg_reload(cfg_reload),

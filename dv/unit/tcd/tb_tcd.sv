@@ -1,4 +1,5 @@
-// rbx_tcd unit tests: CIC response, loop lock at several rates, stream, overflow, lock loss, commit, range
+// rbx_tcd unit tests: CIC response, loop lock at several rates, stream, overflow, lock loss, commit, range,
+// channel reset
 module tb_tcd;
 
   // verilator lint_off UNUSEDPARAM
@@ -14,6 +15,11 @@ module tb_tcd;
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #5 clk = ~clk;
+
+  // channel reset bit and the reset and reload that rbx_rx makes from it
+  reg hold = 1'b0;
+  reg hold_last = 1'b0;
+  always @(posedge clk) hold_last <= hold;
 
   string test_name;
   longint tick = 0;
@@ -65,9 +71,11 @@ module tb_tcd;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .chan_rst_n(rst_n & ~hold),
+      .hold(hold),
       .cfg_shadow(cfg_shadow),
       .cfg_committed(cfg_committed),
-      .cfg_reload(cfg_reload),
+      .cfg_reload(cfg_reload | (hold_last & ~hold)),
       .cfg_pending(cfg_pending),
       .cfg_ack(cfg_ack),
       .stat_data(stat_data),
