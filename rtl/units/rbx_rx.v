@@ -3,7 +3,9 @@
 // The ADC samples are down-converted, gain controlled and searched by the FFT, and the carrier loop
 // locks onto the result. Its wipe-off stream feeds the telecommand demodulator here and the ranging
 // units in rbx_top. The DDC's main chain takes its phase from the block's strobe count, not from
-// this chain's reset, so every channel delivers its 8 Msps samples on the same clocks.
+// this chain's reset, so every channel delivers its 8 Msps samples on the same clocks. The channel
+// reset bit (hold) holds the units in reset while the register file and the other channel run, and
+// the units load their committed copies in the first clock after it is released.
 module rbx_rx #(
     parameter integer DDC_NCFG   = 2,
     parameter integer DDC_NSTAT  = 4,
@@ -18,6 +20,7 @@ module rbx_rx #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        hold,
     input  wire        cfg_reload,
     input  wire [ 2:0] strobe_phase,
     input  wire [13:0] adc_data,
@@ -75,6 +78,7 @@ module rbx_rx #(
     output wire        cpll_freq_new,
     output wire        cpll_apply,
     output wire        cpll_lock,
+    output wire        cpll_run,
     output wire        wo_valid,
     output wire [15:0] wo_i,
     output wire [15:0] wo_q,
@@ -86,6 +90,34 @@ module rbx_rx #(
     output wire       tc_clk,
     output wire       tc_lock
 );
+
+  // Channel reset, from two flops of this clock. Only when rst_n and hold change on the same edge
+  // with the reset asserted before and after can the gate open for a moment after that edge.
+  wire chan_rst_n = rst_n & ~hold;
+
+  // The units load their committed copies in the first clock out of the hold, as after rst_n.
+  reg  hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_q <= 1'b0;
+    else hold_q <= hold;
+  end
+
+  wire unit_reload = cfg_reload | (hold_q & ~hold);
+
+  // While held, each group takes a commit in the clock after its pending bit sets, so the channel
+  // starts from it on release. The units' own acknowledges are low in reset.
+  wire ddc_unit_ack;
+  wire agc_unit_ack;
+  wire acq_unit_ack;
+  wire cpll_unit_ack;
+  wire tcd_unit_ack;
+
+  assign ddc_cfg_ack  = ddc_unit_ack | (hold & ddc_cfg_pending);
+  assign agc_cfg_ack  = agc_unit_ack | (hold & agc_cfg_pending);
+  assign acq_cfg_ack  = acq_unit_ack | (hold & acq_cfg_pending);
+  assign cpll_cfg_ack = cpll_unit_ack | (hold & cpll_cfg_pending);
+  assign tcd_cfg_ack  = tcd_unit_ack | (hold & tcd_cfg_pending);
 
   // front end
   wire        ddc_valid;
@@ -104,12 +136,12 @@ module rbx_rx #(
       .NSTAT(DDC_NSTAT)
   ) u_ddc (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (chan_rst_n),
       .cfg_shadow   (ddc_cfg_shadow),
       .cfg_committed(ddc_cfg_committed),
-      .cfg_reload   (cfg_reload),
+      .cfg_reload   (unit_reload),
       .cfg_pending  (ddc_cfg_pending),
-      .cfg_ack      (ddc_cfg_ack),
+      .cfg_ack      (ddc_unit_ack),
       .stat_data    (ddc_stat_data),
       .strobe_phase (strobe_phase),
       .adc_data     (adc_data),
@@ -131,12 +163,12 @@ module rbx_rx #(
       .NSTAT(AGC_NSTAT)
   ) u_agc (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (chan_rst_n),
       .cfg_shadow   (agc_cfg_shadow),
       .cfg_committed(agc_cfg_committed),
-      .cfg_reload   (cfg_reload),
+      .cfg_reload   (unit_reload),
       .cfg_pending  (agc_cfg_pending),
-      .cfg_ack      (agc_cfg_ack),
+      .cfg_ack      (agc_unit_ack),
       .stat_data    (agc_stat_data),
       .ddc_valid    (ddc_valid),
       .ddc_i        (ddc_i),
@@ -161,12 +193,12 @@ module rbx_rx #(
       .NSTAT(ACQ_NSTAT)
   ) u_acq (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (chan_rst_n),
       .cfg_shadow   (acq_cfg_shadow),
       .cfg_committed(acq_cfg_committed),
-      .cfg_reload   (cfg_reload),
+      .cfg_reload   (unit_reload),
       .cfg_pending  (acq_cfg_pending),
-      .cfg_ack      (acq_cfg_ack),
+      .cfg_ack      (acq_unit_ack),
       .stat_data    (acq_stat_data),
       .acq_valid    (acq_valid),
       .acq_i        (acq_i),
@@ -184,12 +216,12 @@ module rbx_rx #(
       .NSTAT(CPLL_NSTAT)
   ) u_cpll (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (chan_rst_n),
       .cfg_shadow    (cpll_cfg_shadow),
       .cfg_committed (cpll_cfg_committed),
-      .cfg_reload    (cfg_reload),
+      .cfg_reload    (unit_reload),
       .cfg_pending   (cpll_cfg_pending),
-      .cfg_ack       (cpll_cfg_ack),
+      .cfg_ack       (cpll_unit_ack),
       .stat_data     (cpll_stat_data),
       .agc_valid     (agc_valid),
       .agc_i         (agc_i),
@@ -208,6 +240,7 @@ module rbx_rx #(
       .wo_i          (wo_i),
       .wo_q          (wo_q),
       .cpll_lock     (cpll_lock),
+      .cpll_run      (cpll_run),
       .evt_lock      (cpll_evt_lock),
       .evt_loss      (cpll_evt_loss),
       .evt_timeout   (cpll_evt_timeout),
@@ -222,11 +255,13 @@ module rbx_rx #(
   ) u_tcd (
       .clk          (clk),
       .rst_n        (rst_n),
+      .chan_rst_n   (chan_rst_n),
+      .hold         (hold),
       .cfg_shadow   (tcd_cfg_shadow),
       .cfg_committed(tcd_cfg_committed),
-      .cfg_reload   (cfg_reload),
+      .cfg_reload   (unit_reload),
       .cfg_pending  (tcd_cfg_pending),
-      .cfg_ack      (tcd_cfg_ack),
+      .cfg_ack      (tcd_unit_ack),
       .stat_data    (tcd_stat_data),
       .wo_valid     (wo_valid),
       .wo_q         (wo_q),
