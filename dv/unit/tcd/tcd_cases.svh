@@ -538,6 +538,192 @@ task automatic case_hold();
 endtask
 
 // ---------------------------------------------------------------------
+// Channel reset
+
+// Serial phase monitor, in clocks counted at the falling edge: the load clock of each bit (the clock
+// after its decision), its rise and fall, and the phase lengths of the last complete bit.
+longint ser_clock = 0;
+longint ser_load = -1;
+longint ser_rise = -1;
+longint ser_fall = -1;
+longint ser_low = 0;
+longint ser_high = 0;
+int ser_complete = 0;
+bit ser_take_last = 1'b0;
+bit ser_clk_last = 1'b0;
+
+always @(negedge clk) begin
+  ser_clock++;
+  if (ser_take_last) ser_load = ser_clock;
+  if (tc_clk && !ser_clk_last) ser_rise = ser_clock;
+  if (!tc_clk && ser_clk_last) begin
+    ser_fall = ser_clock;
+    if (ser_load >= 0 && ser_rise > ser_load) begin
+      ser_low  = ser_rise - ser_load;
+      ser_high = ser_fall - ser_rise;
+      ser_complete++;
+    end
+  end
+  ser_take_last = dut.u_out.out_take;
+  ser_clk_last  = tc_clk;
+end
+
+// Set hold at the next rising edge, so the following clock is the first held clock, and return
+// just after that clock's falling edge, where the monitor has counted it.
+task automatic hold_set(input bit value);
+  @(posedge clk);
+  hold <= value;
+  @(negedge clk);
+  #1;
+endtask
+
+// Under hold: the offered beat stays put while TREADY is low, then one transfer and no more; the
+// queue, the counters and the lock read zero; the serial bit in flight finishes on the last bit's
+// phase lengths (finish = 1) or is dropped at once (finish = 0). Returns with hold still high.
+task automatic check_held(input bit finish, input longint load, input longint rise, input string what);
+  longint want_rise;
+  longint want_fall;
+  longint low;
+  longint high;
+  logic [7:0] offered;
+  bit offered_valid;
+  int taken;
+  int stream_start;
+  bit clk_seen;
+  longint first;
+  first = ser_clock;
+  low = ser_low;
+  high = ser_high;
+  want_rise = (rise > load) ? rise : load + low;
+  want_fall = want_rise + high;
+  offered_valid = tc_tvalid;
+  offered = tc_tdata;
+  stream_start = stream_bits.size();
+  clk_seen = 1'b0;
+  // first held clock, at its falling edge
+  if (tc_lock) fail($sformatf("%s: tc_lock high in the first held clock", what));
+  if (stat(RBX_TCD_S_FIFO) != 0 || stat(RBX_TCD_S_BITS) != 0 || stat(RBX_TCD_S_DROPS) != 0)
+    fail($sformatf("%s: FIFO %0d, BITS %0d, DROPS %0d under hold", what, stat(RBX_TCD_S_FIFO),
+                   stat(RBX_TCD_S_BITS), stat(RBX_TCD_S_DROPS)));
+  if (!finish && (tc_bit || tc_clk)) fail($sformatf("%s: dropped bit still on the outputs", what));
+  // stalled for 20 clocks, then TREADY from the tb's random source at 100%
+  for (int k = 0; k < 4000; k++) begin
+    if (k < 20) begin
+      if (tc_tvalid !== offered_valid || (offered_valid && tc_tdata !== offered))
+        fail($sformatf("%s: offered beat changed while stalled", what));
+    end
+    if (k == 20) ready_percent = 100;
+    if (k > 24 && tc_tvalid) fail($sformatf("%s: tc_tvalid high after the offered beat was taken", what));
+    if (tc_lock) fail($sformatf("%s: tc_lock under hold", what));
+    if (finish) begin
+      if (ser_clock < want_rise && tc_clk) fail($sformatf("%s: tc_clk rose early", what));
+      if (ser_clock >= want_rise && ser_clock < want_fall && !tc_clk)
+        fail($sformatf("%s: tc_clk low at clock %0d, high from %0d to %0d expected", what,
+                       ser_clock - load, want_rise - load, want_fall - load));
+      if (ser_clock >= want_fall && (tc_clk || tc_bit))
+        fail($sformatf("%s: serial outputs not low after the finished bit", what));
+      if (tc_clk) clk_seen = 1'b1;
+    end else if (tc_clk || tc_bit) begin
+      fail($sformatf("%s: serial outputs not low after a dropped bit", what));
+    end
+    @(negedge clk);
+    #1;
+  end
+  taken = stream_bits.size() - stream_start;
+  if (taken != (offered_valid ? 1 : 0))
+    fail($sformatf("%s: %0d transfers under hold, %0d expected", what, taken, offered_valid ? 1 : 0));
+  if (finish && !clk_seen) fail($sformatf("%s: the bit in flight was not clocked", what));
+  $display("%s: %s, beat %s, bit loaded %0d clocks before the hold, phases %0d and %0d", test_name, what,
+           offered_valid ? "taken" : "none", first - load, low, high);
+endtask
+
+// Release: the unit reloads its committed copy in the first clock out of the hold and locks again,
+// and stream and serial bits agree.
+task automatic release_and_relock(input string what);
+  longint took;
+  int errs;
+  int skip_stream;
+  int skip_serial;
+  hold_set(1'b0);
+  if (!dut.cfg_reload) fail($sformatf("%s: no reload in the first clock out of the hold", what));
+  @(negedge clk);
+  #1;
+  if (!dut.tcd_en_bit) fail($sformatf("%s: committed copy not loaded on release", what));
+  wait_lock(2000 * 1500, took);
+  if (!tc_lock) begin
+    fail($sformatf("%s: no bit lock after the release", what));
+    return;
+  end
+  skip_stream = stream_bits.size();
+  skip_serial = serial_bits.size();
+  wait_clocks(2000 * 60);
+  check_bits("stream", stream_bits, skip_stream, 40, errs);
+  if (errs != 0) fail($sformatf("%s: %0d stream bit errors after the release", what, errs));
+  check_bits("serial", serial_bits, skip_serial, 40, errs);
+  if (errs != 0) fail($sformatf("%s: %0d serial bit errors after the release", what, errs));
+endtask
+
+task automatic case_chan_reset();
+  int waited;
+  longint took;
+  longint load;
+  sig_sc_hz = 64000.0;
+  sig_bit_rate = 32000.0;
+  sig_on = 1;
+  set_ebn0(14.0);
+  setup(64000.0, 32000.0, 320.0, 32.0, 4, 2, 4, 8);
+  commit(10, waited);
+  wait_lock(2000 * 1500, took);
+  if (!tc_lock) begin
+    fail("no bit lock");
+    return;
+  end
+  wait_clocks(2000 * 20);
+
+  // 1: bits queued behind a stalled beat, hold in the low phase of a bit
+  while (tc_tvalid) @(posedge clk);
+  ready_percent = 0;
+  while (stat(RBX_TCD_S_FIFO) < 5) @(posedge clk);
+  @(posedge dut.u_out.out_take);
+  repeat (2) @(negedge clk);
+  #1;
+  load = ser_load;
+  if (load != ser_clock) fail("load clock of the bit not seen");
+  wait_clocks(200);
+  hold_set(1'b1);
+  check_held(1'b1, load, -1, "hold in the low phase");
+  release_and_relock("low phase");
+
+  // 2: hold while tc_clk is high, with bits queued behind a stalled beat
+  ready_percent = 0;
+  repeat (2) @(posedge tc_clk);
+  @(negedge clk);
+  #1;
+  load = ser_load;
+  if (!tc_tvalid) fail("no beat offered before the hold in the high phase");
+  wait_clocks(100);
+  hold_set(1'b1);
+  check_held(1'b1, load, ser_rise, "hold in the high phase");
+  release_and_relock("high phase");
+
+  // 3: hold while the first bit after the release is in flight: it is dropped
+  hold_set(1'b1);
+  wait_clocks(100);
+  ready_percent = 100;
+  hold_set(1'b0);
+  wait_lock(2000 * 1500, took);
+  @(posedge dut.u_out.out_take);
+  repeat (2) @(negedge clk);
+  #1;
+  if (ser_load != ser_clock) fail("first bit after the release not seen");
+  wait_clocks(600);
+  if (dut.u_out.out_timed_q) fail("first bit after the release counted as timed");
+  hold_set(1'b1);
+  check_held(1'b0, ser_load, -1, "hold on the first bit");
+  release_and_relock("first bit");
+endtask
+
+// ---------------------------------------------------------------------
 // 4 bit/s
 
 // bit of the generator as the demodulator saw it about 100 clocks ago (CIC and arm delay)
@@ -724,6 +910,7 @@ task automatic run_case();
     "tcd_range": case_range();
     "tcd_sym_lock": case_sym_lock();
     "tcd_hold": case_hold();
+    "tcd_chan_reset": case_chan_reset();
     "tcd_lock_4": case_lock_4();
     default:
     if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
