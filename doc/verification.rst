@@ -131,6 +131,11 @@ Test plan
      - ``tcd_cic``, ``tcd_loop``, ``tcd_lock_32k``, ``tcd_lock_16k``, ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_stream``,
        ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
        ``tcd_lock_4``
+   * - channel reset: a stalled beat taken once and the queue flushed, a serial bit finished on the last bit's low and
+       high phase lengths or dropped when no bit was clocked before it, lock low, release and relock, and in the
+       receive chain the reset state in the first held clock, commits taken while held, the reload in the first
+       clock out and ``cpll_run``
+     - ``tcd_chan_reset``, ``rx_hold``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
@@ -140,8 +145,8 @@ Test plan
      - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
        level through the AGC (``make bench-top-tcd``)
    * - measurement latch: carrier cycles against an integer sum, code fields, PPS and register latches, overrun, each
-       build
-     - ``meas``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
+       build, both channels' carrier fields and the active reference on one latch clock
+     - ``meas``, ``meas_channels``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
        ``meas_sw_transp``, ``meas_pps_cmdrx``, ``meas_sw_cmdrx``
    * - transparent turnaround: CORDIC and its input spacing (``rbx_cordic_chk``), filter against its model, delay across
        Doppler and chip rate, over long records at 100 kchip/s and across one sample of arrival phase, the delay at each
