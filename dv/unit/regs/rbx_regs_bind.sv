@@ -1,6 +1,6 @@
 // Checkers bound to the register file.
 bind rbx_regs rbx_apb_chk #(
-    .AW(12),
+    .AW(13),
     .DW(32)
 ) u_apb_chk (
     .clk(clk),

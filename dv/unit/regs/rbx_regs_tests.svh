@@ -1,14 +1,16 @@
 // Test scenarios of tb_rbx_regs, selected by +TEST=<name>.
 
-// random settings within the limits that the register file checks
-function automatic logic [31:0] legal_word(input int g, input int k);
+// random settings within the limits that the register file checks, for a group of either channel
+function automatic logic [31:0] legal_word(input int s, input int k);
+  int g = s % GRPS;
   logic [31:0] data = $urandom;
   if (data[RBX_MN_W-1:0] == '0) data[0] = 1'b1;
   if (g == RBX_GRP_CPLL && k == RBX_CPLL_W_HANDOVER)
     data[RBX_CPLL_SETTLE_LSB+:RBX_CPLL_SETTLE_W] = 8'($urandom_range(RBX_CPLL_SETTLE_MIN, 255));
-  if (g == RBX_GRP_CPLL && k == RBX_CPLL_W_TRACK_K1) data = m_shadow[g][RBX_CPLL_W_WIDE_K1];
+  if (g == RBX_GRP_CPLL && k == RBX_CPLL_W_TRACK_K1) data = m_shadow[s][RBX_CPLL_W_WIDE_K1];
   if (g == RBX_GRP_RDLL && k == RBX_RDLL_W_CTRL)
     data[RBX_RDLL_CTRL_RCLK_LSB+:RBX_RDLL_SEL_W] = 3'($urandom_range(0, RBX_RDLL_RCLK_MAX));
+  if (g == RBX_GRP_REF && k == RBX_REF_W_POLICY) data[RBX_REF_POLICY_MODE_LSB+1] = 1'b0;
   return data;
 endfunction
 
@@ -20,7 +22,7 @@ task automatic commit_group(input int g, input bit enable);
     if (k == 0) data[0] = enable;
     write_expect(cfg_addr(g, k), data, 1'b0);
   end
-  write_expect(RBX_SYS_COMMIT, 32'd1 << g, 1'b0);
+  write_expect(commit_addr(g), 32'd1 << (g % GRPS), 1'b0);
   wait_not_pending(g, 200);
 endtask
 
@@ -40,7 +42,7 @@ task automatic test_errors();
   write_expect(RBX_SYS_STATUS, 32'hFFFF_FFFF, 1'b1);
 
   // reserved system words
-  for (int a = RBX_SYS_STATUS + 4; a < 256; a += 4) begin
+  for (int a = RBX_SYS_CHAN_RESET + 4; a < 256; a += 4) begin
     read_expect(12'(a), 32'd0, 1'b1);
     write_expect(12'(a), 32'hFFFF_FFFF, 1'b1);
   end
@@ -340,7 +342,7 @@ endtask
 task automatic test_flags();
   logic [31:0] rdata;
   bit err;
-  localparam logic [31:0] FLAG_MASK = (32'd1 << RBX_FLAG_N) - 1;
+  localparam logic [31:0] FLAG_MASK = FLAG0_MASK;
   evt_rate = 0;
   read_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
   write_expect(RBX_SYS_IRQ_EN, 32'hFFFF_FFFF, 1'b0);
@@ -381,7 +383,7 @@ task automatic test_flags();
   write_expect(RBX_SYS_IRQ_EN, FLAG_MASK, 1'b0);
   for (int b = 0; b < RBX_FLAG_N; b++) begin
     apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 21'(1) << b, rdata, err);
-    read_expect(RBX_SYS_IRQ_STATUS, 32'd1 << b, 1'b0);
+    read_expect(RBX_SYS_IRQ_STATUS, (32'd1 << b) & FLAG_MASK, 1'b0);
     write_expect(RBX_SYS_FLAGS, 32'd1 << b, 1'b0);
   end
 
@@ -639,6 +641,246 @@ task automatic test_random(input int n);
   join
 endtask
 
+// one clock of channel 1's events, from 1 ns after an edge to the next edge
+task automatic pulse_evt1(input logic [RBX_FLAG_N-1:0] mask);
+  @(posedge clk);
+  #1;
+  evt1_force = mask;
+  @(posedge clk);
+  evt1_force <= '0;
+endtask
+
+// the addresses that exist on channel 1's page with two channels
+function automatic bit page1_word_exists(input logic [11:0] addr);
+  int g;
+  if (addr[11:8] == RBX_BLK_SYS)
+    return addr inside {RBX_SYS_COMMIT, RBX_SYS_FLAGS, RBX_SYS_IRQ_EN, RBX_SYS_IRQ_STATUS};
+  g = group_of_block(addr[11:8]);
+  if (g < 0 || !present[GRPS+g]) return 1'b0;
+  if (addr[7:0] >= 8'h80) return (addr[7:0] - 8'h80) / 4 < nstat[GRPS+g];
+  return addr[7:0] / 4 < ncfg[GRPS+g];
+endfunction
+
+// channel 1's pages, its COMMIT, FLAGS and IRQ_EN, the channel reset bits and block 0xC
+task automatic test_channel1();
+  localparam logic [31:0] RX_GROUPS = (32'd1 << RBX_GRP_DDC) | (32'd1 << RBX_GRP_AGC) |
+      (32'd1 << RBX_GRP_ACQ) | (32'd1 << RBX_GRP_CPLL) | (32'd1 << RBX_GRP_TCD);
+  localparam int CPLL1 = GRPS + RBX_GRP_CPLL;
+  localparam logic [12:0] PAGE1 = 13'h1000;
+  localparam logic [12:0] POLICY = {1'b0, RBX_BLK_REF, 8'h00};
+  logic [31:0] data;
+  logic [31:0] rdata;
+  logic [31:0] policy;
+  bit err;
+  int s;
+  bnd_period = 0;
+
+  apb_read(RBX_SYS_ID, data, err);
+  if (data[RBX_ID_CHANNELS_LSB+:RBX_ID_CHANNELS_W] != CHANNELS)
+    fail($sformatf("ID.CHANNELS %0d", data[RBX_ID_CHANNELS_LSB+:RBX_ID_CHANNELS_W]));
+
+  // channel reset bits, set from the edge that ends the write
+  write_expect(RBX_SYS_CHAN_RESET, 32'hFFFF_FFFF, 1'b0);
+  #1;
+  if (chan_reset !== 2'(CHAN_MASK)) fail("chan_reset not set by the write");
+  read_expect(RBX_SYS_CHAN_RESET, CHAN_MASK, 1'b0);
+  write_expect(RBX_SYS_CHAN_RESET, 32'd2, 1'b0);
+  read_expect(RBX_SYS_CHAN_RESET, 32'd2 & CHAN_MASK, 1'b0);
+  write_expect(RBX_SYS_CHAN_RESET, 32'd1, 1'b0);
+  read_expect(RBX_SYS_CHAN_RESET, 32'd1, 1'b0);
+  write_expect(RBX_SYS_CHAN_RESET, 32'd0, 1'b0);
+  read_expect(RBX_SYS_CHAN_RESET, 32'd0, 1'b0);
+  write_expect(RBX_SYS_CHAN_RESET + 13'h2, 32'd1, 1'b1);
+  apb_xfer(1'b1, RBX_SYS_CHAN_RESET, 32'd1, 4'h7, rdata, err);
+  if (!err) fail("CHAN_RESET written with a partial strobe");
+  read_expect(RBX_SYS_CHAN_RESET, 32'd0, 1'b0);
+
+  // rst_n leaves the bits alone, presetn clears them
+  write_expect(RBX_SYS_CHAN_RESET, 32'd3, 1'b0);
+  @(negedge clk);
+  rst_n_pin = 1'b0;
+  idle(4);
+  @(negedge clk);
+  rst_n_pin = 1'b1;
+  idle(4);
+  read_expect(RBX_SYS_CHAN_RESET, CHAN_MASK, 1'b0);
+  @(negedge clk);
+  presetn_pin = 1'b0;
+  idle(3);
+  if (chan_reset !== 2'b00) fail("chan_reset survived presetn");
+  @(negedge clk);
+  presetn_pin = 1'b1;
+  idle(4);
+  read_expect(RBX_SYS_CHAN_RESET, 32'd0, 1'b0);
+
+  if (!DUAL) begin
+    // With one channel every word of channel 1's page and of block 0xC is refused, channel 1's
+    // events and REF_CHANGE set nothing and COMMIT bit 11 is ignored.
+    write_expect(RBX_SYS_IRQ_EN, 32'hFFFF_FFFF, 1'b0);
+    read_expect(RBX_SYS_IRQ_EN, FLAG0_MASK, 1'b0);
+    evt1_rate = 2;
+    for (int a = 0; a < 4096; a += 4) begin
+      read_expect(PAGE1 | 13'(a), 32'd0, 1'b1);
+      write_expect(PAGE1 | 13'(a), 32'hFFFF_FFFF, 1'b1);
+    end
+    for (int a = 0; a < 256; a += 4) begin
+      read_expect({1'b0, RBX_BLK_REF, 8'(a)}, 32'd0, 1'b1);
+      write_expect({1'b0, RBX_BLK_REF, 8'(a)}, 32'd0, 1'b1);
+    end
+    evt1_rate = 0;
+    apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 23'(1) << RBX_FLAG_REF_CHANGE, rdata, err);
+    read_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
+    if (irq !== 1'b0) fail("irq with one channel from channel 1 or REF_CHANGE");
+    write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_REF, 1'b0);
+    read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+    for (int g = GRPS; g < SLOTS; g++)
+    if (pending[g] !== 1'b0) fail("a channel-1 group pending with one channel");
+    return;
+  end
+
+  // channel 1's groups: legal words read back and commit through 0x1004
+  for (int g = 0; g < GRPS; g++) begin
+    s = GRPS + g;
+    if (!present[s]) continue;
+    commit_group(s, 1'b1);
+    for (int k = 0; k < ncfg[s]; k++) read_expect(cfg_addr(s, k), m_shadow[s][k], 1'b0);
+    for (int k = ncfg[s]; k < WORDS; k++) begin
+      read_expect(cfg_addr(s, k), 32'd0, 1'b1);
+      write_expect(cfg_addr(s, k), 32'd1, 1'b1);
+    end
+    for (int k = 0; k < WORDS; k++) begin
+      write_expect(stat_addr(s, k), 32'd1, 1'b1);
+      apb_read(stat_addr(s, k), rdata, err);
+      if (err !== (k >= nstat[s])) fail($sformatf("channel 1 status word %0d of group %0d", k, g));
+    end
+    if (dut_committed[s][0] !== m_shadow[s][0]) fail($sformatf("channel 1 group %0d not committed", g));
+  end
+
+  // channel 1's COMMIT sets only its own receiver groups
+  write_expect(PAGE1 | RBX_SYS_COMMIT, 32'hFFFF_FFFF, 1'b0);
+  read_expect(PAGE1 | RBX_SYS_COMMIT, RX_GROUPS, 1'b0);
+  read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
+
+  // a shadow write while pending is refused on channel 1 and accepted on channel 0
+  data = m_shadow[GRPS+RBX_GRP_DDC][1];
+  write_expect(cfg_addr(GRPS + RBX_GRP_DDC, 1), ~data, 1'b1);
+  read_expect(cfg_addr(GRPS + RBX_GRP_DDC, 1), data, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_DDC, 1), ~data, 1'b0);
+  bnd_period = 4;
+  for (int g = 0; g < GRPS; g++) if (present[GRPS+g]) wait_not_pending(GRPS + g, 200);
+  bnd_period = 0;
+
+  // SETTLE below 16 on channel 1
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_HANDOVER), 32'd15, 1'b1);
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_HANDOVER), 32'hFFFF_FF00, 1'b1);
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_HANDOVER), 32'(RBX_CPLL_SETTLE_MIN), 1'b0);
+  read_expect(cfg_addr(CPLL1, RBX_CPLL_W_HANDOVER), 32'(RBX_CPLL_SETTLE_MIN), 1'b0);
+
+  // each COMMIT checks the K1 pair of its own page's carrier shadow
+  write_expect(cfg_addr(CPLL1, 0), 32'd0, 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, 0), 32'd0, 1'b0);
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_WIDE_K1), k1_word(0, 16'h8000), 1'b0);
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_TRACK_K1), k1_word(17, 16'h8000), 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_WIDE_K1), k1_word(4, 16'h1234), 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), k1_word(4, 16'h1234), 1'b0);
+  write_expect(PAGE1 | RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, 1'b1);
+  write_expect(PAGE1 | RBX_SYS_COMMIT, RX_GROUPS, 1'b1);
+  read_expect(PAGE1 | RBX_SYS_COMMIT, 32'd0, 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, 1'b0);
+  wait_not_pending(RBX_GRP_CPLL, 20);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), k1_word(17, 16'h8000), 1'b0);
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_WIDE_K1), k1_word(0, 16'h8000), 1'b0);
+  write_expect(cfg_addr(CPLL1, RBX_CPLL_W_TRACK_K1), k1_word(0, 16'h8000), 1'b0);
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, 1'b1);
+  write_expect(PAGE1 | RBX_SYS_COMMIT, 32'd1 << RBX_GRP_CPLL, 1'b0);
+  wait_not_pending(CPLL1, 20);
+  if (dut_committed[CPLL1][RBX_CPLL_W_TRACK_K1] !== k1_word(0, 16'h8000))
+    fail("channel 1's K1 pair not committed");
+  write_expect(cfg_addr(RBX_GRP_CPLL, RBX_CPLL_W_TRACK_K1), k1_word(0, 16'h8000), 1'b0);
+
+  // channel 1's COMMIT is refused while the core is in reset
+  @(negedge clk);
+  rst_n_pin = 1'b0;
+  idle(3);
+  write_expect(PAGE1 | RBX_SYS_COMMIT, RX_GROUPS, 1'b1);
+  read_expect(PAGE1 | RBX_SYS_COMMIT, 32'd0, 1'b0);
+  @(negedge clk);
+  rst_n_pin = 1'b1;
+  idle(4);
+
+  // channel 1's flags: bits 0 to 13 only, with their own enables, and irq from either channel
+  write_expect(PAGE1 | RBX_SYS_IRQ_EN, 32'hFFFF_FFFF, 1'b0);
+  read_expect(PAGE1 | RBX_SYS_IRQ_EN, FLAG1_MASK, 1'b0);
+  write_expect(RBX_SYS_IRQ_EN, 32'd0, 1'b0);
+  for (int b = 0; b < RBX_FLAG_N; b++) begin
+    pulse_evt1(23'(1) << b);
+    #1;
+    if (irq !== FLAG1_MASK[b]) fail($sformatf("irq %b after channel 1's event %0d", irq, b));
+    read_expect(PAGE1 | RBX_SYS_FLAGS, (32'd1 << b) & FLAG1_MASK, 1'b0);
+    read_expect(PAGE1 | RBX_SYS_IRQ_STATUS, (32'd1 << b) & FLAG1_MASK, 1'b0);
+    read_expect(RBX_SYS_FLAGS, 32'd0, 1'b0);
+    write_expect(PAGE1 | RBX_SYS_FLAGS, 32'hFFFF_FFFF, 1'b0);
+    #1;
+    if (irq !== 1'b0) fail("irq held after channel 1's flag was cleared");
+  end
+  write_expect(PAGE1 | RBX_SYS_IRQ_STATUS, 32'd0, 1'b1);
+
+  // channel 0's events stay on channel 0, with REF_CHANGE at bit 22
+  write_expect(PAGE1 | RBX_SYS_IRQ_EN, 32'd0, 1'b0);
+  write_expect(RBX_SYS_IRQ_EN, 32'd1 << RBX_FLAG_REF_CHANGE, 1'b0);
+  apb_xfer_hook(1'b0, RBX_SYS_ID, 32'd0, '0, 23'(1) << RBX_FLAG_REF_CHANGE, rdata, err);
+  #1;
+  if (irq !== 1'b1) fail("REF_CHANGE did not raise irq");
+  read_expect(RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_REF_CHANGE, 1'b0);
+  read_expect(PAGE1 | RBX_SYS_FLAGS, 32'd0, 1'b0);
+  write_expect(RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_REF_CHANGE, 1'b0);
+  pulse_evt1(23'(1) << RBX_FLAG_CPLL_LOCK);
+  write_expect(PAGE1 | RBX_SYS_IRQ_EN, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+  #1;
+  if (irq !== 1'b1) fail("irq not raised by channel 1's enable");
+  read_expect(RBX_SYS_IRQ_STATUS, 32'd0, 1'b0);
+  write_expect(PAGE1 | RBX_SYS_FLAGS, 32'd1 << RBX_FLAG_CPLL_LOCK, 1'b0);
+
+  // the reference policy: MODE 3 is refused and the old value kept
+  policy = 32'd0;
+  for (int m = 0; m < 4; m++) begin
+    for (int p = 0; p < 2; p++) begin
+      data = (32'(m) << RBX_REF_POLICY_MODE_LSB) | (32'(p) << RBX_REF_POLICY_PREF);
+      write_expect(POLICY, data, m == 3);
+      if (m != 3) policy = data;
+      read_expect(POLICY, policy, 1'b0);
+    end
+  end
+  write_expect(POLICY, 32'hFFFF_FFFE, 1'b0);
+  write_expect(POLICY, 32'hFFFF_FFFF, 1'b1);
+  read_expect(POLICY, 32'hFFFF_FFFE, 1'b0);
+  write_expect(POLICY, 32'h0000_0012, 1'b0);
+  for (int k = 0; k < WORDS; k++) begin
+    write_expect(stat_addr(RBX_GRP_REF, k), 32'd0, 1'b1);
+    apb_read(stat_addr(RBX_GRP_REF, k), rdata, err);
+    if (err !== (k >= RBX_REF_NSTAT)) fail($sformatf("reference status word %0d", k));
+    if (k > 0) begin
+      read_expect(cfg_addr(RBX_GRP_REF, k), 32'd0, 1'b1);
+      write_expect(cfg_addr(RBX_GRP_REF, k), 32'd0, 1'b1);
+    end
+  end
+  write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_REF, 1'b0);
+  wait_not_pending(RBX_GRP_REF, 20);
+  if (dut_committed[RBX_GRP_REF][0] !== 32'h0000_0012) fail("POLICY not committed");
+
+  // every other word of channel 1's page is refused
+  for (int a = 0; a < 4096; a += 4) begin
+    if (page1_word_exists(12'(a))) continue;
+    read_expect(PAGE1 | 13'(a), 32'd0, 1'b1);
+    write_expect(PAGE1 | 13'(a), 32'd0, 1'b1);
+  end
+
+  // random traffic over both pages, with resets
+  traffic_page1 = 1'b1;
+  evt1_rate = 40;
+  test_random(2500);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs_errors": begin
@@ -690,6 +932,23 @@ task automatic run_test(input string name);
       test_errors();
       test_limits();
       test_random(3000);
+    end
+    "regs_channel1": begin
+      watchdog = 100000;
+      if (CHANNELS != 1) fail("regs_channel1 needs one channel");
+      test_channel1();
+    end
+    "regs_channel1_dual": begin
+      watchdog = 100000;
+      if (CHANNELS != 2) fail("regs_channel1_dual needs two channels");
+      test_channel1();
+    end
+    "regs_random_dual": begin
+      watchdog = 100000;
+      if (CHANNELS != 2) fail("regs_random_dual needs two channels");
+      traffic_page1 = 1'b1;
+      evt1_rate = 40;
+      test_random(8000);
     end
     default: fail("unknown test");
   endcase

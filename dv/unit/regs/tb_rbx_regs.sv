@@ -1,7 +1,8 @@
 // Unit testbench of the register file and reset control.
 `timescale 1ns / 1ps
 module tb_rbx_regs #(
-    parameter int BUILD = 0
+    parameter int BUILD = 0,
+    parameter int CHANNELS = 1
 );
 
   `include "rbx_defs.vh"
@@ -17,11 +18,19 @@ module tb_rbx_regs #(
   `include "rbx_dlmod_regs.vh"
   `include "rbx_meas_regs.vh"
   `include "rbx_tcd_regs.vh"
+  `include "rbx_ref_regs.vh"
 
+  // slots 0 to GRPS-1 are channel 0's groups, GRPS up channel 1's at the same COMMIT bits
   localparam int GRPS = RBX_GRP_N;
+  localparam int SLOTS = 2 * GRPS;
   localparam int WORDS = 32;
   localparam real HALF_PERIOD = 7.8125;
-  localparam logic [31:0] ID_EXPECT = {16'h5242, 8'h10, 6'd0, 2'(BUILD)};
+  localparam bit DUAL = (CHANNELS == 2);
+  localparam logic [31:0] ID_EXPECT = {16'h5242, 8'h10, 2'd0, 2'(CHANNELS), 2'd0, 2'(BUILD)};
+  localparam logic [31:0] FLAG0_MASK = DUAL ? (32'd1 << RBX_FLAG_N) - 1 :
+      ((32'd1 << RBX_FLAG_N) - 1) & ~(32'd1 << RBX_FLAG_REF_CHANGE);
+  localparam logic [31:0] FLAG1_MASK = DUAL ? 32'(RBX_FLAG_RX_MASK) : 32'd0;
+  localparam logic [31:0] CHAN_MASK = DUAL ? 32'd3 : 32'd1;
 
   // clock and pins
   logic clk = 1'b0;
@@ -48,7 +57,7 @@ module tb_rbx_regs #(
   );
 
   // APB
-  logic [11:0] paddr = '0;
+  logic [12:0] paddr = '0;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
@@ -64,12 +73,16 @@ module tb_rbx_regs #(
   logic [RBX_FLAG_N-1:0] evt_random = '0;
   logic [RBX_FLAG_N-1:0] evt_force = '0;
   wire [RBX_FLAG_N-1:0] evt = evt_random | evt_force;
+  logic [RBX_FLAG_N-1:0] evt1_random = '0;
+  logic [RBX_FLAG_N-1:0] evt1_force = '0;
+  wire [RBX_FLAG_N-1:0] evt1 = evt1_random | evt1_force;
   int evt_rate = 0;
+  int evt1_rate = 0;
 
   // unit boundaries
-  logic [GRPS-1:0] bnd_random = '0;
-  logic [GRPS-1:0] bnd_force = '0;
-  wire [GRPS-1:0] bnd = bnd_random | bnd_force;
+  logic [SLOTS-1:0] bnd_random = '0;
+  logic [SLOTS-1:0] bnd_force = '0;
+  wire [SLOTS-1:0] bnd = bnd_random | bnd_force;
   int bnd_period = 0;
 
   // group ports
@@ -97,11 +110,25 @@ module tb_rbx_regs #(
   logic [32*RBX_TCD_NSTAT-1:0] tcd_stat;
   logic meas_stat_rd;
   logic [4:0] meas_stat_rd_index;
-  logic [GRPS-1:0] pending;
-  logic [GRPS-1:0] ack;
+  logic [32*RBX_DDC_NCFG-1:0] ddc1_shadow, ddc1_committed;
+  logic [32*RBX_AGC_NCFG-1:0] agc1_shadow, agc1_committed;
+  logic [32*RBX_ACQ_NCFG-1:0] acq1_shadow, acq1_committed;
+  logic [32*RBX_CPLL_NCFG-1:0] cpll1_shadow, cpll1_committed;
+  logic [32*RBX_TCD_NCFG-1:0] tcd1_shadow, tcd1_committed;
+  logic [32*RBX_REF_NCFG-1:0] ref_shadow, ref_committed;
+  logic [32*RBX_DDC_NSTAT-1:0] ddc1_stat;
+  logic [32*RBX_AGC_NSTAT-1:0] agc1_stat;
+  logic [32*RBX_ACQ_NSTAT-1:0] acq1_stat;
+  logic [32*RBX_CPLL_NSTAT-1:0] cpll1_stat;
+  logic [32*RBX_TCD_NSTAT-1:0] tcd1_stat;
+  logic [32*RBX_REF_NSTAT-1:0] ref_stat;
+  logic [1:0] chan_reset;
+  logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] ack;
 
   rbx_regs #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .CHANNELS(CHANNELS)
   ) u_dut (
       .clk(clk),
       .apb_rst_n(apb_rst_n),
@@ -174,11 +201,152 @@ module tb_rbx_regs #(
       .meas_cfg_ack(ack[RBX_GRP_MEAS]),
       .meas_stat_data(meas_stat),
       .meas_stat_rd(meas_stat_rd),
-      .meas_stat_rd_index(meas_stat_rd_index)
+      .meas_stat_rd_index(meas_stat_rd_index),
+      .ddc1_cfg_shadow(ddc1_shadow),
+      .ddc1_cfg_committed(ddc1_committed),
+      .ddc1_cfg_pending(pending[GRPS+RBX_GRP_DDC]),
+      .ddc1_cfg_ack(ack[GRPS+RBX_GRP_DDC]),
+      .ddc1_stat_data(ddc1_stat),
+      .agc1_cfg_shadow(agc1_shadow),
+      .agc1_cfg_committed(agc1_committed),
+      .agc1_cfg_pending(pending[GRPS+RBX_GRP_AGC]),
+      .agc1_cfg_ack(ack[GRPS+RBX_GRP_AGC]),
+      .agc1_stat_data(agc1_stat),
+      .acq1_cfg_shadow(acq1_shadow),
+      .acq1_cfg_committed(acq1_committed),
+      .acq1_cfg_pending(pending[GRPS+RBX_GRP_ACQ]),
+      .acq1_cfg_ack(ack[GRPS+RBX_GRP_ACQ]),
+      .acq1_stat_data(acq1_stat),
+      .cpll1_cfg_shadow(cpll1_shadow),
+      .cpll1_cfg_committed(cpll1_committed),
+      .cpll1_cfg_pending(pending[GRPS+RBX_GRP_CPLL]),
+      .cpll1_cfg_ack(ack[GRPS+RBX_GRP_CPLL]),
+      .cpll1_stat_data(cpll1_stat),
+      .tcd1_cfg_shadow(tcd1_shadow),
+      .tcd1_cfg_committed(tcd1_committed),
+      .tcd1_cfg_pending(pending[GRPS+RBX_GRP_TCD]),
+      .tcd1_cfg_ack(ack[GRPS+RBX_GRP_TCD]),
+      .tcd1_stat_data(tcd1_stat),
+      .ref_cfg_shadow(ref_shadow),
+      .ref_cfg_committed(ref_committed),
+      .ref_cfg_pending(pending[RBX_GRP_REF]),
+      .ref_cfg_ack(ack[RBX_GRP_REF]),
+      .ref_stat_data(ref_stat),
+      .evt1(evt1),
+      .chan_reset(chan_reset)
   );
 
-  assign pending[GRPS-1] = 1'b0;
-  assign ack[GRPS-1] = 1'b0;
+  // channel 1's slots without a group
+  for (genvar s = GRPS; s < SLOTS; s++) begin : g_no_group
+    if (!(s - GRPS inside {RBX_GRP_DDC, RBX_GRP_AGC, RBX_GRP_ACQ, RBX_GRP_CPLL, RBX_GRP_TCD})) begin : g_tie
+      assign pending[s] = 1'b0;
+      assign ack[s] = 1'b0;
+    end
+  end
+
+  // Channel 1's and the reference stand-ins are live in both CHANNELS values, so a refused
+  // access with CHANNELS = 1 is seen to return zero against non-zero status words.
+  rbx_regs_stub #(
+      .NCFG(RBX_REF_NCFG),
+      .NSTAT(RBX_REF_NSTAT),
+      .CFG_RESET(RBX_REF_CFG_RESET),
+      .TAG(8'h0C)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(ref_shadow),
+      .cfg_committed(ref_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[RBX_GRP_REF]),
+      .cfg_ack(ack[RBX_GRP_REF]),
+      .stat_data(ref_stat),
+      .boundary(bnd[RBX_GRP_REF])
+  );
+
+  rbx_regs_stub #(
+      .NCFG(RBX_DDC_NCFG),
+      .NSTAT(RBX_DDC_NSTAT),
+      .CFG_RESET(RBX_DDC_CFG_RESET),
+      .TAG(8'h11)
+  ) u_ddc1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(ddc1_shadow),
+      .cfg_committed(ddc1_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[GRPS+RBX_GRP_DDC]),
+      .cfg_ack(ack[GRPS+RBX_GRP_DDC]),
+      .stat_data(ddc1_stat),
+      .boundary(bnd[GRPS+RBX_GRP_DDC])
+  );
+
+  rbx_regs_stub #(
+      .NCFG(RBX_AGC_NCFG),
+      .NSTAT(RBX_AGC_NSTAT),
+      .CFG_RESET(RBX_AGC_CFG_RESET),
+      .TAG(8'h12)
+  ) u_agc1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(agc1_shadow),
+      .cfg_committed(agc1_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[GRPS+RBX_GRP_AGC]),
+      .cfg_ack(ack[GRPS+RBX_GRP_AGC]),
+      .stat_data(agc1_stat),
+      .boundary(bnd[GRPS+RBX_GRP_AGC])
+  );
+
+  rbx_regs_stub #(
+      .NCFG(RBX_ACQ_NCFG),
+      .NSTAT(RBX_ACQ_NSTAT),
+      .CFG_RESET(RBX_ACQ_CFG_RESET),
+      .TAG(8'h13)
+  ) u_acq1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(acq1_shadow),
+      .cfg_committed(acq1_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[GRPS+RBX_GRP_ACQ]),
+      .cfg_ack(ack[GRPS+RBX_GRP_ACQ]),
+      .stat_data(acq1_stat),
+      .boundary(bnd[GRPS+RBX_GRP_ACQ])
+  );
+
+  rbx_regs_stub #(
+      .NCFG(RBX_CPLL_NCFG),
+      .NSTAT(RBX_CPLL_NSTAT),
+      .CFG_RESET(RBX_CPLL_CFG_RESET),
+      .TAG(8'h14)
+  ) u_cpll1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(cpll1_shadow),
+      .cfg_committed(cpll1_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[GRPS+RBX_GRP_CPLL]),
+      .cfg_ack(ack[GRPS+RBX_GRP_CPLL]),
+      .stat_data(cpll1_stat),
+      .boundary(bnd[GRPS+RBX_GRP_CPLL])
+  );
+
+  rbx_regs_stub #(
+      .NCFG(RBX_TCD_NCFG),
+      .NSTAT(RBX_TCD_NSTAT),
+      .CFG_RESET(RBX_TCD_CFG_RESET),
+      .TAG(8'h16)
+  ) u_tcd1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_shadow(tcd1_shadow),
+      .cfg_committed(tcd1_committed),
+      .cfg_reload(cfg_reload),
+      .cfg_pending(pending[GRPS+RBX_GRP_TCD]),
+      .cfg_ack(ack[GRPS+RBX_GRP_TCD]),
+      .stat_data(tcd1_stat),
+      .boundary(bnd[GRPS+RBX_GRP_TCD])
+  );
 
   // stand-in units
   rbx_regs_stub #(
@@ -200,13 +368,13 @@ module tb_rbx_regs #(
 
   // The MEAS status-read strobe marks exactly the accepted reads of MEAS status words.
   wire meas_rd_expect = psel && penable && !pwrite && pready && !pslverr &&
-      paddr[11:8] == RBX_BLK_MEAS && paddr[7:2] >= RBX_STAT_OFFSET;
+      !paddr[12] && paddr[11:8] == RBX_BLK_MEAS && paddr[7:2] >= RBX_STAT_OFFSET;
   int meas_rd_strobes = 0;
 
   always @(posedge clk) begin
     if (meas_stat_rd !== meas_rd_expect ||
         (meas_rd_expect && meas_stat_rd_index !== 5'(paddr[7:2] - RBX_STAT_OFFSET))) begin
-      $fatal(1, "TEST FAILED: meas_stat_rd %b index %0d for paddr 0x%03x", meas_stat_rd,
+      $fatal(1, "TEST FAILED: meas_stat_rd %b index %0d for paddr 0x%04x", meas_stat_rd,
              meas_stat_rd_index, paddr);
     end
     if (meas_stat_rd) meas_rd_strobes++;
@@ -383,18 +551,18 @@ module tb_rbx_regs #(
   );
 
   // group tables
-  int ncfg[GRPS];
-  int nstat[GRPS];
-  bit present[GRPS];
-  logic [3:0] block_of[GRPS];
-  logic [31:0] reset_word[GRPS][WORDS];
-  logic [31:0] dut_shadow[GRPS][WORDS];
-  logic [31:0] dut_committed[GRPS][WORDS];
-  logic [31:0] unit_stat[GRPS][WORDS];
-  logic [31:0] unit_active[GRPS][WORDS];
+  int ncfg[SLOTS];
+  int nstat[SLOTS];
+  bit present[SLOTS];
+  logic [3:0] block_of[SLOTS];
+  logic [31:0] reset_word[SLOTS][WORDS];
+  logic [31:0] dut_shadow[SLOTS][WORDS];
+  logic [31:0] dut_committed[SLOTS][WORDS];
+  logic [31:0] unit_stat[SLOTS][WORDS];
+  logic [31:0] unit_active[SLOTS][WORDS];
 
   initial begin
-    for (int g = 0; g < GRPS; g++) begin
+    for (int g = 0; g < SLOTS; g++) begin
       ncfg[g] = 0;
       nstat[g] = 0;
       present[g] = 1'b0;
@@ -463,10 +631,23 @@ module tb_rbx_regs #(
     for (int k = 0; k < RBX_MEAS_NCFG; k++)
     reset_word[RBX_GRP_MEAS][k] = RBX_MEAS_CFG_RESET[32*k+:32];
     for (int k = 0; k < RBX_TCD_NCFG; k++) reset_word[RBX_GRP_TCD][k] = RBX_TCD_CFG_RESET[32*k+:32];
+    ncfg[RBX_GRP_REF] = RBX_REF_NCFG;
+    nstat[RBX_GRP_REF] = RBX_REF_NSTAT;
+    block_of[RBX_GRP_REF] = RBX_BLK_REF;
+    present[RBX_GRP_REF] = DUAL;
+    for (int k = 0; k < RBX_REF_NCFG; k++) reset_word[RBX_GRP_REF][k] = RBX_REF_CFG_RESET[32*k+:32];
+    for (int g = 0; g < GRPS; g++) begin
+      if (!(g inside {RBX_GRP_DDC, RBX_GRP_AGC, RBX_GRP_ACQ, RBX_GRP_CPLL, RBX_GRP_TCD})) continue;
+      ncfg[GRPS+g] = ncfg[g];
+      nstat[GRPS+g] = nstat[g];
+      block_of[GRPS+g] = block_of[g];
+      present[GRPS+g] = DUAL;
+      for (int k = 0; k < WORDS; k++) reset_word[GRPS+g][k] = reset_word[g][k];
+    end
   end
 
   always_comb begin
-    for (int g = 0; g < GRPS; g++) begin
+    for (int g = 0; g < SLOTS; g++) begin
       for (int k = 0; k < WORDS; k++) begin
         dut_shadow[g][k] = '0;
         dut_committed[g][k] = '0;
@@ -540,6 +721,43 @@ module tb_rbx_regs #(
     for (int k = 0; k < RBX_DLMOD_NSTAT; k++) unit_stat[RBX_GRP_DLMOD][k] = dlmod_stat[32*k+:32];
     for (int k = 0; k < RBX_MEAS_NSTAT; k++) unit_stat[RBX_GRP_MEAS][k] = meas_stat[32*k+:32];
     for (int k = 0; k < RBX_TCD_NSTAT; k++) unit_stat[RBX_GRP_TCD][k] = tcd_stat[32*k+:32];
+    for (int k = 0; k < RBX_REF_NCFG; k++) begin
+      dut_shadow[RBX_GRP_REF][k] = ref_shadow[32*k+:32];
+      dut_committed[RBX_GRP_REF][k] = ref_committed[32*k+:32];
+      unit_active[RBX_GRP_REF][k] = u_ref.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_REF_NSTAT; k++) unit_stat[RBX_GRP_REF][k] = ref_stat[32*k+:32];
+    for (int k = 0; k < RBX_DDC_NCFG; k++) begin
+      dut_shadow[GRPS+RBX_GRP_DDC][k] = ddc1_shadow[32*k+:32];
+      dut_committed[GRPS+RBX_GRP_DDC][k] = ddc1_committed[32*k+:32];
+      unit_active[GRPS+RBX_GRP_DDC][k] = u_ddc1.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_AGC_NCFG; k++) begin
+      dut_shadow[GRPS+RBX_GRP_AGC][k] = agc1_shadow[32*k+:32];
+      dut_committed[GRPS+RBX_GRP_AGC][k] = agc1_committed[32*k+:32];
+      unit_active[GRPS+RBX_GRP_AGC][k] = u_agc1.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_ACQ_NCFG; k++) begin
+      dut_shadow[GRPS+RBX_GRP_ACQ][k] = acq1_shadow[32*k+:32];
+      dut_committed[GRPS+RBX_GRP_ACQ][k] = acq1_committed[32*k+:32];
+      unit_active[GRPS+RBX_GRP_ACQ][k] = u_acq1.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_CPLL_NCFG; k++) begin
+      dut_shadow[GRPS+RBX_GRP_CPLL][k] = cpll1_shadow[32*k+:32];
+      dut_committed[GRPS+RBX_GRP_CPLL][k] = cpll1_committed[32*k+:32];
+      unit_active[GRPS+RBX_GRP_CPLL][k] = u_cpll1.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_TCD_NCFG; k++) begin
+      dut_shadow[GRPS+RBX_GRP_TCD][k] = tcd1_shadow[32*k+:32];
+      dut_committed[GRPS+RBX_GRP_TCD][k] = tcd1_committed[32*k+:32];
+      unit_active[GRPS+RBX_GRP_TCD][k] = u_tcd1.active_q[32*k+:32];
+    end
+    for (int k = 0; k < RBX_DDC_NSTAT; k++) unit_stat[GRPS+RBX_GRP_DDC][k] = ddc1_stat[32*k+:32];
+    for (int k = 0; k < RBX_AGC_NSTAT; k++) unit_stat[GRPS+RBX_GRP_AGC][k] = agc1_stat[32*k+:32];
+    for (int k = 0; k < RBX_ACQ_NSTAT; k++) unit_stat[GRPS+RBX_GRP_ACQ][k] = acq1_stat[32*k+:32];
+    for (int k = 0; k < RBX_CPLL_NSTAT; k++)
+    unit_stat[GRPS+RBX_GRP_CPLL][k] = cpll1_stat[32*k+:32];
+    for (int k = 0; k < RBX_TCD_NSTAT; k++) unit_stat[GRPS+RBX_GRP_TCD][k] = tcd1_stat[32*k+:32];
   end
 
   // test control
@@ -559,12 +777,15 @@ module tb_rbx_regs #(
   end
 
   // reference model of the register map
-  logic [31:0] m_shadow[GRPS][WORDS];
-  logic [31:0] m_committed[GRPS][WORDS];
-  bit m_pending[GRPS];
+  logic [31:0] m_shadow[SLOTS][WORDS];
+  logic [31:0] m_committed[SLOTS][WORDS];
+  bit m_pending[SLOTS];
   logic [RBX_FLAG_N-1:0] m_flags;
   logic [RBX_FLAG_N-1:0] m_irq_en;
+  logic [RBX_FLAG_N-1:0] m_flags1;
+  logic [RBX_FLAG_N-1:0] m_irq_en1;
   logic [31:0] m_scratch;
+  logic [1:0] m_chan_reset;
   bit m_irq;
   bit model_on = 1'b0;
 
@@ -585,60 +806,73 @@ module tb_rbx_regs #(
     return (w <= 65536.0 * t) && (t <= 4.0 * w);
   endfunction
 
-  function automatic logic [31:0] pending_word();
+  function automatic logic [31:0] pending_word(input int base = 0);
     logic [31:0] w = '0;
-    for (int g = 0; g < GRPS; g++) w[g] = m_pending[g] & core_rst_n;
+    for (int g = 0; g < GRPS; g++) w[g] = m_pending[base+g] & core_rst_n;
     return w;
   endfunction
 
-  function automatic void model_access(input logic [11:0] addr, input bit write,
+  function automatic void model_access(input logic [12:0] addr, input bit write,
                                        input logic [31:0] wdata, input logic [3:0] strb,
                                        output bit err, output logic [31:0] rdata);
+    bit page1 = addr[12];
+    int base = page1 ? GRPS : 0;
     logic [3:0] blk = addr[11:8];
     logic [7:0] offset = addr[7:0];
     int g;
+    int s;
     int k;
     err   = 1'b0;
     rdata = '0;
-    if (blk == RBX_BLK_SYS) begin
+    if (page1 && !DUAL) begin
+      err = 1'b1;
+    end else if (blk == RBX_BLK_SYS) begin
       case ({
         4'h0, offset
       })
         RBX_SYS_ID: begin
-          err   = write;
+          err   = write || page1;
           rdata = ID_EXPECT;
         end
         RBX_SYS_COMMIT: begin
           err   = write && (!core_rst_n || (wdata[RBX_GRP_CPLL] &&
-              !cpll_k1_legal(m_shadow[RBX_GRP_CPLL][RBX_CPLL_W_WIDE_K1],
-                             m_shadow[RBX_GRP_CPLL][RBX_CPLL_W_TRACK_K1])));
-          rdata = pending_word();
+              !cpll_k1_legal(m_shadow[base+RBX_GRP_CPLL][RBX_CPLL_W_WIDE_K1],
+                             m_shadow[base+RBX_GRP_CPLL][RBX_CPLL_W_TRACK_K1])));
+          rdata = pending_word(base);
         end
-        RBX_SYS_FLAGS: rdata = 32'(m_flags);
-        RBX_SYS_IRQ_EN: rdata = 32'(m_irq_en);
+        RBX_SYS_FLAGS: rdata = 32'(page1 ? m_flags1 : m_flags);
+        RBX_SYS_IRQ_EN: rdata = 32'(page1 ? m_irq_en1 : m_irq_en);
         RBX_SYS_IRQ_STATUS: begin
           err   = write;
-          rdata = 32'(m_flags & m_irq_en);
+          rdata = 32'(page1 ? m_flags1 & m_irq_en1 : m_flags & m_irq_en);
         end
-        RBX_SYS_SCRATCH: rdata = m_scratch;
+        RBX_SYS_SCRATCH: begin
+          err   = page1;
+          rdata = m_scratch;
+        end
         RBX_SYS_STATUS: begin
-          err   = write;
+          err   = write || page1;
           rdata = {31'd0, !core_rst_n};
+        end
+        RBX_SYS_CHAN_RESET: begin
+          err   = page1;
+          rdata = 32'(m_chan_reset);
         end
         default: err = 1'b1;
       endcase
     end else begin
       g = group_of_block(blk);
-      if (g < 0 || !present[g]) begin
+      s = base + g;
+      if (g < 0 || !present[s]) begin
         err = 1'b1;
       end else if (offset >= 8'h80) begin
         k = int'(offset - 8'h80) / 4;
-        if (k >= nstat[g] || write) err = 1'b1;
-        else rdata = unit_stat[g][k];
+        if (k >= nstat[s] || write) err = 1'b1;
+        else rdata = unit_stat[s][k];
       end else begin
         k = int'(offset) / 4;
-        if (k >= ncfg[g]) err = 1'b1;
-        else if (write && m_pending[g] && core_rst_n) err = 1'b1;
+        if (k >= ncfg[s]) err = 1'b1;
+        else if (write && m_pending[s] && core_rst_n) err = 1'b1;
         else if (write && g == RBX_GRP_XNCO && (k == RBX_XNCO_W_M || k == RBX_XNCO_W_N) &&
                  wdata[RBX_XNCO_MN_LSB+:RBX_MN_W] == '0)
           err = 1'b1;
@@ -648,7 +882,10 @@ module tb_rbx_regs #(
         else if (write && g == RBX_GRP_RDLL && k == RBX_RDLL_W_CTRL &&
                  wdata[RBX_RDLL_CTRL_RCLK_LSB+:RBX_RDLL_SEL_W] > RBX_RDLL_RCLK_MAX)
           err = 1'b1;
-        else rdata = m_shadow[g][k];
+        else if (write && g == RBX_GRP_REF && k == RBX_REF_W_POLICY &&
+                 wdata[RBX_REF_POLICY_MODE_LSB+:RBX_REF_POLICY_MODE_W] == 2'd3)
+          err = 1'b1;
+        else rdata = m_shadow[s][k];
       end
     end
     if (addr[1:0] != 2'b00) err = 1'b1;
@@ -657,7 +894,7 @@ module tb_rbx_regs #(
   endfunction
 
   task automatic model_reset();
-    for (int g = 0; g < GRPS; g++) begin
+    for (int g = 0; g < SLOTS; g++) begin
       m_pending[g] = 1'b0;
       for (int k = 0; k < WORDS; k++) begin
         m_shadow[g][k] = reset_word[g][k];
@@ -666,7 +903,10 @@ module tb_rbx_regs #(
     end
     m_flags = '0;
     m_irq_en = '0;
+    m_flags1 = '0;
+    m_irq_en1 = '0;
     m_scratch = '0;
+    m_chan_reset = '0;
     m_irq = 1'b0;
   endtask
 
@@ -675,7 +915,9 @@ module tb_rbx_regs #(
     logic [31:0] exp_data;
     if (pready !== 1'b1) fail("pready low outside reset");
     if (irq !== m_irq) fail($sformatf("irq %b, expected %b", irq, m_irq));
-    for (int g = 0; g < GRPS; g++) begin
+    if (chan_reset !== m_chan_reset)
+      fail($sformatf("chan_reset %b, expected %b", chan_reset, m_chan_reset));
+    for (int g = 0; g < SLOTS; g++) begin
       if (pending[g] !== (m_pending[g] & core_rst_n))
         fail($sformatf("group %0d pending %b, expected %b", g, pending[g], m_pending[g] & core_rst_n
              ));
@@ -710,52 +952,64 @@ module tb_rbx_regs #(
   task automatic model_step();
     bit exp_err;
     logic [31:0] exp_data;
-    bit vis[GRPS];
-    bit take[GRPS];
-    bit set[GRPS];
+    bit vis[SLOTS];
+    bit take[SLOTS];
+    bit set[SLOTS];
+    bit page1;
+    int base;
     int g;
     int k;
     logic [RBX_FLAG_N-1:0] clear = '0;
-    for (int i = 0; i < GRPS; i++) begin
+    logic [RBX_FLAG_N-1:0] clear1 = '0;
+    for (int i = 0; i < SLOTS; i++) begin
       vis[i]  = m_pending[i] & core_rst_n;
       take[i] = vis[i] & ack[i];
       set[i]  = 1'b0;
     end
-    for (int i = 0; i < GRPS; i++)
+    for (int i = 0; i < SLOTS; i++)
       if (take[i]) for (int j = 0; j < WORDS; j++) m_committed[i][j] = m_shadow[i][j];
     if (psel && penable) begin
       accesses++;
       model_access(paddr, pwrite, pwdata, pstrb, exp_err, exp_data);
       if (exp_err) errors_seen++;
+      page1 = paddr[12];
+      base  = page1 ? GRPS : 0;
       if (pwrite && !exp_err) begin
         if (paddr[11:8] == RBX_BLK_SYS) begin
           case ({
             4'h0, paddr[7:0]
           })
-            RBX_SYS_COMMIT: for (int i = 0; i < GRPS; i++) set[i] = pwdata[i] & present[i];
-            RBX_SYS_FLAGS: clear = pwdata[RBX_FLAG_N-1:0];
-            RBX_SYS_IRQ_EN: m_irq_en = pwdata[RBX_FLAG_N-1:0];
+            RBX_SYS_COMMIT:
+            for (int i = 0; i < GRPS; i++) set[base+i] = pwdata[i] & present[base+i];
+            RBX_SYS_FLAGS:
+            if (page1) clear1 = pwdata[RBX_FLAG_N-1:0];
+            else clear = pwdata[RBX_FLAG_N-1:0];
+            RBX_SYS_IRQ_EN:
+            if (page1) m_irq_en1 = pwdata[RBX_FLAG_N-1:0] & RBX_FLAG_N'(FLAG1_MASK);
+            else m_irq_en = pwdata[RBX_FLAG_N-1:0] & RBX_FLAG_N'(FLAG0_MASK);
             RBX_SYS_SCRATCH: m_scratch = pwdata;
+            RBX_SYS_CHAN_RESET: m_chan_reset = 2'(pwdata & CHAN_MASK);
             default: ;
           endcase
         end else begin
-          g = group_of_block(paddr[11:8]);
+          g = base + group_of_block(paddr[11:8]);
           k = int'(paddr[7:0]) / 4;
           m_shadow[g][k] = pwdata;
         end
       end
     end
-    for (int i = 0; i < GRPS; i++)
+    for (int i = 0; i < SLOTS; i++)
       m_pending[i] = core_rst_n & ((vis[i] & !take[i]) | (set[i] & !vis[i]));
-    m_flags = (m_flags & ~clear) | evt;
-    m_irq   = |(m_flags & m_irq_en);
+    m_flags = ((m_flags & ~clear) | evt) & RBX_FLAG_N'(FLAG0_MASK);
+    m_flags1 = ((m_flags1 & ~clear1) | evt1) & RBX_FLAG_N'(FLAG1_MASK);
+    m_irq = |(m_flags & m_irq_en) || |(m_flags1 & m_irq_en1);
   endtask
 
   // A unit's active copy equals the committed copy except between a reset and the reload.
   bit reload_due = 1'b1;
 
   task automatic check_active();
-    for (int g = 0; g < GRPS; g++) begin
+    for (int g = 0; g < SLOTS; g++) begin
       if (!present[g]) continue;
       for (int k = 0; k < ncfg[g]; k++) begin
         if (unit_active[g][k] !== m_committed[g][k])
@@ -785,15 +1039,17 @@ module tb_rbx_regs #(
 
   // random events and boundaries
   always @(posedge clk) begin
-    for (int b = 0; b < RBX_FLAG_N; b++)
-    evt_random[b] <= (evt_rate > 0) && ($urandom_range(evt_rate - 1) == 0);
-    for (int g = 0; g < GRPS; g++)
+    for (int b = 0; b < RBX_FLAG_N; b++) begin
+      evt_random[b]  <= (evt_rate > 0) && ($urandom_range(evt_rate - 1) == 0);
+      evt1_random[b] <= (evt1_rate > 0) && ($urandom_range(evt1_rate - 1) == 0);
+    end
+    for (int g = 0; g < SLOTS; g++)
     bnd_random[g] <= (bnd_period > 0) && ($urandom_range(bnd_period - 1) == 0);
   end
 
   // APB requester. Signals are driven 1 ns after an edge and dropped by a nonblocking
   // assignment at the last edge, so a transfer that follows at once always wins.
-  task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+  task automatic apb_xfer(input bit write, input logic [12:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     #1;
     psel = 1'b1;
@@ -813,8 +1069,8 @@ module tb_rbx_regs #(
   endtask
 
   // transfer with boundary and event pulses in its access-phase clock
-  task automatic apb_xfer_hook(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                               input logic [GRPS-1:0] bnd_mask,
+  task automatic apb_xfer_hook(input bit write, input logic [12:0] addr, input logic [31:0] data,
+                               input logic [SLOTS-1:0] bnd_mask,
                                input logic [RBX_FLAG_N-1:0] evt_mask, output logic [31:0] rdata,
                                output bit err);
     #1;
@@ -838,23 +1094,23 @@ module tb_rbx_regs #(
     evt_force <= '0;
   endtask
 
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit err);
+  task automatic apb_write(input logic [12:0] addr, input logic [31:0] data, output bit err);
     logic [31:0] unused;
     apb_xfer(1'b1, addr, data, 4'hF, unused, err);
   endtask
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit err);
+  task automatic apb_read(input logic [12:0] addr, output logic [31:0] data, output bit err);
     apb_xfer(1'b0, addr, '0, 4'h0, data, err);
   endtask
 
-  task automatic write_expect(input logic [11:0] addr, input logic [31:0] data, input bit exp_err);
+  task automatic write_expect(input logic [12:0] addr, input logic [31:0] data, input bit exp_err);
     bit err;
     apb_write(addr, data, err);
     if (err !== exp_err)
       fail($sformatf("write %h = %h: pslverr %b, expected %b", addr, data, err, exp_err));
   endtask
 
-  task automatic read_expect(input logic [11:0] addr, input logic [31:0] exp_data,
+  task automatic read_expect(input logic [12:0] addr, input logic [31:0] exp_data,
                              input bit exp_err);
     bit err;
     logic [31:0] data;
@@ -864,12 +1120,17 @@ module tb_rbx_regs #(
            "read %h = %h pslverr %b, expected %h pslverr %b", addr, data, err, exp_data, exp_err));
   endtask
 
-  function automatic logic [11:0] cfg_addr(input int g, input int k);
-    return {block_of[g], 8'(4 * k)};
+  // addresses of a slot's words, on channel 1's page for slots GRPS up
+  function automatic logic [12:0] cfg_addr(input int g, input int k);
+    return {g >= GRPS, block_of[g], 8'(4 * k)};
   endfunction
 
-  function automatic logic [11:0] stat_addr(input int g, input int k);
-    return {block_of[g], 8'(8'h80 + 4 * k)};
+  function automatic logic [12:0] stat_addr(input int g, input int k);
+    return {g >= GRPS, block_of[g], 8'(8'h80 + 4 * k)};
+  endfunction
+
+  function automatic logic [12:0] commit_addr(input int g);
+    return {g >= GRPS, RBX_SYS_COMMIT};
   endfunction
 
   task automatic idle(input int n);
@@ -880,8 +1141,8 @@ module tb_rbx_regs #(
     logic [31:0] data;
     bit err;
     for (int i = 0; i < limit; i++) begin
-      apb_read(RBX_SYS_COMMIT, data, err);
-      if (!data[g]) return;
+      apb_read(commit_addr(g), data, err);
+      if (!data[g%GRPS]) return;
     end
     fail($sformatf("group %0d still pending after %0d polls", g, limit));
   endtask
@@ -903,8 +1164,9 @@ module tb_rbx_regs #(
     idle(4);
   endtask
 
-  // random traffic
+  // random traffic, on channel 1's page too when traffic_page1 is set
   int traffic_skip_group = -1;
+  bit traffic_page1 = 1'b0;
 
   // a K1 word within a few octaves of the limits against another
   function automatic logic [31:0] k1_near(input logic [31:0] other, input bit track);
@@ -918,7 +1180,8 @@ module tb_rbx_regs #(
 
   function automatic int random_present_group();
     int g;
-    do g = $urandom_range(GRPS - 1); while (!present[g] || g == traffic_skip_group);
+    do g = $urandom_range(traffic_page1 ? SLOTS - 1 : GRPS - 1);
+    while (!present[g] || g == traffic_skip_group);
     return g;
   endfunction
 
@@ -927,14 +1190,15 @@ module tb_rbx_regs #(
     int g = random_present_group();
     logic [31:0] data;
     bit err;
-    logic [11:0] addr;
+    logic [12:0] addr;
+    bit page1 = traffic_page1 && $urandom_range(1);
     if (op < 30) begin
       addr = cfg_addr(g, $urandom_range(ncfg[g] - 1));
       data = $urandom;
       if ($urandom_range(3) == 0) data[RBX_MN_W-1:0] = '0;
       if ($urandom_range(1) == 0) data[0] = 1'b1;
       // a K1 near the other set's, so that commits of the carrier group meet both outcomes
-      if (g == RBX_GRP_CPLL && $urandom_range(1) == 0) begin
+      if (g % GRPS == RBX_GRP_CPLL && $urandom_range(1) == 0) begin
         addr = cfg_addr(g, $urandom_range(1) ? RBX_CPLL_W_WIDE_K1 : RBX_CPLL_W_TRACK_K1);
         data = k1_near(m_shadow[g][RBX_CPLL_W_WIDE_K1 + RBX_CPLL_W_TRACK_K1 - int'(addr[7:2])],
                        addr[7:2] == RBX_CPLL_W_TRACK_K1);
@@ -943,22 +1207,22 @@ module tb_rbx_regs #(
     end else if (op < 45) begin
       data = $urandom & 32'hFFF;
       if (traffic_skip_group >= 0) data[traffic_skip_group] = 1'b0;
-      apb_write(RBX_SYS_COMMIT, data, err);
+      apb_write({page1, RBX_SYS_COMMIT}, data, err);
     end else if (op < 65) begin
       apb_read(cfg_addr(g, $urandom_range(ncfg[g] - 1)), data, err);
     end else if (op < 72) begin
       apb_read(stat_addr(g, $urandom_range(nstat[g] - 1)), data, err);
     end else if (op < 80) begin
-      apb_read({4'h0, 6'($urandom_range(8)), 2'b00}, data, err);
+      apb_read({page1, 4'h0, 6'($urandom_range(8)), 2'b00}, data, err);
     end else if (op < 84) begin
-      apb_write(RBX_SYS_FLAGS, $urandom, err);
+      apb_write({page1, RBX_SYS_FLAGS}, $urandom, err);
     end else if (op < 87) begin
-      apb_write(RBX_SYS_IRQ_EN, $urandom, err);
+      apb_write({page1, RBX_SYS_IRQ_EN}, $urandom, err);
     end else if (op < 89) begin
       apb_write(RBX_SYS_SCRATCH, $urandom, err);
     end else if (op < 94) begin
       do
-      addr = 12'($urandom);
+      addr = {page1, 12'($urandom)};
       while (traffic_skip_group >= 0 && addr[11:8] == block_of[traffic_skip_group]);
       apb_xfer($urandom_range(1), addr, $urandom, 4'($urandom), data, err);
     end else begin
