@@ -26,6 +26,12 @@
 #define RBX_RGEN_BASE 0x900u
 #define RBX_DLMOD_BASE 0xA00u
 #define RBX_MEAS_BASE 0xB00u
+#define RBX_REF_BASE 0xC00u
+
+/* channel 1's copy of a channel-0 address, with CHANNELS = 2: its DDC, AGC, ACQ, CPLL and TCD
+   blocks and COMMIT, FLAGS, IRQ_EN and IRQ_STATUS */
+#define RBX_CH1_OFFSET 0x1000u
+#define RBX_CH1_ADDR(addr) ((addr) + RBX_CH1_OFFSET)
 
 /* system registers */
 #define RBX_SYS_ID 0x000u
@@ -35,6 +41,7 @@
 #define RBX_SYS_IRQ_STATUS 0x010u
 #define RBX_SYS_SCRATCH 0x014u
 #define RBX_SYS_STATUS 0x018u
+#define RBX_SYS_CHAN_RESET 0x01Cu
 
 /* ID fields */
 #define RBX_ID_MAGIC 0x5242u
@@ -43,11 +50,16 @@
 #define RBX_ID_MAGIC_MASK 0xFFFF0000u
 #define RBX_ID_VERSION_SHIFT 8
 #define RBX_ID_VERSION_MASK 0x0000FF00u
+#define RBX_ID_CHANNELS_SHIFT 4
+#define RBX_ID_CHANNELS_MASK 0x00000030u
 #define RBX_ID_BUILD_SHIFT 0
 #define RBX_ID_BUILD_MASK 0x00000003u
 
 /* STATUS fields */
 #define RBX_STATUS_CORE_RESET (1u << 0)
+
+/* CHAN_RESET bits: 1 holds the channel's receiver in reset (bit 1 reads 0 with CHANNELS = 1) */
+#define RBX_CHAN_RESET_BIT(chan) (1u << (chan))
 
 /* commit groups (bits of COMMIT) */
 #define RBX_GRP_DDC 0
@@ -61,6 +73,7 @@
 #define RBX_GRP_RGEN 8
 #define RBX_GRP_DLMOD 9
 #define RBX_GRP_MEAS 10
+#define RBX_GRP_REF 11
 #define RBX_COMMIT_BIT(grp) (1u << (grp))
 
 /* event flags (bits of FLAGS, IRQ_EN and IRQ_STATUS) */
@@ -85,7 +98,11 @@
 #define RBX_FLAG_RDLL_SAT 18
 #define RBX_FLAG_MEAS_LATCH 19
 #define RBX_FLAG_MEAS_OVERRUN 20
-#define RBX_FLAG_N 21
+#define RBX_FLAG_RACQ_SAT 21
+#define RBX_FLAG_REF_CHANGE 22
+#define RBX_FLAG_N 23
+/* the flags of one receiver channel, the only ones in channel 1's FLAGS */
+#define RBX_FLAG_RX_MASK 0x00003FFFu
 #define RBX_FLAG_BIT(flag) (1u << (flag))
 
 /* rbx_ddc, block 1 */
@@ -919,4 +936,31 @@
 
 /* clocks from the edge that samples pps high to the latch clock */
 #define RBX_MEAS_PPS_DELAY 2
+
+/* reference selection, block 12, with CHANNELS = 2 only */
+#define RBX_REF_NCFG 1
+#define RBX_REF_NSTAT 2
+
+/* word 0: policy, no EN bit; MODE 3 is refused */
+#define RBX_REF_W_POLICY 0
+#define RBX_REF_POLICY_ADDR (RBX_REF_BASE + 4u * 0u)
+#define RBX_REF_POLICY_MODE_LSB 0
+#define RBX_REF_POLICY_MODE_W 2
+#define RBX_REF_POLICY_PREF 4
+#define RBX_REF_MODE_CH0 0u
+#define RBX_REF_MODE_CH1 1u
+#define RBX_REF_MODE_AUTO 2u
+
+/* status words */
+#define RBX_REF_S_STATE 0
+#define RBX_REF_S_STATE_ADDR (RBX_REF_BASE + 0x80u + 4u * 0u)
+#define RBX_REF_S_CHANGES 1
+#define RBX_REF_S_CHANGES_ADDR (RBX_REF_BASE + 0x80u + 4u * 1u)
+
+/* STATE word fields */
+#define RBX_REF_STATE_ACTIVE 0
+#define RBX_REF_STATE_LOCK0 1
+#define RBX_REF_STATE_LOCK1 2
+#define RBX_REF_STATE_MODE_LSB 4
+#define RBX_REF_STATE_PREF 6
 #endif /* RBX_REGS_H */
