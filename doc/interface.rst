@@ -424,6 +424,12 @@ NCO phase in every clock.
      - A second switch before the load of T12, T13 or T14.
      - The run for the first switch is abandoned and the second switch starts again as its own row,
        counted from its own decision clock.
+   * - T16
+     - The active reference's channel reset bit is set (also with ``CHANNELS = 1``).
+     - The first held clock counts as a decision clock. EXACT reads 0 from that clock on, because
+       the reference's NCO phase is zero in it, and stays 0 while the bit is set. The unit then
+       runs as T14, since a held channel makes no words. After the release the reference's loop
+       starts from its reset state, and its first word runs as T1.
 
 Channel reset
 ~~~~~~~~~~~~~

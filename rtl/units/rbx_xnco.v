@@ -8,7 +8,8 @@
 // word that arrives during such a run waits for it. In non-coherent mode the increment is the register
 // word. Commits only ever change increments, never the phase, so every switch is phase continuous.
 // A change of the reference clears EXACT, keeps q and r, and divides the new reference's first word
-// made after it, or its word in use if it makes no words.
+// made after it, or its word in use if it makes no words. A channel reset of the reference counts
+// as a change.
 module rbx_xnco #(
     parameter integer NCFG  = 5,
     parameter integer NSTAT = 4
@@ -27,6 +28,7 @@ module rbx_xnco #(
     input  wire [        39:0] cpll_freq,
     input  wire                ref_run,
     input  wire                ref_change,
+    input  wire                ref_hold,
     output wire                apply_hold,
     output wire [        39:0] xnco_phase,
     output wire [        11:0] xnco_rem,
@@ -62,6 +64,17 @@ module rbx_xnco #(
   wire cfg_load;
   wire xnco_commit_late;
   wire xnco_switch_wait;
+
+  // The reference's NCO phase drops to zero in the first clock of its channel reset, so EXACT is
+  // masked in that clock and the reset is taken as a switch.
+  reg xnco_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xnco_hold_q <= 1'b0;
+    else xnco_hold_q <= ref_hold;
+  end
+
+  wire xnco_ref_event = ref_change | (ref_hold & ~xnco_hold_q);
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits and the frequency words are read from the source at the load
   wire [32*NCFG-1:0] xnco_cfg;
@@ -157,7 +170,7 @@ module rbx_xnco #(
       end
 
       // the old reference's waiting word is forgotten
-      if (ref_change) begin
+      if (xnco_ref_event) begin
         xnco_req_pending_q <= 1'b0;
       end
     end
@@ -190,11 +203,11 @@ module rbx_xnco #(
   wire xnco_request_queued = xnco_queued_q & ((xnco_run_current_q & xnco_ratio_ready) | cpll_apply);
   wire xnco_request_switch = xnco_switch_q & (cpll_freq_new | (~ref_run & ~cpll_apply));
   wire xnco_apply_unseen = cpll_apply & ~xnco_req_pending_q;
-  wire xnco_ratio_start = ~ref_change &
+  wire xnco_ratio_start = ~xnco_ref_event &
       (xnco_request_word | xnco_request_commit | xnco_request_queued | xnco_request_switch);
   wire xnco_ratio_waiting = cpll_freq_new | xnco_req_pending_q;
 
-  assign xnco_switch_wait = ref_change | (xnco_switch_q & ~xnco_request_switch);
+  assign xnco_switch_wait = xnco_ref_event | (xnco_switch_q & ~xnco_request_switch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,12 +220,12 @@ module rbx_xnco #(
       end else if (cpll_apply) begin
         xnco_run_current_q <= 1'b1;
       end
-      if (xnco_ratio_start | ref_change) begin
+      if (xnco_ratio_start | xnco_ref_event) begin
         xnco_queued_q <= 1'b0;
       end else if (cpll_freq_new) begin
         xnco_queued_q <= 1'b1;
       end
-      if (ref_change | xnco_apply_unseen) begin
+      if (xnco_ref_event | xnco_apply_unseen) begin
         xnco_switch_q <= 1'b1;
       end else if (xnco_request_switch) begin
         xnco_switch_q <= 1'b0;
@@ -249,7 +262,7 @@ module rbx_xnco #(
   // Load on the apply, or at once when the result is for the word in use. A due apply is held while
   // the result for the waiting word is not there yet, which only a commit can cause.
   wire xnco_waiting_ready = xnco_ratio_ready & ~xnco_run_current_q;
-  wire xnco_switch_block = ref_change | xnco_switch_q;
+  wire xnco_switch_block = xnco_ref_event | xnco_switch_q;
   wire xnco_coherent_load = cpll_apply & xnco_coherent_q & xnco_waiting_ready & ~xnco_switch_block;
   wire xnco_current_load = xnco_coherent_q & xnco_ratio_ready & xnco_run_current_q & ~cpll_apply &
       ~xnco_switch_block;
@@ -306,7 +319,7 @@ module rbx_xnco #(
         xnco_exact_q <= 1'b0;
       end
 
-      if (ref_change) begin
+      if (xnco_ref_event) begin
         xnco_exact_q <= 1'b0;
       end
     end
@@ -329,7 +342,7 @@ module rbx_xnco #(
   assign xnco_rem   = xnco_rem_q;
   assign xnco_m     = xnco_m_q;
   assign xnco_n     = xnco_n_q;
-  assign xnco_exact = xnco_exact_q;
+  assign xnco_exact = xnco_exact_q & ~ref_hold;
 
   // status words
   reg  [31:0] xnco_stat_state;
@@ -340,7 +353,7 @@ module rbx_xnco #(
     xnco_stat_state = 32'd0;
     xnco_stat_state[RBX_XNCO_STATE_EN] = xnco_en_q;
     xnco_stat_state[RBX_XNCO_STATE_COHERENT] = xnco_coherent_q;
-    xnco_stat_state[RBX_XNCO_STATE_EXACT] = xnco_exact_q;
+    xnco_stat_state[RBX_XNCO_STATE_EXACT] = xnco_exact;
     xnco_stat_state[RBX_XNCO_STATE_BUSY] = xnco_ratio_busy;
     xnco_stat_state[RBX_XNCO_STATE_READY] = xnco_ratio_ready;
     xnco_stat_rem = 32'd0;
