@@ -111,6 +111,10 @@ Test plan
    * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
      - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
        ``regs_transp``, ``regs_cmdrx``, ``regs_top``
+   * - channel 1's register pages, COMMIT, FLAGS and IRQ_EN with their refusals, CHAN_RESET and ``presetn``
+       clearing it, the reference block with POLICY.MODE 3 refused, ID.CHANNELS, and with one channel every
+       address with ``paddr[12]`` set and block 0xC refused
+     - ``regs_channel1`` (one channel), ``regs_channel1_dual``, ``regs_random_dual`` (two channels)
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
