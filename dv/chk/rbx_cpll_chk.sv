@@ -99,17 +99,13 @@ module rbx_cpll_chk (
   assert property (evt_loss |-> !cpll_lock && $past(cpll_lock))
   else $error("rbx_cpll_chk: evt_loss without a falling cpll_lock");
 
-  // cfg_ack is low throughout reset
-  always @(posedge clk) begin
-    if (!rst_n && cfg_ack) $error("rbx_cpll_chk: cfg_ack in reset");
-  end
-
-  // quiet in reset and in the first clock after it
+  // quiet in reset and in the first clock after it, and cfg_ack low in reset
   // The first edge in reset is skipped, because the flops may not have seen the reset before it.
   logic reset_seen_q = 1'b0;
 
   always @(posedge clk) begin
     reset_seen_q <= !rst_n;
+    if (!rst_n && reset_seen_q && cfg_ack) $error("rbx_cpll_chk: cfg_ack in reset");
     if (reset_seen_q && (wo_valid || cpll_freq_new || cpll_apply || acq_start)) begin
       $error("rbx_cpll_chk: stream or NCO strobe in reset or in the clock after it");
     end

@@ -188,7 +188,7 @@ endtask
 task automatic cl_expect_refused(input int word, input logic [31:0] data, input string what);
   logic [31:0] old;
   logic [31:0] now;
-  logic [11:0] addr;
+  logic [12:0] addr;
   addr = u_ref.cfg_addr(RBX_BLK_CPLL, word);
   reg_read(addr, old);
   reg_write_expect(addr, data, 1'b1, what);
@@ -199,7 +199,7 @@ endtask
 
 task automatic cl_expect_taken(input int word, input logic [31:0] data, input string what);
   logic [31:0] now;
-  logic [11:0] addr;
+  logic [12:0] addr;
   addr = u_ref.cfg_addr(RBX_BLK_CPLL, word);
   reg_write_expect(addr, data, 1'b0, what);
   reg_read(addr, now);

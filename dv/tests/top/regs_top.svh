@@ -12,7 +12,7 @@ task automatic test_regs_top();
   // every word of the map against the model, straight after reset
   for (int block = 0; block < 16; block++) begin
     for (int word = 0; word < 64; word++) begin
-      logic [11:0] addr;
+      logic [12:0] addr;
       int kind;
       addr = {block[3:0], word[5:0], 2'b00};
       kind = u_ref.reg_kind(addr);
@@ -40,7 +40,7 @@ task automatic test_regs_top();
   // config words read back all 32 bits as written
   for (int block = 1; block < 16; block++) begin
     for (int word = 0; word < RBX_STAT_OFFSET; word++) begin
-      logic [11:0] addr;
+      logic [12:0] addr;
       logic [31:0] pattern;
       addr = {block[3:0], word[5:0], 2'b00};
       if (u_ref.reg_kind(addr) != u_ref.REG_RW || word == 0) continue;

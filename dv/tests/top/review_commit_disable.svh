@@ -10,15 +10,15 @@ localparam longint unsigned DISABLE_ACQ_SEARCH_CLOCKS = 16 * ACQ_BLOCK_CLOCKS + 
 // A write and a read with no idle clock between them, which the BFM cannot issue. The bus is
 // forced to these mirrors, changed on falling edges so that the design samples stable values,
 // and then released to the BFM.
-logic [11:0] burst_paddr;
+logic [12:0] burst_paddr;
 logic burst_pwrite;
 logic [31:0] burst_pwdata;
 logic [3:0] burst_pstrb;
 logic burst_psel;
 logic burst_penable;
 
-task automatic apb_write_then_read(input logic [11:0] write_addr, input logic [31:0] write_data,
-                                   input logic [11:0] read_addr, output logic [31:0] read_data,
+task automatic apb_write_then_read(input logic [12:0] write_addr, input logic [31:0] write_data,
+                                   input logic [12:0] read_addr, output logic [31:0] read_data,
                                    output bit write_err, output bit read_err);
   @(negedge clk);
   burst_paddr = write_addr;

@@ -152,7 +152,7 @@ endfunction
 // an apply, so we leave an idle clock there. Returns 0 if the bus refused a word all the same.
 task automatic xm_issue_burst(input xm_op_t ops[$], input longint access_at, input int gaps[$],
                               output bit done);
-  logic [11:0] addrs[$];
+  logic [12:0] addrs[$];
   logic [31:0] words[$];
   int idles[$];
   int first_words;

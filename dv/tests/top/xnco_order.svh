@@ -89,7 +89,7 @@ int xo_disable_deferred = 0;
 // Commit A (new M) is taken `distance` clocks before an apply, B (EN cleared) `late` clocks after
 // A, and C (back into coherent mode) right behind B's take.
 task automatic xo_disable_trial(input int distance, input int late, input int step);
-  logic [11:0] addrs[$];
+  logic [12:0] addrs[$];
   logic [31:0] words[$];
   int idles[$];
   longint word;
@@ -211,7 +211,7 @@ endtask
 // COMMIT read in the very next transfer. The read falls in the clock after the one that may take
 // the commit, so a clear bit there means the commit was taken on the apply clock.
 task automatic xo_disable_on_apply(input int distance, input int step);
-  logic [11:0] addrs[$];
+  logic [12:0] addrs[$];
   logic [31:0] words[$];
   int idles[$];
   longint word;
@@ -313,7 +313,7 @@ int xo_take_cases = 0;
 // Commit X (new N) holds the apply by `hold` clocks, Y (new N) has its access `shift` clocks after
 // the clock before that apply, and the M word of Z follows in the clock after Y's expected take.
 task automatic xo_take_trial(input int hold, input int shift, input int step);
-  logic [11:0] addrs[$];
+  logic [12:0] addrs[$];
   logic [31:0] words[$];
   int idles[$];
   longint word;

@@ -47,8 +47,12 @@ module rbx_ddc_chk (
   a_ack :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_alive_q || !chk_reset_seen) cfg_ack |-> cfg_pending && !cfg_reload);
 
+  // The first edge in reset is skipped, because the flops may not have seen the reset before it.
+  logic chk_in_reset_q = 1'b0;
+  always @(posedge clk) chk_in_reset_q <= !rst_n;
+
   a_ack_reset :
-  assert property (@(posedge clk) !rst_n |-> !cfg_ack);
+  assert property (@(posedge clk) !rst_n && chk_in_reset_q |-> !cfg_ack);
 
 endmodule
 
