@@ -195,7 +195,10 @@ word is made, so its apply is due at k = 48.
 
 A commit that enters coherent mode, or changes M or N in coherent mode, is a rerun commit. It
 clears EXACT and reruns the divider, for the word waiting for its apply if there is one, and
-otherwise for the word in use. While the divider reruns, the carrier loop holds a due apply for
+otherwise for the word in use. On its take the fractional step r and the remainder threshold are
+set for the new N with r = 0, so that the remainder stays below the new N, and q stays, so until
+the load the downlink advances by q alone (less than one LSB of the 40-bit word a clock below its
+rate, for at most 80 clocks, with EXACT low). While the divider reruns, the carrier loop holds a due apply for
 at most 32 clocks, so a word is applied by k = 80. The turnaround NCO takes no commit on an
 apply clock, and it takes no rerun commit from k = 56 until the apply, because that result could
 no longer come by k = 80. It keeps both rules while it is disabled. Every other commit is taken
@@ -379,7 +382,8 @@ phase by a few ns, which the DLL tracks.
 The turnaround NCO treats a switch as one more cause of a divider run, in the rows of the
 turnaround table below. On the edge that ends the decision clock it abandons any division in
 flight, forgets the old reference's waiting word and clears EXACT. It keeps its present q, r,
-remainder and phase, so the downlink phase and frequency are continuous. It then divides the new
+remainder and phase, so the downlink phase and frequency are continuous (a rerun commit taken
+while it waits sets r to zero at its take, as every rerun commit does). It then divides the new
 reference's first word made in the switch clock or later and loads q and r on that word's apply,
 so the division has its full apply latency. A commit of the turnaround group that is pending in
 the decision clock or arrives before that word is taken in the clock of that word, and the
