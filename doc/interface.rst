@@ -198,7 +198,7 @@ clears EXACT and reruns the divider, for the word waiting for its apply if there
 otherwise for the word in use. On its take the fractional step r and the remainder threshold are
 set for the new N with r = 0, so that the remainder stays below the new N, and q stays, so until
 the load the downlink advances by q alone (less than one LSB of the 40-bit word a clock below its
-rate, for at most 80 clocks, with EXACT low). While the divider reruns, the carrier loop holds a due apply for
+rate, until the load, with EXACT low). While the divider reruns, the carrier loop holds a due apply for
 at most 32 clocks, so a word is applied by k = 80. The turnaround NCO takes no commit on an
 apply clock, and it takes no rerun commit from k = 56 until the apply, because that result could
 no longer come by k = 80. It keeps both rules while it is disabled. Every other commit is taken
