@@ -195,7 +195,10 @@ word is made, so its apply is due at k = 48.
 
 A commit that enters coherent mode, or changes M or N in coherent mode, is a rerun commit. It
 clears EXACT and reruns the divider, for the word waiting for its apply if there is one, and
-otherwise for the word in use. While the divider reruns, the carrier loop holds a due apply for
+otherwise for the word in use. On its take the fractional step r and the remainder threshold are
+set for the new N with r = 0, so that the remainder stays below the new N, and q stays, so until
+the load the downlink advances by q alone (less than one LSB of the 40-bit word a clock below its
+rate, until the load, with EXACT low). While the divider reruns, the carrier loop holds a due apply for
 at most 32 clocks, so a word is applied by k = 80. The turnaround NCO takes no commit on an
 apply clock, and it takes no rerun commit from k = 56 until the apply, because that result could
 no longer come by k = 80. It keeps both rules while it is disabled. Every other commit is taken
@@ -379,7 +382,8 @@ phase by a few ns, which the DLL tracks.
 The turnaround NCO treats a switch as one more cause of a divider run, in the rows of the
 turnaround table below. On the edge that ends the decision clock it abandons any division in
 flight, forgets the old reference's waiting word and clears EXACT. It keeps its present q, r,
-remainder and phase, so the downlink phase and frequency are continuous. It then divides the new
+remainder and phase, so the downlink phase and frequency are continuous (a rerun commit taken
+while it waits sets r to zero at its take, as every rerun commit does). It then divides the new
 reference's first word made in the switch clock or later and loads q and r on that word's apply,
 so the division has its full apply latency. A commit of the turnaround group that is pending in
 the decision clock or arrives before that word is taken in the clock of that word, and the
@@ -398,9 +402,13 @@ NCO phase in every clock.
      - outcome
    * - T12
      - Switch with the new reference's loop making words, no commit pending.
-     - EXACT clears in the switch clock. q and r stay until the new reference's first word made
-       in the switch clock or later is divided and loaded on its apply, 48 clocks after that word
-       (as T1). EXACT is set from that apply.
+     - EXACT clears in the switch clock, and in the decision clock no commit is taken and no
+       division starts. q and r stay until the new reference's first word made in the switch clock
+       or later is divided and loaded on its apply, 48 clocks after that word (as T1). EXACT is set
+       from that apply. Applies of the new reference's words made before the switch load nothing.
+       Counted from the decision clock, a word made j clocks after it (1 to 64 with words every
+       64 clocks) loads q and r in clock j + 48 and EXACT is set from clock j + 49, so at the latest
+       from clock 113.
    * - T13
      - Switch with a turnaround commit pending in the decision clock, or a commit made before the
        new reference's first word.
@@ -409,11 +417,23 @@ NCO phase in every clock.
        mode takes effect on the same clock, as T8.
    * - T14
      - Switch to a channel whose carrier PLL is disabled or held in reset.
-     - The new reference's word in use is divided from the switch clock, and q and r load as
-       soon as the result is ready, as in T2. A pending commit is taken in the switch clock.
+     - The new reference's word in use is divided from the switch clock, or from the clock after
+       it if the switch clock is an apply, and q and r load as soon as the result is ready, as in
+       T2. Counted from the decision clock, they load in clock 25 and EXACT is set from clock 26. A
+       pending commit is taken in the clock in which the division starts. The same holds from the
+       clock in which the new reference stops making words, if that comes before its first word.
+       If the new reference applies a word made before the switch after the division has started,
+       that apply clears EXACT and the switch starts again in the next clock, as T12 or T14.
    * - T15
      - A second switch before the load of T12, T13 or T14.
-     - The run for the first switch is abandoned and the second switch starts again as its own row.
+     - The run for the first switch is abandoned and the second switch starts again as its own row,
+       counted from its own decision clock.
+   * - T16
+     - The active reference's channel reset bit is set (also with ``CHANNELS = 1``).
+     - The first held clock counts as a decision clock. EXACT reads 0 from that clock on, because
+       the reference's NCO phase is zero in it, and stays 0 while the bit is set. The unit then
+       runs as T14, since a held channel makes no words. After the release the reference's loop
+       starts from its reset state, and its first word runs as T1.
 
 Channel reset
 ~~~~~~~~~~~~~

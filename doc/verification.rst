@@ -98,6 +98,9 @@ Test plan
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
+   * - reference selection between the uplink channels: fixed and automatic policies, takes on commit and
+       reload, events and the change count
+     - ``refsel_rules``
    * - downlink modulator, carrier phase from reset, SFDR
      - ``dlmod_model``, ``dlmod_sfdr``, ``dlmod_phase``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
@@ -111,6 +114,10 @@ Test plan
    * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
      - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
        ``regs_transp``, ``regs_cmdrx``, ``regs_top``
+   * - channel 1's register pages, COMMIT, FLAGS and IRQ_EN with their refusals, CHAN_RESET and ``presetn``
+       clearing it, the reference block with POLICY.MODE 3 refused, ID.CHANNELS, and with one channel every
+       address with ``paddr[12]`` set and block 0xC refused
+     - ``regs_channel1`` (one channel), ``regs_channel1_dual``, ``regs_random_dual`` (two channels)
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
@@ -131,6 +138,11 @@ Test plan
      - ``tcd_cic``, ``tcd_loop``, ``tcd_lock_32k``, ``tcd_lock_16k``, ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_stream``,
        ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
        ``tcd_lock_4``
+   * - channel reset: a stalled beat taken once and the queue flushed, a serial bit finished on the last bit's low and
+       high phase lengths or dropped when no bit was clocked before it, lock low, release and relock, and in the
+       receive chain the reset state in the first held clock, commits taken while held, the reload in the first
+       clock out and ``cpll_run``
+     - ``tcd_chan_reset``, ``rx_hold``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
@@ -140,8 +152,8 @@ Test plan
      - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
        level through the AGC (``make bench-top-tcd``)
    * - measurement latch: carrier cycles against an integer sum, code fields, PPS and register latches, overrun, each
-       build
-     - ``meas``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
+       build, both channels' carrier fields and the active reference on one latch clock
+     - ``meas``, ``meas_channels``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
        ``meas_sw_transp``, ``meas_pps_cmdrx``, ``meas_sw_cmdrx``
    * - transparent turnaround: CORDIC and its input spacing (``rbx_cordic_chk``), filter against its model, delay across
        Doppler and chip rate, over long records at 100 kchip/s and across one sample of arrival phase, the delay at each
