@@ -206,6 +206,9 @@ task automatic test_dual_commits_after_switch();
   check(switch_clock[0] == switch_chan_reset_clock + 2, $sformatf(
         "switch clock %0d, 2 clocks after the CHAN_RESET access at %0d", switch_clock[0],
         switch_chan_reset_clock));
+  check(switch_exact_first_low == switch_chan_reset_clock + 1, $sformatf(
+        "T16: EXACT low from clock %0d, the first held clock after the CHAN_RESET access in %0d",
+        switch_exact_first_low, switch_chan_reset_clock));
   switch_ref_check(1'b1, 1, "channel 0 held");
   chan_reset_write(2'b00);
   switch_wait_locks(1'b1, 1'b1, 1_400_000, "channel 0 released");

@@ -192,6 +192,7 @@ longint switch_exact_rise[$];
 real switch_step[$];
 longint switch_exact_fall = -1;
 longint switch_m_clock = -1;
+longint switch_exact_first_low = -1;
 logic [11:0] switch_m_q = '0;
 longint switch_code_fall = -1;
 real switch_step_max = 0.0;
@@ -238,6 +239,8 @@ always @(posedge clk) begin
                u_dut.xnco_exact !== 1'b1 && switch_exact_fall < 0)
         switch_exact_fall = longint'(cycle);
     end
+    if (u_dut.xnco_exact !== 1'b1 && switch_exact_first_low < 0)
+      switch_exact_first_low = longint'(cycle);
     if (u_dut.xnco_m !== switch_m_q) switch_m_clock = longint'(cycle);
     switch_m_q = u_dut.xnco_m;
     if (BUILD == RBX_BUILD_REGEN && switch_code_fall < 0 && u_dut.rdll_code_lock !== 1'b1)
@@ -276,6 +279,7 @@ task automatic switch_watch_start(input real ratio);
   switch_sel_q = switch_ref_sel();
   switch_m_q = u_dut.xnco_m;
   switch_m_clock = -1;
+  switch_exact_first_low = -1;
   switch_up_last = cpll_phase_cycles();
   switch_up_step = 0.0;
   switch_dac_last = u_dac.phase_cycles;
