@@ -66,15 +66,8 @@ Failing tests
      - Row T14 fails. After a commit of the fixed policy that names a channel held in reset, EXACT stays low for
        the 17,000 clocks that the test watches, where the held channel's word in use should be divided from the
        switch clock and loaded as soon as the result is ready, about 25 clocks later. Rows T15 (a second switch
-       four clocks after the first) and T13 (an M/N commit made two clocks after the switch, taken in the clock of
+       four clocks after the first) and T13 (an M/N commit made four clocks after the switch, taken in the clock of
        the new reference's first word and loaded 48 clocks later) pass.
-   * - ``dual_commits_after_switch``
-     - A channel reset of the reference breaks the exact relation for one clock. In the first clock of the hold,
-       the decision clock, the reference is still channel 0 and EXACT is still high, but the held channel's NCO
-       phase is already at its reset value, so ``rbx_turnaround_chk`` fails there (M 240, N 221). EXACT clears on
-       the edge that ends the decision clock, as the switch rows say. The downlink itself does not jump. After the
-       relock of channel 0 the reference stays on channel 1 through a commit into non-coherent mode and one back
-       with M/N 880/749, and the policy commit returns it to channel 0, all as specified.
    * - ``dual_chan_reset``
      - At the end of the serial bit that finishes under a channel reset, ``tc_bit`` drops to zero on the same edge
        as ``tc_clk`` falls. The command decoder model counts that as a change while ``tc_clk`` was high, as it

@@ -216,7 +216,8 @@ Test plan
        which must be taken in the clock of the new reference's first word and loaded 48 clocks later (T13), and a
        switch to a channel held in reset, whose word in use must be loaded 24 to 26 clocks after the switch (T14)
      - ``dual_switch_rows``
-   * - commits after a switch (channel 0 held and released) and the relock of the preferred channel: a commit into
+   * - commits after a switch and the relock of the preferred channel: channel 0, the reference, held with EXACT
+       low from the first held clock (T16) and the reference moving a clock later, then released; a commit into
        non-coherent mode and one back with M/N 880/749 leave ACTIVE and CHANGES as they were, and a commit of the
        policy group returns the reference to channel 0 two clocks after its access, with EXACT as above
      - ``dual_commits_after_switch``
