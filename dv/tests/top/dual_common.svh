@@ -204,11 +204,23 @@ task automatic dual_drain(input longint unsigned max_clocks);
   wait_clocks(4);
 endtask
 
+// A bit enters the stream half a symbol before its serial edge, so the comparison waits for a
+// serial edge (two bit periods at most) and the stream drained up to it.
+task automatic dual_serial_edge(input int channel);
+  longint unsigned start;
+  start = cycle;
+  while ((channel == 0 ? tc_clk : tc1_clk) !== 1'b0 && cycle - start < 4000) @(posedge clk);
+  while ((channel == 0 ? tc_clk : tc1_clk) !== 1'b1 && cycle - start < 4000) @(posedge clk);
+  wait_clocks(4);
+  while ((channel == 0 ? tc_tvalid : tc1_tvalid) === 1'b1 && cycle - start < 5000) @(posedge clk);
+endtask
+
 // Stream against serial bits and both against the sent bits, for one sink. Polarity is decided
 // once per lock, so one lock must show no polarity change and every bit after the alignment.
 `define DUAL_SINK_CHECKS(SINK, CHANNEL, LOCKS) \
   begin \
     logic [31:0] drops; \
+    dual_serial_edge(CHANNEL); \
     SINK.compare_all(); \
     $display("channel %0d: %0d beats, %0d serial bits, %0d checked, %0d dropped, %0d errors", \
              CHANNEL, SINK.beat_bits.size(), SINK.serial_bits.size(), SINK.serial_checked, \
