@@ -258,8 +258,8 @@ module tb_top;
   task automatic finish_test();
     int unsigned checker_errors;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
-        u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors +
-        u_tc1.protocol_errors;
+        u_dut.u_sat1_chk.fail_count + u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors +
+        u_tc.protocol_errors + u_tc1.protocol_errors;
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
     if (channel1_busy != 0) fail($sformatf("channel 1 outputs not zero in %0d clocks", channel1_busy));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));
