@@ -183,9 +183,8 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
-   * - ``dual_fade_switch``, ``dual_switch_rows``, ``dual_commits_after_switch``, ``dual_chan_reset``,
-       ``dual_transp_switch``
-     - 87 CPU seconds for ``dual_fade_switch`` in Verilator; the other four not run in Verilator yet. The command
+   * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``
+     - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the other two not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
 
 Weaknesses

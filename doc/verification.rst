@@ -61,7 +61,10 @@ build therefore share one build, compiled from the union of their file lists, as
 says: one for the five regenerative groups and one for the two command-receiver groups. The simulator still runs
 each group from its own list, because it seeds the random state of each process in the order of declaration, so
 a shared list would change the stimulus of every test. A new group joins the shared build of its RTL build by a
-name on that line.
+name on that line. The two-channel regenerative groups share a third build. The reference switch and channel reset
+tests sit in ``RBX_SWITCH_TESTS``, built with two channels from ``dv/tb/top_switch_files.f`` (regenerative, in that
+shared build) and ``dv/tb/top_switch_cmdrx_files.f`` (command receiver), and in ``RBX_SWITCH_TRANSP_TESTS`` from
+``dv/tb/top_switch_transp_files.f``.
 
 Test plan
 ---------
@@ -328,11 +331,10 @@ runs that stay out of CI are these.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
-   * - Verilator runs of ``dual_fade_switch``, ``dual_switch_rows``, ``dual_commits_after_switch``,
-       ``dual_chan_reset`` and ``dual_transp_switch``
-     - The regenerative ones take longer in Verilator than a new run may take in CI (``dual_fade_switch``
-       87 CPU seconds), and the other two would each add a Verilator build of about five minutes.
-       ``dual_fixed_switch`` runs the switch in Verilator in CI.
+   * - Verilator runs of ``dual_fade_switch``, ``dual_chan_reset`` and ``dual_transp_switch``
+     - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and the other
+       two would each add a Verilator build of about five minutes. ``dual_fixed_switch``, ``dual_switch_rows``
+       and ``dual_commits_after_switch`` run the switch in Verilator in CI.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
