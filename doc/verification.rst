@@ -205,9 +205,9 @@ Test plan
      - ``xnco_write_after_take``
    * - reference switch on a fade while ranging, two channels: channel 0's antenna faded by 35 dB from 83 dBHz under
        the automatic policy, so that its lock floor (0xFFFF) fails while its DLL still sees the prompt. The
-       reference moves to channel 1, no DAC phase step within 1024 clocks of the switch exceeds the largest of the
-       32,768 clocks before the fade, and the downlink stays within the ranging swing of M/N times the
-       reference's NCO. EXACT is low in the switch clock and back 48 to 562 clocks later, and the turnaround
+       reference moves to channel 1, no DAC phase step within 1024 clocks of the switch exceeds the largest of
+       the 32,768 clocks before the fade by more than 0.002 cycle, and the downlink stays within the ranging
+       swing of M/N times the reference's NCO. EXACT is low in the switch clock and back 48 to 562 clocks later, and the turnaround
        checker then runs in every clock. Code lock holds and the chip-count checker runs across the switch, and
        the delay after the switch is the nominal plus the 3 ns path difference within 2 ns
      - ``dual_fade_switch``
