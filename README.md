@@ -17,7 +17,11 @@ adc_data ─► rbx_ddc ──8 Msps I/Q──► rbx_agc ──┬──► rbx
                                             dac_data ◄── rbx_dlmod ◄─────┼── ranging, telemetry ◄── tm_data, ─► tm_clk
                                                          PM, sin/cos     └──► rbx_tcd ─► tc_tdata, tc_bit, tc_clk, tc_lock
 rbx_regs ◄─► APB4, irq, shadow and commit     rbx_meas ◄─ pps, live phases     rbx_rst_ctrl: core and APB resets
-rbx_rx: one uplink channel, rbx_ddc to rbx_tcd  (CHANNELS=2 adds a second on adc1_data, not yet configurable)
+rbx_rx: one uplink channel, rbx_ddc to rbx_tcd, with its own channel reset
+
+CHANNELS=2:  adc_data  ─► rbx_rx 0 ─► tc_*   ─┐ wipe-off, F, apply, lock  ┌─► rbx_xnco, rbx_rdll, rbx_rgen
+             adc1_data ─► rbx_rx 1 ─► tc1_*  ─┴──► reference multiplexer ──┘   (the active reference's)
+                                                         ▲ rbx_refsel: channel 0, channel 1 or automatic
 ```
 
 ## Features
@@ -51,8 +55,11 @@ rbx_rx: one uplink channel, rbx_ddc to rbx_tcd  (CHANNELS=2 adds a second on adc
   C header in `sw/include/rbx_regs.h`.
 
 The builds are the regenerative transponder (`BUILD=0`), the transparent-ranging transponder (`BUILD=1`) and the command
-receiver (`BUILD=2`). The parameter `CHANNELS` (default 1) prepares a second uplink channel for cross-strapped
-receivers. With `CHANNELS=2` its receive chain and ports are present, but it has no registers yet and stays disabled.
+receiver (`BUILD=2`). The parameter `CHANNELS` (default 1) adds a second uplink channel for cross-strapped receivers to
+any build: a second receive chain on `adc1_data` with its own telecommand ports and register pages at 0x1000, a
+reference selection (channel 0, channel 1, or automatic and non-revertive with a preferred channel) that the turnaround,
+ranging and transparent units follow, a switch that keeps the downlink phase continuous and the exact M/N relation from
+the first load after it, and a reset bit per channel that lets an offered stream beat and serial bit finish.
 Every failing test, every missed or unmeasured target and every known weakness is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -78,8 +85,12 @@ Since release 1.0:
   set of 50 Hz or narrower below 300 kchip/s.
 - The register file refuses a hand-over settling count below 16, a carrier commit whose K1 pair lies outside the
   range the hand-over is proved for, and range-clock indices 6 and 7.
-- One uplink channel's receive chain is the module `rbx_rx`, and the parameter `CHANNELS` adds a second one with its
-  ports. Its registers, the reference selection and switch and the channel reset are not built yet.
+- The parameter `CHANNELS` adds a second uplink channel (section Second uplink channel of the specification): the
+  receive chain `rbx_rx` per channel, channel 1's register pages, the reference selection `rbx_refsel`, the switch as
+  rows T12 to T16 of the turnaround table, a channel reset bit per channel, both channels' carrier fields in the
+  measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count, so the regenerative
+  build with one channel reads 0x52421010. The dual builds are tested in simulation only: they have not been
+  synthesized, laid out, proved equivalent or run at gate level, and their targets are not measured on channel 1.
 
 The figures below name the tree they were measured on. The layout, the equivalence proofs of the synthesized and
 routed netlists and the gate-level tests ran on the release tree and have not been repeated since the RTL changed.
