@@ -258,8 +258,8 @@ module tb_top;
   task automatic finish_test();
     int unsigned checker_errors;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
-        u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors + u_tc.protocol_errors +
-        u_tc1.protocol_errors;
+        u_dut.u_sat1_chk.fail_count + u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors +
+        u_tc.protocol_errors + u_tc1.protocol_errors;
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
     if (channel1_busy != 0) fail($sformatf("channel 1 outputs not zero in %0d clocks", channel1_busy));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));
@@ -785,6 +785,9 @@ module tb_top;
 `ifdef RBX_DUAL_TESTS
   `define RBX_TC_COMMON
 `endif
+`ifdef RBX_SWITCH_TESTS
+  `define RBX_TC_COMMON
+`endif
 `ifdef RBX_TC_COMMON
   // The telecommand tests are built apart, like the ranging tests.
   int tc_ref_fed = 0;
@@ -848,6 +851,25 @@ module tb_top;
   `RBX_TEST("meas_code_p60k", test_meas_code(60.0e3))
   `RBX_TEST("meas_code_m200k", test_meas_code(-200.0e3))
   `RBX_TEST("regen_coh_switch", test_coh_switch_ranging())
+`endif
+`ifdef RBX_SWITCH_TESTS
+  // reference switch and channel reset with two channels, regenerative build
+  `include "transp_common.svh"
+  `include "rng_delay.svh"
+  `include "ref_switch_common.svh"
+  `include "dual_switch.svh"
+  `include "dual_chan_reset.svh"
+  `RBX_TEST("dual_fade_switch", test_dual_fade_switch())
+  `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
+  `RBX_TEST("dual_switch_rows", test_dual_switch_rows())
+  `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())
+  `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
+`endif
+`ifdef RBX_SWITCH_TRANSP_TESTS
+  `include "transp_common.svh"
+  `include "ref_switch_common.svh"
+  `include "dual_transp_switch.svh"
+  `RBX_TEST("dual_transp_switch", test_dual_transp_switch())
 `endif
 `ifdef RBX_TRANSP_TESTS
   `include "transp_common.svh"
