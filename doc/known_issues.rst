@@ -164,6 +164,9 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
+   * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
+     - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
+       passed in Verilator with ``make test`` and ``TEST_MODE=long`` on the integrated tree.
 
 Weaknesses
 ----------

@@ -58,10 +58,137 @@ bodies are compiled once. A group that adds a heavy task shared by several of it
 
 Most of a top-level build is the design and the testbench, not the tests. In Verilator the groups of one RTL
 build therefore share one build, compiled from the union of their file lists, as ``dv/tests/vlt_builds.list``
-says: one for the five regenerative groups and one for the two command-receiver groups. The simulator still runs
+says: one for the six regenerative groups and one for the two command-receiver groups. The simulator still runs
 each group from its own list, because it seeds the random state of each process in the order of declaration, so
 a shared list would change the stimulus of every test. A new group joins the shared build of its RTL build by a
 name on that line.
+
+Two uplink channels
+^^^^^^^^^^^^^^^^^^^
+
+``tb_top`` takes the channel count from ``RBX_CHANNELS`` (1 when the macro is not set) and passes it to
+``rbx_top``, the uplink generator and the reference model. Channel 1's ports are always connected: a second
+ADC model feeds ``adc1_data`` from the generator's second antenna and applies ``agc1_gain``, and a second
+telecommand sink (``u_tc1``) takes ``tc1_*`` with its own random backpressure and the same stream rules and
+decoder as channel 0's. With one channel the testbench fails any test in which a channel-1 output leaves zero.
+
+The generator makes one transmitted signal and receives it on two antennas. Each receive path has its own
+delay, interpolated between samples so that a fraction of a clock is allowed, its own carrier phase, a signal
+gain in dB that can step or ramp (a fade), an antenna switch that takes the signal away and leaves the noise
+(a blocked antenna), and a noise level against the common C/N0 setting. Channel 1's noise comes from a random
+stream of its own. The tasks are ``set_path``, ``set_fade``, ``set_antenna`` and ``set_noise``, each with the
+channel as its first argument. Channel 0 without any of them gives exactly the samples that the one-channel
+generator gave, so every existing test sees the same stimulus.
+
+The register helpers (``cfg_write``, ``stat_read``, ``commit``, ``read_flags``, ``clear_flags`` and the unit
+tasks built on them) go to channel 1's pages while ``rx_page`` is 1, so one set of unit tasks serves both
+channels. The reference model knows channel 1's pages, block 0xC, CHAN_RESET and ID.CHANNELS. The two-channel
+tests sit in the ``RBX_DUAL_TESTS`` group, built with two channels from ``dv/tb/top_dual_files.f`` (regenerative)
+and ``dv/tb/top_dual_cmdrx_files.f`` (command receiver), and with one channel from
+``dv/tb/top_dual_one_files.f``, which joins the shared regenerative Verilator build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test
+     - Build
+     - Stimulus and checks
+   * - ``dual_pages``
+     - regenerative, two channels
+     - Every word of channel 1's pages against the map: reserved words refused on read and write, configuration
+       words at their reset values and read back as written without touching channel 0's, status words equal to
+       channel 0's idle ones, read-only words refused on write, IRQ_EN and COMMIT keeping only channel 1's bits.
+       ID.CHANNELS reads 2. Block 0xC from reset, POLICY MODE 3 refused, a policy commit on channel 1's COMMIT
+       ignored, the automatic policy preferring channel 1 with neither channel in lock moving the reference
+       (ACTIVE 1, CHANGES 1, FLAGS.REF_CHANGE and ``irq``), and the fixed policy of channel 0 moving it back.
+       Channel 1's carrier loop enabled by its own COMMIT while channel 0 stays idle, its CPLL_LOCK in its own
+       FLAGS only, ``irq`` following its IRQ_EN and FLAGS, a pending commit refusing channel 1's shadow writes
+       and not channel 0's, and CHAN_RESET bit 1 holding channel 1 (status at reset values, LOCK1 low).
+   * - ``dual_pages_one``
+     - regenerative, one channel
+     - ID.CHANNELS reads 1. Every word with ``paddr[12]`` set and every word of block 0xC refused on read and
+       write, with SCRATCH, COMMIT, IRQ_EN and every configuration word of channel 0 unchanged afterwards.
+       CHAN_RESET bit 1 reads 0 after writes of 2 and 3.
+   * - ``dual_lock_cmd``
+     - command receiver, two channels
+     - One uplink at 75 dBHz with 32 kbit/s on 64 kHz, channel 1's antenna 4.3 ns further, 2.1 rad on and 1 dB
+       weaker. Both channels lock their carrier and bits from their own commits and deliver 300 bits each under
+       random backpressure. Both streams and both serial outputs are checked bit for bit against the sent bits,
+       with the polarity decided once per lock (one lock, no polarity change, no unchecked bit), bit lock held on
+       both, no drop, and BITS of each channel against its decoder.
+   * - ``dual_lock_cmd_regen``
+     - regenerative, two channels
+     - ``dual_lock_cmd`` in the regenerative build.
+   * - ``dual_step_20db``
+     - command receiver, two channels
+     - Both AGCs closed on a weak uplink (72 dBHz, amplitude 0.02) with a fixed noise floor, 150 bits on both
+       channels, then channel 1's signal stepped up 20 dB and back down with 250 bits after each step. Bit and
+       carrier lock held on both channels through both steps, no TCD_LOSS, CPLL_LOSS or TCD_SAT flag, and every
+       bit of both channels on both interfaces as in ``dual_lock_cmd``.
+   * - ``dual_startup_blocked``
+     - regenerative, two channels
+     - The automatic policy preferring channel 0, committed before the carrier loops, with antenna 0 blocked from
+       the start. The reference stays on channel 0 while neither is in lock, then moves to channel 1 when it
+       locks: the first STATE read after LOCK1 rises shows ACTIVE 1, CHANGES 1, with FLAGS.REF_CHANGE and
+       ``irq`` set. 100,000 clocks later nothing has changed and channel 0 is still out of lock.
+   * - ``dual_both_loss``
+     - regenerative, two channels
+     - Both channels in lock on channel 0. Antenna 1 blocked (no change), then antenna 0 (both out of lock, still
+       no change and no REF_CHANGE), then antenna 1 returned: the reference moves to channel 1 as it locks
+       (ACTIVE 1, CHANGES 1, REF_CHANGE). Antenna 0 returned later: channel 0 relocks and the reference stays.
+   * - ``dual_relock_stays``
+     - regenerative, two channels
+     - Both channels in lock on channel 0, antenna 0 blocked: the reference moves to channel 1 when channel 0
+       loses lock (CHANGES 1, REF_CHANGE). Antenna 0 returned: channel 0 relocks and the reference stays on
+       channel 1 for 300,000 clocks after that, with both in lock and no further REF_CHANGE.
+
+The two-channel runs were measured with ``make test`` on the tree with channel 1's registers, the reference
+selection and the channel reset integrated, pinned to four cores of the shared machine. In the simulator the
+eight tests took 164 CPU seconds together, 4 to 31 each. The two-channel regenerative Verilator build took 165 to
+250 CPU seconds, ``dual_pages`` 13 and ``dual_startup_blocked`` 17 seconds in it, and ``dual_pages_one`` one second
+in the shared regenerative build, which grew from 523 to 609 CPU seconds. CI thus gains about 8 CPU minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Test
+     - Simulator (CPU s)
+     - Verilator (CPU s)
+     - In CI
+   * - ``dual_pages``
+     - 9
+     - 13
+     - both engines
+   * - ``dual_pages_one``
+     - 4
+     - 1
+     - both engines
+   * - ``dual_startup_blocked``
+     - 12
+     - 17
+     - both engines
+   * - ``dual_lock_cmd``
+     - 23
+     - 48
+     - simulator
+   * - ``dual_lock_cmd_regen``
+     - 29
+     - 54
+     - simulator
+   * - ``dual_step_20db``
+     - 31
+     - 78
+     - simulator
+   * - ``dual_both_loss``
+     - 31
+     - 99
+     - simulator
+   * - ``dual_relock_stays``
+     - 25
+     - 67
+     - simulator
 
 Test plan
 ---------
@@ -200,6 +327,11 @@ Test plan
        two clocks after the access and two clocks before the next carrier word. The apply is read from the step of
        the uplink NCO and each take from the ratio in force
      - ``xnco_write_after_take``
+   * - second uplink channel: channel 1's pages, block 0xC and CHAN_RESET in both channel counts, commands on both
+       channels at once and through a 20 dB step on one, the automatic reference policy at start-up, on loss of
+       both and on relock (see Two uplink channels)
+     - ``dual_pages``, ``dual_pages_one``, ``dual_lock_cmd``, ``dual_lock_cmd_regen``, ``dual_step_20db``,
+       ``dual_startup_blocked``, ``dual_both_loss``, ``dual_relock_stays``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,
        and the output-stage checker bound in every telecommand test
@@ -301,6 +433,11 @@ runs that stay out of CI are these.
        ``tc_reset_core``
      - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
        telecommand tests run the same unit in Verilator.
+   * - Verilator runs of ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss`` and
+       ``dual_relock_stays``
+     - 48 to 99 CPU seconds each, and the two-channel command receiver would need a Verilator build of its own
+       (136 to 208 CPU seconds). The simulator runs all five in CI, and ``dual_pages`` and
+       ``dual_startup_blocked`` run there in Verilator.
    * - ``make mutants-full``
      - Every mutant against all its tests, up to several hours. CI runs the rows of ``dv/mutants/ci.list``.
    * - ``make bench-cpll``, ``make bench-tcd``, the full-length lists of the benches

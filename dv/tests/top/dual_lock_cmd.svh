@@ -1,5 +1,5 @@
 // dual_lock_cmd: both channels lock and deliver commands at once (about 1.0e6 clocks)
-// dual_step_20db: a 20 dB step on channel 1 while both carry commands (about 1.6e6 clocks)
+// dual_step_20db: a 20 dB step on channel 1 while both carry commands (about 1.7e6 clocks)
 
 task automatic dual_uplink(input real amp, input real cn0_dbhz);
   uplink_carrier(amp, DUAL_OFFSET_HZ, 0.0, cn0_dbhz);

@@ -1,5 +1,5 @@
 // dual_pages: channel 1's pages, block 0xC, CHAN_RESET and ID.CHANNELS, in either channel count
-// About 3.5e5 clocks with two channels and 1.5e4 with one.
+// About 2.7e5 clocks with two channels and 7e3 with one.
 
 localparam logic [12:0] CH1 = RBX_CH1_OFFSET;
 

@@ -1,5 +1,5 @@
 // dual_startup_blocked, dual_both_loss, dual_relock_stays: the automatic reference policy
-// preferring channel 0, with antennas blocked and returned (0.5e6 to 1.5e6 clocks each)
+// preferring channel 0, with antennas blocked and returned (0.36e6 to 2.0e6 clocks each)
 
 // both carrier loops on one clean uplink, the policy committed before them
 task automatic dual_ref_up(input bit antenna0, input bit antenna1);
