@@ -186,6 +186,9 @@ it within its time on two cores. The verification plan lists them in its section
    * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``
      - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the other two not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
+   * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
+     - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
+       passed in Verilator with ``make test`` and ``TEST_MODE=long`` on the integrated tree.
 
 Weaknesses
 ----------
