@@ -617,9 +617,22 @@ module rbx_top #(
   wire [39:0] cpll_freq_next = ref_sel ? rx1_cpll_freq_next : rx0_cpll_freq_next;
   wire cpll_freq_new = ref_sel ? rx1_cpll_freq_new : rx0_cpll_freq_new;
   wire cpll_apply = ref_sel ? rx1_cpll_apply : rx0_cpll_apply;
-  wire cpll_lock = ref_sel ? rx1_cpll_lock : rx0_cpll_lock;
+  // In the decision clock of an automatic switch the old reference has just lost lock and the new
+  // one holds it, so the ranging units see the lock of the reference of the next clock and never
+  // a loss across the switch.
+  wire cpll_lock = (ref_sel ^ ref_change) ? rx1_cpll_lock : rx0_cpll_lock;
   wire cpll_run = ref_sel ? rx1_cpll_run : rx0_cpll_run;
-  wire ref_hold = ref_sel ? chan_reset[1] : chan_reset[0];
+
+  // first clock of a channel reset of the active reference
+  reg [1:0] chan_reset_q;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) chan_reset_q <= 2'b00;
+    else chan_reset_q <= chan_reset;
+  end
+
+  wire [1:0] chan_reset_start = chan_reset & ~chan_reset_q;
+  wire ref_reset = ref_sel ? chan_reset_start[1] : chan_reset_start[0];
   wire wo_valid = ref_sel ? rx1_wo_valid : rx0_wo_valid;
   wire [15:0] wo_i = ref_sel ? rx1_wo_i : rx0_wo_i;
   wire [15:0] wo_q = ref_sel ? rx1_wo_q : rx0_wo_q;
@@ -835,7 +848,7 @@ module rbx_top #(
           .cpll_freq_new (cpll_freq_new),
           .cpll_apply    (cpll_apply),
           .ref_change    (ref_change),
-          .ref_hold      (ref_hold),
+          .ref_reset     (ref_reset),
           .ref_run       (cpll_run),
           .cpll_freq     (cpll_freq),
           .apply_hold    (xnco_apply_hold),
@@ -891,7 +904,7 @@ module rbx_top #(
                           racq_cfg_shadow, racq_cfg_committed, racq_cfg_pending, rgen_cfg_shadow, rgen_cfg_committed,
                           rgen_cfg_pending, xnco_phase, rng_data, rng_enable, rdll_code_phase, rdll_code_freq,
                           rdll_chip_end, rdll_chip, rdll_chip_next, rdll_code_lock, cpll_phase,
-                          cpll_run, ref_change, ref_hold};
+                          cpll_run, ref_change, ref_reset};
 
   // the second channel's inputs and register groups are left open in the one-channel build
   wire unused_channel1 = &{1'b0, adc1_data, tc1_tready, channels_must_be_1_or_2, ddc1_cfg_shadow,

@@ -75,12 +75,9 @@ module rbx_xnco_switch_chk (
     input logic request_switch,
     input logic cpll_freq_new,
     input logic ref_change,
-    input logic ref_hold,
+    input logic ref_reset,
     input logic cfg_ack
 );
-
-  logic hold_q = 1'b0;
-  always @(posedge clk) hold_q <= ref_hold;
 
   c_switch_word :
   cover property (@(posedge clk) disable iff (!rst_n) request_switch && cpll_freq_new);
@@ -92,7 +89,7 @@ module rbx_xnco_switch_chk (
   cover property (@(posedge clk) disable iff (!rst_n) request_switch && cfg_ack);
 
   c_switch_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) ref_hold && !hold_q && !ref_change);
+  cover property (@(posedge clk) disable iff (!rst_n) ref_reset && !ref_change);
 
 endmodule
 
@@ -138,7 +135,7 @@ bind rbx_xnco rbx_xnco_switch_chk u_xnco_switch_chk (
     .request_switch(xnco_request_switch),
     .cpll_freq_new (cpll_freq_new),
     .ref_change    (ref_change),
-    .ref_hold      (ref_hold),
+    .ref_reset     (ref_reset),
     .cfg_ack       (cfg_ack)
 );
 

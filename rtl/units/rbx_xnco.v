@@ -28,7 +28,7 @@ module rbx_xnco #(
     input  wire [        39:0] cpll_freq,
     input  wire                ref_run,
     input  wire                ref_change,
-    input  wire                ref_hold,
+    input  wire                ref_reset,
     output wire                apply_hold,
     output wire [        39:0] xnco_phase,
     output wire [        11:0] xnco_rem,
@@ -65,16 +65,9 @@ module rbx_xnco #(
   wire xnco_commit_late;
   wire xnco_switch_wait;
 
-  // The reference's NCO phase drops to zero in the first clock of its channel reset, so EXACT is
-  // masked in that clock and the reset is taken as a switch.
-  reg xnco_hold_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) xnco_hold_q <= 1'b0;
-    else xnco_hold_q <= ref_hold;
-  end
-
-  wire xnco_ref_event = ref_change | (ref_hold & ~xnco_hold_q);
+  // The reference's NCO phase drops to zero in the first clock of its channel reset (ref_reset),
+  // so EXACT is masked in that clock and the reset is taken as a switch.
+  wire xnco_ref_event = ref_change | ref_reset;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits and the frequency words are read from the source at the load
   wire [32*NCFG-1:0] xnco_cfg;
@@ -342,7 +335,7 @@ module rbx_xnco #(
   assign xnco_rem   = xnco_rem_q;
   assign xnco_m     = xnco_m_q;
   assign xnco_n     = xnco_n_q;
-  assign xnco_exact = xnco_exact_q & ~ref_hold;
+  assign xnco_exact = xnco_exact_q & ~ref_reset;
 
   // status words
   reg  [31:0] xnco_stat_state;

@@ -83,7 +83,7 @@ module tb_xnco_exact;
       .cpll_freq(up_freq),
       .ref_run(1'b1),
       .ref_change(1'b0),
-      .ref_hold  (1'b0),
+      .ref_reset (1'b0),
       .apply_hold(apply_hold),
       .xnco_phase(xnco_phase),
       .xnco_rem(xnco_rem),
