@@ -431,9 +431,10 @@ NCO phase in every clock.
    * - T16
      - The active reference's channel reset bit is set (also with ``CHANNELS = 1``).
      - The first held clock counts as a decision clock. EXACT reads 0 from that clock on, because
-       the reference's NCO phase is zero in it, and stays 0 while the bit is set. The unit then
-       runs as T14, since a held channel makes no words. After the release the reference's loop
-       starts from its reset state, and its first word runs as T1.
+       the reference's NCO phase drops to zero in it. The unit then runs as T14, since a held
+       channel makes no words: its word in use is zero, so q and r load as zero, the downlink
+       runs at the centre frequency, and EXACT is set from clock 26. After the release the
+       reference's loop starts from its reset state, and its first word runs as T1.
 
 Channel reset
 ~~~~~~~~~~~~~
@@ -457,7 +458,8 @@ offered, with ``tc_tdata`` stable, until it is taken with ``tc_tready``; then ``
 until the channel is released. The bits queued behind it are dropped. A serial bit whose
 ``tc_clk`` has not fallen finishes: its clock rises, if it has not yet, after as many clocks from
 the load of the bit as the last bit's low phase lasted, stays high as long as the last bit's high
-phase and falls; then ``tc_bit`` and ``tc_clk`` stay low until the channel is released. A bit
+phase and falls, ``tc_bit`` goes low in the clock after that fall, as it never changes on a fall
+in normal running, and both stay low until the channel is released. A bit
 loaded before any bit was clocked since the core reset or the release is dropped, with
 ``tc_bit`` and ``tc_clk`` low from the clock after the write. ``tc_lock`` is low from the clock
 after the write.

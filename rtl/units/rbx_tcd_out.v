@@ -131,6 +131,7 @@ module rbx_tcd_out #(
   reg [LEN_W-1:0] out_high_q;
   reg out_fell_q;
   reg out_timed_q;
+  reg out_tail_q;
 
   wire out_live = out_armed_q | out_clk_q;
   wire out_finish = out_live & out_timed_q;
@@ -149,12 +150,18 @@ module rbx_tcd_out #(
       out_high_q  <= {LEN_W{1'b0}};
       out_fell_q  <= 1'b0;
       out_timed_q <= 1'b0;
+      out_tail_q  <= 1'b0;
     end else if (hold) begin
       // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
       out_half_q  <= 1'b0;
       out_fell_q  <= 1'b0;
       out_phase_q <= out_phase_next;
-      if (!out_finish) begin
+      // tc_bit stays for one clock after the finishing fall, as after a fall in normal running
+      if (out_tail_q) begin
+        out_bit_q   <= 1'b0;
+        out_timed_q <= 1'b0;
+        out_tail_q  <= 1'b0;
+      end else if (!out_finish) begin
         out_bit_q   <= 1'b0;
         out_clk_q   <= 1'b0;
         out_armed_q <= 1'b0;
@@ -166,10 +173,11 @@ module rbx_tcd_out #(
           out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
         end
       end else if (out_phase_q >= out_high_q) begin
-        out_bit_q <= 1'b0;
-        out_clk_q <= 1'b0;
+        out_clk_q  <= 1'b0;
+        out_tail_q <= 1'b1;
       end
     end else if (!out_en) begin
+      out_tail_q  <= 1'b0;
       out_bit_q   <= 1'b0;
       out_clk_q   <= 1'b0;
       out_armed_q <= 1'b0;
@@ -177,6 +185,7 @@ module rbx_tcd_out #(
       out_fell_q  <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
     end else begin
+      out_tail_q  <= 1'b0;
       out_half_q  <= sym_half;
       out_phase_q <= out_phase_next;
       // A bit counts as timed one clock after its fall, so the flag and tc_clk never change on
@@ -200,11 +209,12 @@ module rbx_tcd_out #(
     end
   end
 
-  // The channel reset bit is a flop, so the outputs go low in the first held clock only through a
-  // gate. tc_clk can carry a runt pulse if a first bit's clock rises on the very edge that sets
-  // hold, because the two flops then change together.
+  // The channel reset bit is a flop, so a bit that cannot finish goes low in the first held clock
+  // only through a gate. tc_clk can carry a runt pulse if a first bit's clock rises on the very edge
+  // that sets hold, because the two flops then change together. A finishing bit leaves the gate
+  // open until the clock after its fall.
   wire out_drop_serial = hold & ~out_timed_q;
-  assign tc_bit       = out_bit_q & ~(hold & ~out_finish);
+  assign tc_bit       = out_bit_q & ~out_drop_serial;
   assign tc_clk       = out_clk_q & ~out_drop_serial;
   assign bit_count    = out_bits_q;
   assign drop_count   = out_drops_q;

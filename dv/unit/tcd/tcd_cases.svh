@@ -620,7 +620,7 @@ task automatic check_held(input bit finish, input longint load, input longint ri
       if (ser_clock >= want_rise && ser_clock < want_fall && !tc_clk)
         fail($sformatf("%s: tc_clk low at clock %0d, high from %0d to %0d expected", what,
                        ser_clock - load, want_rise - load, want_fall - load));
-      if (ser_clock >= want_fall && (tc_clk || tc_bit))
+      if ((ser_clock >= want_fall && tc_clk) || (ser_clock > want_fall && tc_bit))
         fail($sformatf("%s: serial outputs not low after the finished bit", what));
       if (tc_clk) clk_seen = 1'b1;
     end else if (tc_clk || tc_bit) begin
