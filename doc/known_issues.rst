@@ -26,16 +26,12 @@ Features not built yet
        the verification plan). ``make mutants-full`` has not been run with the top-level tests, because the 22
        equivalent rows alone would take about 15 CPU hours.
    * - Second uplink channel
-     - Only the structure and the ports are built. With ``CHANNELS = 2`` the second receive chain is instanced, but
-       its register pages at offset 0x1000 do not exist yet, so its units are tied to their reset configuration and
-       stay disabled. The reference selection and switch between the channels, a reset of one channel alone and
-       rbx_meas taking the carrier of both channels are not built, and no test in ``dv/tests/tests.list`` drives
-       the second channel. Lint and elaboration cover ``CHANNELS = 2`` in every build, and in the simulator only
-       ``regs_top``, ``meas_sw_transp`` and ``meas_sw_cmdrx`` have run with it, with the channel-1 inputs tied low.
-       Since rbx_rx was introduced, only the regenerative build with ``CHANNELS = 1`` has been synthesized
-       (``make synth-regen``, 234,804 cells against 234,644 on the release tree). The layout, the equivalence proofs
-       and the gate-level test have not been run since, and synthesis and the layout have no way yet to set
-       ``CHANNELS``, so they always build one channel.
+     - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
+       to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
+       and synthesis and the layout still have no way to set ``CHANNELS``. No proof covers the selection rule, the
+       turnaround relation across a switch or the stream output under a channel reset yet (the selection rule is
+       checked in simulation by ``rbx_refsel_chk``). No mutant is drawn from rbx_refsel, from the switch logic in
+       rbx_xnco or from the channel reset yet.
 
 Failing tests
 -------------
@@ -55,25 +51,6 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
-   * - ``dual_fade_switch``
-     - Code lock ends at every switch of the automatic policy. When channel 0's carrier lock fails under the fade,
-       the reference's lock that the DLL sees is low in the decision clock, and the DLL leaves code tracking as on
-       any loss of carrier lock, so code lock is low from the switch clock and RDLL_LOSS is raised. The
-       specification says that the DLL keeps its state across a switch. The rest of the test passes on the
-       integrated RTL: EXACT is back 102 clocks after the switch, the DAC phase step at the switch is 0.0335 cycle
-       against 0.0386 before, and the delay after the switch reads 2346.71 ns against 2346.75 ns.
-   * - ``dual_switch_rows``
-     - Row T14 fails. After a commit of the fixed policy that names a channel held in reset, EXACT stays low for
-       the 17,000 clocks that the test watches, where the held channel's word in use should be divided from the
-       switch clock and loaded as soon as the result is ready, about 25 clocks later. Rows T15 (a second switch
-       four clocks after the first) and T13 (an M/N commit made four clocks after the switch, taken in the clock of
-       the new reference's first word and loaded 48 clocks later) pass.
-   * - ``dual_chan_reset``
-     - At the end of the serial bit that finishes under a channel reset, ``tc_bit`` drops to zero on the same edge
-       as ``tc_clk`` falls. The command decoder model counts that as a change while ``tc_clk`` was high, as it
-       does for every bit. The specification says that the clock falls and ``tc_bit`` and ``tc_clk`` then stay
-       low, and the 15 us hold after the rising edge is met, so the model or the RTL has to move. Every other
-       check of the test passes.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
