@@ -415,9 +415,10 @@ were designed and verified, and were reviewed the same way.
 Second uplink channel
 ---------------------
 
-The plan for a second uplink channel was reviewed the same way before its design began. Only the receive chain module
-and the ports are built so far (the known issues list the rest), so the fixes below are the design that the channel will
-follow, and no test covers them yet.
+The plan for a second uplink channel was reviewed the same way before its design began (rows 50 to 53), and the
+channel was then built with those fixes. Rows 54 to 59 are the faults that its own tests and benches found while it was
+built. The bounded proof over two update intervals that row 50 plans belongs to the channel's closure and has not been
+run.
 
 .. list-table::
    :header-rows: 1
@@ -438,9 +439,10 @@ follow, and no test covers them yet.
      - A switch abandons any division in flight and keeps q and r, so the downlink phase and frequency stay continuous.
        The divider takes the new reference's first word made after the switch, with a pending M and N commit, and loads
        on that word's apply. The word in use is divided only when the new reference makes no words.
-     - Not built. Planned: a bench of the turnaround unit with the selection logic, switching at every clock offset 0 to
-       63 from each channel's word and apply at d = 3 and at sampled offsets at d = 13, with and without a pending M
-       and N commit, and a bounded proof over two update intervals.
+     - ``xnco_switch`` (the turnaround unit with the selection logic, a switch at every clock offset 0 to 63 from each
+       channel's word and apply at d = 3 and sampled offsets at d = 13, with and without a pending M and N commit, the
+       relation checked from the first load after each switch), ``dual_switch_rows``, ``dual_fixed_switch``,
+       ``dual_fade_switch``. The bounded proof is not run yet.
    * - 51
      - Automatic policy with channel 0 preferred and antenna 0 blocked at start-up. Channel 1 locks first, but a rule
        that moves the reference only when the reference loses lock never fires, so the downlink follows an unlocked
@@ -449,20 +451,62 @@ follow, and no test covers them yet.
      - One rule in every clock: when the reference is not in lock and the other channel is, the reference moves, and
        otherwise it stays. The preferred channel decides only when the policy takes effect with both channels or
        neither in lock.
-     - Not built. Planned: top-level tests of start-up with antenna 0 blocked, both channels losing lock with channel 1
-       returning first, and channel 0 relocking after a switch.
+     - ``dual_startup_blocked``, ``dual_both_loss``, ``dual_relock_stays``, ``refsel_rules``, and the rule checker
+       ``rbx_refsel_chk`` in every top-level test with two channels.
    * - 52
      - A channel reset while its stream offers a soft bit under backpressure drops TVALID without a handshake and cuts
        the serial clock short.
      - medium
      - The stream output register and the serial output stage stay outside the channel reset, so the offered beat and
        the serial bit complete before the outputs go low. The FIFO behind them is flushed.
-     - Not built. Planned: a top-level test resetting each channel with TVALID high and TREADY low, with the AXI4-Stream
-       assertions on, and a handshake and an APB commit in the first cycle after release.
+     - ``dual_chan_reset`` (both channels reset with TVALID high and TREADY low, AXI4-Stream assertions on, the
+       handshake in the first clock after the release and channel 1's COMMIT in the access after it, because the
+       APB setup phase takes that clock), ``tcd_chan_reset``, ``rx_hold``.
    * - 53
      - After an automatic switch and a relock of the preferred channel, a commit of the coherent mode or of M and N
        retakes the unchanged policy, and the reference returns to channel 0 uninvited.
      - medium
      - The policy is a commit group of its own, and only its commit reruns the selection.
-     - Not built. Planned: a top-level test committing a mode change and new M and N after a switch (reference and change
-       count unchanged), then the policy group (the reference returns).
+     - ``dual_commits_after_switch``.
+   * - 54
+     - The channel reset of the active reference, also with one channel. The reference's NCO phase drops to zero in
+       the first held clock while EXACT is high, so the turnaround checker fails, and a word left waiting defers
+       rerun commits until the channel makes a new word.
+     - high
+     - The first clock of a channel reset of the active reference is one more switch cause (row T16 of the turnaround
+       table), with EXACT masked in that clock.
+     - ``dual_commits_after_switch``, ``dual_chan_reset``.
+   * - 55
+     - A word that the new reference made before a switch is applied after the switch's division has started. The
+       word in use changes under the division, and the stale result is loaded (found by a random bench of two
+       carrier NCOs before the design was merged).
+     - high
+     - Such an apply, the only one with no word waiting, starts the switch again.
+     - ``xnco_switch`` (an older word applied during and after the division).
+   * - 56
+     - Ranging with the automatic policy, the reference fades. The lock that the code DLL sees is the old reference's,
+       low in the decision clock, so the DLL leaves code tracking at every automatic switch.
+     - high
+     - The ranging units see the lock of the reference of the next clock, which under the automatic rule is the
+       new reference's, in lock.
+     - ``dual_fade_switch``.
+   * - 57
+     - A fixed-policy commit names a channel held in reset. EXACT was masked for the whole hold, so it never rose,
+       against row T14.
+     - low
+     - EXACT is masked only in the first held clock of the reference. The held channel's word in use (zero) is divided
+       and loaded as T14 says.
+     - ``dual_switch_rows``.
+   * - 58
+     - A serial bit that finishes under a channel reset dropped ``tc_bit`` on the same edge as ``tc_clk`` fell, where
+       the command decoder sees a change of the bit with its clock.
+     - medium
+     - ``tc_bit`` stays for one clock after the finishing fall, as in normal running.
+     - ``dual_chan_reset``, ``tcd_chan_reset``.
+   * - 59
+     - An M and N commit waiting for a switch sets r to zero from its take to the load, while the table said that q and
+       r stay.
+     - low
+     - Kept in the RTL, because the remainder must stay below the new N. The specification now says that every rerun
+       commit sets r to zero at its take, so until the load the downlink advances by q alone with EXACT low.
+     - ``xnco_switch``.
