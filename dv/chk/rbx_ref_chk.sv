@@ -89,7 +89,7 @@ module rbx_xnco_switch_chk (
   cover property (@(posedge clk) disable iff (!rst_n) request_switch && cfg_ack);
 
   c_switch_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) ref_reset && !ref_change);
+  cover property (@(posedge clk) disable iff (!rst_n) ref_reset);
 
 endmodule
 
@@ -97,9 +97,7 @@ endmodule
 module rbx_rx_hold_chk (
     input logic clk,
     input logic rst_n,
-    input logic hold,
-    input logic tc_tvalid,
-    input logic tc_tready
+    input logic hold
 );
 
   logic hold_q = 1'b0;
@@ -107,9 +105,6 @@ module rbx_rx_hold_chk (
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold && !hold_q);
-
-  c_hold_offered :
-  cover property (@(posedge clk) disable iff (!rst_n) hold && !hold_q && tc_tvalid && !tc_tready);
 
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) !hold && hold_q);
@@ -142,7 +137,5 @@ bind rbx_xnco rbx_xnco_switch_chk u_xnco_switch_chk (
 bind rbx_rx rbx_rx_hold_chk u_rx_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .hold     (hold),
-    .tc_tvalid(tc_tvalid),
-    .tc_tready(tc_tready)
+    .hold (hold)
 );

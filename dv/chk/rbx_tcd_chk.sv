@@ -153,4 +153,11 @@ module rbx_tcd_chk (
   cover_ack_boundary :
   cover property (cfg_ack && sym_start && active_en);
 
+  // a channel reset that finds a beat offered under backpressure
+  logic cover_hold_q = 1'b0;
+  always @(posedge clk) cover_hold_q <= hold;
+
+  cover_hold_offered :
+  cover property (hold && !cover_hold_q && tc_tvalid && !tc_tready);
+
 endmodule
