@@ -304,8 +304,9 @@ module tb_xnco_switch;
   endfunction
 
   // Switch monitor. WAIT runs from the decision clock to the load, WATCH checks the relation
-  // against the new reference after it, LOST follows a switch whose load never came.
-  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3;
+  // against the new reference after it, LOST follows a switch whose load never came. A commit
+  // out of coherent mode taken in WAIT leads to NONCOH, and the commit back to RETURN.
+  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3, NONCOH = 4, RETURN = 5;
   integer sw_state = START;
   integer sw_target = 0;
   integer sw_decision = 0;
@@ -315,6 +316,11 @@ module tb_xnco_switch;
   integer sw_load = -1;
   bit sw_runless = 1'b0;
   reg [39:0] sw_word_value;
+  reg [39:0] noncoh_freq;
+  integer noncoh_from = 0;
+  integer return_take = 0;
+  reg [39:0] return_word;
+  integer returns_done = 0;
   reg [39:0] frozen_inc;
   reg [11:0] frozen_step;
   integer watch_from = 0;
@@ -465,6 +471,11 @@ module tb_xnco_switch;
                 report_case("commit take (T13)", $sformatf("in the word's clock S+%0d", sw_word_guess - sw_clock),
                             $sformatf("S+%0d", cycles - sw_clock));
               else commits_t13 = commits_t13 + 1;
+              if (!x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT]) begin
+                sw_state = NONCOH;
+                noncoh_from = cycles;
+                noncoh_freq = {x_shadow[32*RBX_XNCO_W_FREQ_HI+:8], x_shadow[32*RBX_XNCO_W_FREQ_LO+:32]};
+              end
             end
             if (x_pending && !x_ack && cycles == sw_word)
               report_case("commit take (T13)", "in the word's clock", "not taken");
@@ -538,6 +549,40 @@ module tb_xnco_switch;
           switches_done = model_changes;
       end
 
+      // T13 with a commit out of coherent mode, then T2 on the way back
+      NONCOH: begin
+        if (cycles >= noncoh_from + 2 && xnco_phase - p_phase != noncoh_freq)
+          report_case("non-coherent increment (T13, T8)", $sformatf("FREQ %h from W+2", noncoh_freq),
+                      $sformatf("%h at W+%0d", xnco_phase - p_phase, cycles - noncoh_from));
+        if (cycles > noncoh_from && xnco_exact)
+          report_case("EXACT in non-coherent mode (T8)", "low", $sformatf("set at W+%0d", cycles - noncoh_from));
+        if (x_pending && x_ack && x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT]) begin
+          sw_state = RETURN;
+          return_take = cycles;
+          return_word = nco_freq[sw_target];
+        end
+      end
+
+      RETURN: begin
+        if (xnco_exact) begin
+          ratio_ref(return_word, want_m, want_n, want_q, want_r);
+          if (cycles != return_take + RUN_LOAD_BY)
+            report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", RUN_LOAD_BY),
+                        $sformatf("T+%0d", cycles - return_take));
+          if (st_inc !== want_q || st_step != want_r)
+            report_case("q and r of the word in use (T2)", $sformatf("q %h r %0d", want_q, want_r),
+                        $sformatf("q %h r %0d", st_inc, st_step));
+          returns_done = returns_done + 1;
+          sw_state = WATCH;
+          watch_from = cycles;
+          watch_applies = 0;
+        end else if (cycles > return_take + LOAD_GIVE_UP) begin
+          report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", RUN_LOAD_BY),
+                      "low");
+          sw_state = LOST;
+        end
+      end
+
       default: begin
         if (switches_done < model_changes) switches_done = model_changes;
       end
@@ -570,6 +615,8 @@ module tb_xnco_switch;
     #2;
   endtask
 
+  localparam [39:0] NONCOH_FREQ = 40'hf0_0bad_f00d;
+
   function automatic [32*NCFG-1:0] xnco_words(input bit coherent, input integer m, input integer n);
     reg [32*NCFG-1:0] w;
     begin
@@ -578,7 +625,8 @@ module tb_xnco_switch;
       w[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT] = coherent;
       w[32*RBX_XNCO_W_M+:32] = m;
       w[32*RBX_XNCO_W_N+:32] = n;
-      w[32*RBX_XNCO_W_FREQ_LO+:32] = 32'h0bad_f00d;
+      w[32*RBX_XNCO_W_FREQ_LO+:32] = NONCOH_FREQ[31:0];
+      w[32*RBX_XNCO_W_FREQ_HI+:32] = {{24{NONCOH_FREQ[39]}}, NONCOH_FREQ[39:32]};
       xnco_words = w;
     end
   endfunction
@@ -594,9 +642,9 @@ module tb_xnco_switch;
   endfunction
 
   // called on a clock edge: the commit is pending from that clock
-  task automatic raise_xnco_commit(input integer m, input integer n);
+  task automatic raise_xnco_commit(input integer m, input integer n, input bit coherent = 1'b1);
     begin
-      x_shadow <= xnco_words(1'b1, m, n);
+      x_shadow <= xnco_words(coherent, m, n);
       x_pending <= 1'b1;
       want_m = m;
       want_n = n;
@@ -632,7 +680,8 @@ module tb_xnco_switch;
   endtask
 
   // Commit variants: 0 none, 1 pending in the decision clock, 2 pending from a clock between the
-  // switch clock and the new reference's first word.
+  // switch clock and the new reference's first word, 3 out of coherent mode pending in the decision
+  // clock and back into it later, in the clock after an apply so that no word waits.
   integer commits_between = 0;
 
   task automatic switch_once(input bit to, input integer offset, input integer variant);
@@ -650,12 +699,13 @@ module tb_xnco_switch;
       case_what = $sformatf("d %0d, %0d->%0d, S at %0d from channel 0's word, W at S+%0d, %s", slot_d, from,
                             to, offset, guess - decision - 1,
                             variant == 0 ? "no commit" : variant == 1 ? "commit pending at the switch" :
-                            "commit after the switch");
+                            variant == 2 ? "commit after the switch" : "non-coherent commit pending at the switch");
       case_seen.delete();
-      if (variant != 0) next_ratio(m, n);
+      if (variant == 1 || variant == 2) next_ratio(m, n);
       at_clock(decision);
       lock[from] <= 1'b0;
       if (variant == 1) raise_xnco_commit(m, n);
+      if (variant == 3) raise_xnco_commit(want_m, want_n, 1'b0);
       if (variant == 2) begin
         raise = decision + 1 + (guess - decision - 1) / 2;
         if (guess > decision + 1) begin
@@ -665,6 +715,13 @@ module tb_xnco_switch;
         raise_xnco_commit(m, n);
       end
       settle();
+      if (variant == 3) begin
+        repeat (guess - cycles + 2 * PERIOD) @(posedge clk);
+        @(posedge nco_apply[to]);
+        @(posedge clk);
+        raise_xnco_commit(want_m, want_n);
+        settle();
+      end
       wait_switch_done(target_count);
       @(posedge clk);
       lock[from] <= 1'b1;
@@ -830,7 +887,7 @@ module tb_xnco_switch;
     slot_moved[1] = 1'b1;
     repeat (3 * PERIOD) @(posedge clk);
     for (offset = 0; offset < 16; offset = offset + 1)
-      for (variant = 0; variant < 3; variant = variant + 1) begin
+      for (variant = 0; variant < 4; variant = variant + 1) begin
         switch_once(1'b1, sampled[offset], variant);
         switch_once(1'b0, sampled[offset], variant);
       end
@@ -850,8 +907,10 @@ module tb_xnco_switch;
 
     $display("xnco_switch: %0d switches, %0d T12/T13 loads (%0d commits taken in the word's clock), %0d T14 loads at S+%0d to S+%0d",
              model_changes, loads_t12, commits_t13, loads_t14, run_load_min, run_load_max);
-    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d exact clocks checked, longest hold %0d, %0d clocks",
-             second_switches, commits_between, relation_clocks, longest_hold, cycles);
+    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode",
+             second_switches, commits_between, returns_done);
+    $display("xnco_switch: %0d exact clocks checked, longest hold %0d, %0d clocks", relation_clocks, longest_hold,
+             cycles);
     $display("xnco_switch: turnaround checker %0d clocks, %0d failures", u_turnaround_chk.check_count,
              u_turnaround_chk.fail_count);
     if (case_count != 0) begin
