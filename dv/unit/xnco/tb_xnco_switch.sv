@@ -12,9 +12,9 @@ module tb_xnco_switch;
   localparam integer RATIOS = 6;
   localparam integer WATCHDOG = 1000000;
 
-  // A switch to a channel that makes no words loads like a commit with no word waiting, so EXACT
-  // must be up 25 clocks after the switch clock at the latest.
-  localparam integer RUN_LOAD_BY = 25;
+  // With no word to wait for, a commit (T2) or a switch to a channel that makes no words (T14)
+  // loads when the divider is done, and EXACT is up 25 clocks after the take or the switch clock.
+  localparam integer NO_WORD_LOAD = 25;
 
   // after a load, the relation is watched over two applies and at least this many clocks
   localparam integer WATCH_APPLIES = 2;
@@ -387,10 +387,11 @@ module tb_xnco_switch;
       end
     end
 
-    // reference rule
     if (rst_n && nco_new[1] && run[0] && run[1] && (word_clock[1] - word_clock[0] + PERIOD) % PERIOD != slot_d)
       report_case("word schedule", $sformatf("channel 1's words %0d clocks after channel 0's", slot_d),
                   $sformatf("%0d", word_clock[1] - word_clock[0]));
+
+    // reference rule
     if (rst_n && evt_change) evt_count = evt_count + 1;
     if (rst_n && ref_model_on) begin
       if (ref_sel !== model_ref)
@@ -504,8 +505,8 @@ module tb_xnco_switch;
                           $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
                                     $signed(nco_freq[sw_target]), want_m, want_n),
                           $sformatf("q %h r %0d", st_inc, st_step));
-            if (cycles > sw_clock + RUN_LOAD_BY)
-              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", RUN_LOAD_BY),
+            if (cycles > sw_clock + NO_WORD_LOAD)
+              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", NO_WORD_LOAD),
                           $sformatf("S+%0d", cycles - sw_clock));
             if (cycles - sw_clock < run_load_min) run_load_min = cycles - sw_clock;
             if (cycles - sw_clock > run_load_max) run_load_max = cycles - sw_clock;
@@ -518,8 +519,8 @@ module tb_xnco_switch;
               report_case("increment frozen until the load (T14)",
                           $sformatf("q %h r %0d", frozen_inc, frozen_step),
                           $sformatf("q %h r %0d at S+%0d", st_inc, st_step, cycles - sw_clock));
-            if (cycles == sw_clock + RUN_LOAD_BY + 1)
-              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", RUN_LOAD_BY), "low");
+            if (cycles == sw_clock + NO_WORD_LOAD + 1)
+              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", NO_WORD_LOAD), "low");
             if (cycles > sw_clock + LOAD_GIVE_UP) sw_state = LOST;
           end
         end
@@ -566,8 +567,8 @@ module tb_xnco_switch;
       RETURN: begin
         if (xnco_exact) begin
           ratio_ref(return_word, want_m, want_n, want_q, want_r);
-          if (cycles != return_take + RUN_LOAD_BY)
-            report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", RUN_LOAD_BY),
+          if (cycles != return_take + NO_WORD_LOAD)
+            report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", NO_WORD_LOAD),
                         $sformatf("T+%0d", cycles - return_take));
           if (st_inc !== want_q || st_step != want_r)
             report_case("q and r of the word in use (T2)", $sformatf("q %h r %0d", want_q, want_r),
@@ -577,7 +578,7 @@ module tb_xnco_switch;
           watch_from = cycles;
           watch_applies = 0;
         end else if (cycles > return_take + LOAD_GIVE_UP) begin
-          report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", RUN_LOAD_BY),
+          report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", NO_WORD_LOAD),
                       "low");
           sw_state = LOST;
         end
@@ -706,12 +707,11 @@ module tb_xnco_switch;
       lock[from] <= 1'b0;
       if (variant == 1) raise_xnco_commit(m, n);
       if (variant == 3) raise_xnco_commit(want_m, want_n, 1'b0);
+      // with the word in the switch clock, the commit comes in that clock
       if (variant == 2) begin
         raise = decision + 1 + (guess - decision - 1) / 2;
-        if (guess > decision + 1) begin
-          at_clock(raise);
-          commits_between = commits_between + 1;
-        end
+        if (guess > decision + 1) commits_between = commits_between + 1;
+        at_clock(raise);
         raise_xnco_commit(m, n);
       end
       settle();
