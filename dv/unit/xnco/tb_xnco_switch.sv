@@ -13,7 +13,8 @@ module tb_xnco_switch;
   localparam integer WATCHDOG = 1000000;
 
   // With no word to wait for, a commit (T2) or a switch to a channel that makes no words (T14)
-  // loads when the divider is done, and EXACT is up 25 clocks after the take or the switch clock.
+  // loads q and r when the divider is done, and they and EXACT are up 25 clocks after the take or
+  // the switch clock.
   localparam integer NO_WORD_LOAD = 25;
 
   // after a load, the relation is watched over two applies and at least this many clocks
@@ -505,8 +506,8 @@ module tb_xnco_switch;
                           $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
                                     $signed(nco_freq[sw_target]), want_m, want_n),
                           $sformatf("q %h r %0d", st_inc, st_step));
-            if (cycles > sw_clock + NO_WORD_LOAD)
-              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", NO_WORD_LOAD),
+            if (cycles != sw_clock + NO_WORD_LOAD)
+              report_case("EXACT after the load (T14)", $sformatf("from S+%0d", NO_WORD_LOAD),
                           $sformatf("S+%0d", cycles - sw_clock));
             if (cycles - sw_clock < run_load_min) run_load_min = cycles - sw_clock;
             if (cycles - sw_clock > run_load_max) run_load_max = cycles - sw_clock;
@@ -515,12 +516,12 @@ module tb_xnco_switch;
             watch_from = cycles;
             watch_applies = 0;
           end else begin
-            if ((st_inc !== frozen_inc || st_step != frozen_step) && (st_inc !== want_q || st_step != want_r))
+            if (st_inc !== frozen_inc || st_step != frozen_step)
               report_case("increment frozen until the load (T14)",
                           $sformatf("q %h r %0d", frozen_inc, frozen_step),
                           $sformatf("q %h r %0d at S+%0d", st_inc, st_step, cycles - sw_clock));
             if (cycles == sw_clock + NO_WORD_LOAD + 1)
-              report_case("EXACT after the load (T14)", $sformatf("by S+%0d", NO_WORD_LOAD), "low");
+              report_case("EXACT after the load (T14)", $sformatf("from S+%0d", NO_WORD_LOAD), "low");
             if (cycles > sw_clock + LOAD_GIVE_UP) sw_state = LOST;
           end
         end
@@ -685,6 +686,15 @@ module tb_xnco_switch;
   // clock and back into it later, in the clock after an apply so that no word waits.
   integer commits_between = 0;
 
+  function automatic string variant_name(input integer variant);
+    case (variant)
+      0: variant_name = "no commit";
+      1: variant_name = "commit pending at the switch";
+      2: variant_name = "commit after the switch";
+      default: variant_name = "non-coherent commit pending at the switch";
+    endcase
+  endfunction
+
   task automatic switch_once(input bit to, input integer offset, input integer variant);
     integer w, decision, target_count, m, n, guess, raise;
     bit from;
@@ -699,8 +709,7 @@ module tb_xnco_switch;
       guess = c;
       case_what = $sformatf("d %0d, %0d->%0d, S at %0d from channel 0's word, W at S+%0d, %s", slot_d, from,
                             to, offset, guess - decision - 1,
-                            variant == 0 ? "no commit" : variant == 1 ? "commit pending at the switch" :
-                            variant == 2 ? "commit after the switch" : "non-coherent commit pending at the switch");
+                            variant_name(variant));
       case_seen.delete();
       if (variant == 1 || variant == 2) next_ratio(m, n);
       at_clock(decision);
@@ -747,8 +756,7 @@ module tb_xnco_switch;
       if (with_commit && guess == second) second = second + 1;
       target_count = model_changes + 2;
       case_what = $sformatf("T15, d %0d, 0->1 with S at %0d from channel 0's word, 1->0 %0d clocks later, %s",
-                            slot_d, offset, second - decision, with_commit ? "commit pending at the first switch" :
-                            "no commit");
+                            slot_d, offset, second - decision, variant_name(with_commit ? 1 : 0));
       case_seen.delete();
       if (with_commit) next_ratio(m, n);
       at_clock(decision);
@@ -785,7 +793,7 @@ module tb_xnco_switch;
       decision = w + PERIOD - 1 + offset;
       target_count = model_changes + 1;
       case_what = $sformatf("T14, %0d->%0d, S at %0d from channel %0d's word, %s", from, to, offset, from,
-                            with_commit ? "commit pending at the switch" : "no commit");
+                            variant_name(with_commit ? 1 : 0));
       case_seen.delete();
       if (with_commit) next_ratio(m, n);
       at_clock(decision);
