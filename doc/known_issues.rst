@@ -49,7 +49,7 @@ Failing tests
    * - ``xnco_switch``
      - An M/N commit that waits for a reference switch (T13, and the commits of its T14 and T15 cases) sets r to 0 from
        the clock after its take until the load, while q stays. The turnaround table keeps q and r unchanged from the
-       decision clock to the load, so the test fails in 169 of its 204 switches with an M/N commit (in 34 r was 0
+       decision clock to the load, so the test fails in 176 of its 212 switches with an M/N commit (in 35 r was 0
        already, and one kept M and N). Everything else it checks passes in both engines: EXACT, the clock of the load,
        the take of the commit, the non-coherent commit and the relation and q and r after the load. The effect is small.
        The increment drops by less than one LSB of the 40-bit word a clock (58 µHz) for at most 48 clocks, so the

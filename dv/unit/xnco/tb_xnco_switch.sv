@@ -315,7 +315,9 @@ module tb_xnco_switch;
   integer sw_word = -1;
   integer sw_word_guess = -1;
   integer sw_load = -1;
-  bit sw_runless = 1'b0;
+  integer sw_start = -1;
+  integer sw_take = -1;
+  integer restarts = 0;
   reg [39:0] sw_word_value;
   reg [39:0] noncoh_freq;
   integer noncoh_from = 0;
@@ -330,8 +332,6 @@ module tb_xnco_switch;
   integer loads_t12 = 0;
   integer loads_t14 = 0;
   integer commits_t13 = 0;
-  integer run_load_min = 1000;
-  integer run_load_max = -1;
   integer relation_clocks = 0;
 
   // offsets reached from the new reference's word, by direction
@@ -361,7 +361,8 @@ module tb_xnco_switch;
       sw_clock = t + 1;
       sw_word = -1;
       sw_load = -1;
-      sw_runless = !run[target];
+      sw_start = -1;
+      sw_take = -1;
       // the new reference's words keep their period, so its first word from the switch clock is known
       c = word_clock[target];
       while (c < sw_clock) c = c + PERIOD;
@@ -432,103 +433,108 @@ module tb_xnco_switch;
         if (cycles == sw_decision) begin
           if (x_ack && x_pending)
             report_case("commit take (T13)", "no take in the decision clock", "taken");
-        end else if (!sw_runless) begin
+        end else if (sw_load >= 0 && cycles == sw_load + 1) begin
           // T12 and T13: the first word from the switch clock, loaded on its apply
-          if (sw_word < 0 && nco_new[sw_target]) begin
+          ratio_ref(sw_word_value, want_m, want_n, want_q, want_r);
+          if (!xnco_exact)
+            report_case("EXACT after the load (T12)", $sformatf("set in A+1 = S+%0d", cycles - sw_clock), "low");
+          if (st_inc !== want_q || st_step != want_r)
+            report_case("q and r of the load (T12, T13)",
+                        $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
+                                  $signed(sw_word_value), want_m, want_n),
+                        $sformatf("q %h r %0d", st_inc, st_step));
+          if (xnco_m != want_m || xnco_n != want_n)
+            report_case("M and N after the load (T13)", $sformatf("%0d/%0d", want_m, want_n),
+                        $sformatf("%0d/%0d", xnco_m, xnco_n));
+          loads_t12 = loads_t12 + 1;
+          sw_state = WATCH;
+          watch_from = cycles;
+          watch_applies = 0;
+        end else if (sw_start >= 0 && cycles == sw_start + NO_WORD_LOAD) begin
+          // T14: the word in use, loaded when the divider is done
+          ratio_ref(nco_freq[sw_target], want_m, want_n, want_q, want_r);
+          if (!xnco_exact)
+            report_case("EXACT after the load (T14)", $sformatf("set %0d clocks after the division start",
+                                                                NO_WORD_LOAD), "low");
+          if (st_inc !== want_q || st_step != want_r)
+            report_case("q and r of the load (T14)",
+                        $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
+                                  $signed(nco_freq[sw_target]), want_m, want_n),
+                        $sformatf("q %h r %0d", st_inc, st_step));
+          loads_t14 = loads_t14 + 1;
+          sw_state = WATCH;
+          watch_from = cycles;
+          watch_applies = 0;
+        end else begin
+          // A new word starts T12. A channel that makes no words before its first one starts T14,
+          // a clock later if that clock is an apply, and an apply of an older word starts it again.
+          if (sw_word < 0 && sw_start < 0 && nco_new[sw_target]) begin
             sw_word = cycles;
             sw_word_value = nco_next[sw_target];
             if (sw_word != sw_word_guess)
               report_case("word schedule", $sformatf("new reference's word at S+%0d", sw_word_guess - sw_clock),
                           $sformatf("S+%0d", sw_word - sw_clock));
           end
-          if (sw_load >= 0 && cycles == sw_load + 1) begin
-            ratio_ref(sw_word_value, want_m, want_n, want_q, want_r);
-            if (!xnco_exact)
-              report_case("EXACT after the load (T12)", $sformatf("set in A+1 = S+%0d", cycles - sw_clock), "low");
-            if (st_inc !== want_q || st_step != want_r)
-              report_case("q and r of the load (T12, T13)",
-                          $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
-                                    $signed(sw_word_value), want_m, want_n),
-                          $sformatf("q %h r %0d", st_inc, st_step));
-            if (xnco_m != want_m || xnco_n != want_n)
-              report_case("M and N after the load (T13)", $sformatf("%0d/%0d", want_m, want_n),
-                          $sformatf("%0d/%0d", xnco_m, xnco_n));
-            loads_t12 = loads_t12 + 1;
-            sw_state = WATCH;
-            watch_from = cycles;
-            watch_applies = 0;
-          end else begin
-            if (xnco_exact)
-              report_case("EXACT low until the load (T12)",
-                          sw_word < 0 ? "low, no new word yet" : $sformatf("low until A = W+%0d", LATENCY),
-                          $sformatf("set at S+%0d%s", cycles - sw_clock,
-                                    sw_word < 0 ? "" : $sformatf(", W+%0d", cycles - sw_word)));
-            if (st_inc !== frozen_inc || st_step != frozen_step)
-              report_case("increment frozen until the load (T12)",
-                          $sformatf("q %h r %0d", frozen_inc, frozen_step),
-                          $sformatf("q %h r %0d at S+%0d%s", st_inc, st_step, cycles - sw_clock,
-                                    sw_word < 0 ? "" : $sformatf(", W+%0d", cycles - sw_word)));
-            if (x_pending && x_ack) begin
-              if (cycles != sw_word)
-                report_case("commit take (T13)", $sformatf("in the word's clock S+%0d", sw_word_guess - sw_clock),
-                            $sformatf("S+%0d", cycles - sw_clock));
-              else commits_t13 = commits_t13 + 1;
-              if (!x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT]) begin
-                sw_state = NONCOH;
-                noncoh_from = cycles;
-                noncoh_freq = {x_shadow[32*RBX_XNCO_W_FREQ_HI+:8], x_shadow[32*RBX_XNCO_W_FREQ_LO+:32]};
-              end
-            end
-            if (x_pending && !x_ack && cycles == sw_word)
-              report_case("commit take (T13)", "in the word's clock", "not taken");
-            if (sw_word >= 0 && cycles > sw_word && nco_apply[sw_target]) begin
-              sw_load = cycles;
-              if (cycles != sw_word + LATENCY)
-                report_case("apply of the new word (T12)", $sformatf("W+%0d", LATENCY),
-                            $sformatf("W+%0d", cycles - sw_word));
-            end
-            if (cycles > sw_clock + LOAD_GIVE_UP) begin
-              report_case("load (T12)", $sformatf("by S+%0d", sw_word_guess - sw_clock + LATENCY),
-                          "none");
-              sw_state = LOST;
+          if (sw_word < 0 && sw_start < 0 && !run[sw_target]) begin
+            sw_start = nco_apply[sw_target] ? cycles + 1 : cycles;
+            sw_take = sw_start;
+          end else if (sw_start >= 0 && cycles >= sw_start && nco_apply[sw_target]) begin
+            sw_start = cycles + 1;
+            restarts = restarts + 1;
+          end
+
+          if (xnco_exact)
+            report_case("EXACT low until the load (T12, T14)",
+                        sw_word >= 0 ? $sformatf("low until A = W+%0d", LATENCY) :
+                        sw_start >= 0 ? $sformatf("low until %0d clocks after the division start", NO_WORD_LOAD) :
+                        "low, no new word yet",
+                        $sformatf("set at S+%0d%s", cycles - sw_clock,
+                                  sw_word < 0 ? "" : $sformatf(", W+%0d", cycles - sw_word)));
+          if (st_inc !== frozen_inc || st_step != frozen_step)
+            report_case("increment frozen until the load (T12, T14)",
+                        $sformatf("q %h r %0d", frozen_inc, frozen_step),
+                        $sformatf("q %h r %0d at S+%0d%s", st_inc, st_step, cycles - sw_clock,
+                                  sw_word < 0 ? "" : $sformatf(", W+%0d", cycles - sw_word)));
+
+          // a commit waits for the word's clock (T13) or the start of the division (T14)
+          if (x_pending && x_ack) begin
+            if (cycles != (sw_word >= 0 ? sw_word : sw_take))
+              report_case("commit take (T13, T14)",
+                          sw_take >= 0 ? $sformatf("at the division start S+%0d", sw_take - sw_clock) :
+                          $sformatf("in the word's clock S+%0d", sw_word_guess - sw_clock),
+                          $sformatf("S+%0d", cycles - sw_clock));
+            else commits_t13 = commits_t13 + 1;
+            if (!x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT]) begin
+              sw_state = NONCOH;
+              noncoh_from = cycles;
+              noncoh_freq = {x_shadow[32*RBX_XNCO_W_FREQ_HI+:8], x_shadow[32*RBX_XNCO_W_FREQ_LO+:32]};
             end
           end
-        end else begin
-          // T14: the word in use, loaded when the divider is done
-          if (cycles == sw_clock && x_pending && !x_ack)
-            report_case("commit take (T14)", "in the switch clock", "not taken");
-          if (cycles > sw_clock && x_pending && x_ack)
-            report_case("commit take (T14)", "in the switch clock", $sformatf("S+%0d", cycles - sw_clock));
-          ratio_ref(nco_freq[sw_target], want_m, want_n, want_q, want_r);
-          if (xnco_exact) begin
-            if (st_inc !== want_q || st_step != want_r)
-              report_case("q and r of the load (T14)",
-                          $sformatf("q %h r %0d from F %0d, M %0d, N %0d", want_q, want_r,
-                                    $signed(nco_freq[sw_target]), want_m, want_n),
-                          $sformatf("q %h r %0d", st_inc, st_step));
-            if (cycles != sw_clock + NO_WORD_LOAD)
-              report_case("EXACT after the load (T14)", $sformatf("from S+%0d", NO_WORD_LOAD),
-                          $sformatf("S+%0d", cycles - sw_clock));
-            if (cycles - sw_clock < run_load_min) run_load_min = cycles - sw_clock;
-            if (cycles - sw_clock > run_load_max) run_load_max = cycles - sw_clock;
-            loads_t14 = loads_t14 + 1;
-            sw_state = WATCH;
-            watch_from = cycles;
-            watch_applies = 0;
-          end else begin
-            if (st_inc !== frozen_inc || st_step != frozen_step)
-              report_case("increment frozen until the load (T14)",
-                          $sformatf("q %h r %0d", frozen_inc, frozen_step),
-                          $sformatf("q %h r %0d at S+%0d", st_inc, st_step, cycles - sw_clock));
-            if (cycles == sw_clock + NO_WORD_LOAD + 1)
-              report_case("EXACT after the load (T14)", $sformatf("from S+%0d", NO_WORD_LOAD), "low");
-            if (cycles > sw_clock + LOAD_GIVE_UP) sw_state = LOST;
+          if (x_pending && !x_ack && cycles == (sw_word >= 0 ? sw_word : sw_take))
+            report_case("commit take (T13, T14)", "in the word's clock or at the division start", "not taken");
+
+          if (sw_word >= 0 && cycles > sw_word && nco_apply[sw_target]) begin
+            sw_load = cycles;
+            if (cycles != sw_word + LATENCY)
+              report_case("apply of the new word (T12)", $sformatf("W+%0d", LATENCY),
+                          $sformatf("W+%0d", cycles - sw_word));
+          end
+          if (cycles > sw_clock + LOAD_GIVE_UP && (sw_start < 0 || cycles > sw_start + LOAD_GIVE_UP)) begin
+            report_case("load (T12, T14)", "a load", "none");
+            sw_state = LOST;
           end
         end
       end
 
       WATCH: begin
-        if (cycles > watch_from) begin
+        if (sw_start >= 0 && nco_new[sw_target]) sw_start = -1;
+        if (sw_start >= 0 && nco_apply[sw_target]) begin
+          frozen_inc = st_inc;
+          frozen_step = st_step;
+          sw_start = cycles + 1;
+          restarts = restarts + 1;
+          sw_state = WAIT;
+        end else if (cycles > watch_from) begin
           relation_clocks = relation_clocks + 1;
           if (!xnco_exact)
             report_case("EXACT after the load", "set", $sformatf("low at L+%0d", cycles - watch_from));
@@ -546,8 +552,8 @@ module tb_xnco_switch;
             watch_applies = watch_applies + 1;
           end
         end
-        if (switches_done < model_changes &&
-            (watch_applies >= WATCH_APPLIES || sw_runless) && cycles - watch_from >= WATCH_CLOCKS)
+        if (sw_state == WATCH && switches_done < model_changes &&
+            (watch_applies >= WATCH_APPLIES || sw_start >= 0) && cycles - watch_from >= WATCH_CLOCKS)
           switches_done = model_changes;
       end
 
@@ -816,6 +822,47 @@ module tb_xnco_switch;
     end
   endtask
 
+  // T14 from the clock in which the new reference stops making words, `gap` clocks after the
+  // switch clock and before its first word. An older word applied after that starts it again.
+  integer stops = 0;
+
+  task automatic switch_then_stop(input bit to, input integer offset, input integer gap, input bit with_commit);
+    integer w, decision, stop, target_count, m, n;
+    bit from;
+    begin
+      from = !to;
+      wait_word(0);
+      w = cycles;
+      decision = w + PERIOD - 1 + offset;
+      stop = decision + 1 + gap;
+      target_count = model_changes + 1;
+      case_what = $sformatf("T14 by a stop, d %0d, %0d->%0d, S at %0d from channel 0's word, stop at S+%0d, %s",
+                            slot_d, from, to, offset, gap, variant_name(with_commit ? 1 : 0));
+      case_seen.delete();
+      if (with_commit) next_ratio(m, n);
+      at_clock(decision);
+      lock[from] <= 1'b0;
+      if (with_commit) raise_xnco_commit(m, n);
+      at_clock(stop - 1);
+      settle();
+      req_on[to] = 1'b0;
+      at_clock(stop);
+      run[to] <= 1'b0;
+      settle();
+      stops = stops + 1;
+      wait_switch_done(target_count);
+      @(posedge clk);
+      run[to] <= 1'b1;
+      settle();
+      req_on[to] = 1'b1;
+      repeat (4 * PERIOD) @(posedge clk);
+      @(posedge clk);
+      lock[from] <= 1'b1;
+      settle();
+      repeat (3) @(posedge clk);
+    end
+  endtask
+
   integer offset;
   integer variant;
   integer dir;
@@ -888,6 +935,19 @@ module tb_xnco_switch;
       switch_to_idle(1'b0, offset * 16 + 9, offset % 2 == 0);
     end
 
+    // Stops with channel 1's words 3 clocks after channel 0's: no older word waiting, its apply
+    // after the division start, in the stop clock, and after the load.
+    for (variant = 0; variant < 2; variant = variant + 1) begin
+      switch_then_stop(1'b1, 60, 1, variant == 1);
+      switch_then_stop(1'b0, 57, 1, variant == 1);
+      switch_then_stop(1'b1, 20, 2, variant == 1);
+      switch_then_stop(1'b0, 17, 2, variant == 1);
+      switch_then_stop(1'b1, 40, 11, variant == 1);
+      switch_then_stop(1'b0, 37, 11, variant == 1);
+      switch_then_stop(1'b1, 5, 1, variant == 1);
+      switch_then_stop(1'b0, 2, 1, variant == 1);
+    end
+
     // d = 13: sampled offsets, commits also after the switch. Channel 1's requests only move later,
     // so its next word simply comes 10 clocks later.
     wait_word(1);
@@ -913,8 +973,8 @@ module tb_xnco_switch;
       report_case("word period", "64 clocks between a running channel's words",
                   $sformatf("%0d other gaps", word_gap_bad));
 
-    $display("xnco_switch: %0d switches, %0d T12/T13 loads (%0d commits taken in the word's clock), %0d T14 loads at S+%0d to S+%0d",
-             model_changes, loads_t12, commits_t13, loads_t14, run_load_min, run_load_max);
+    $display("xnco_switch: %0d switches, %0d T12 loads, %0d T14 loads (%0d of them after an apply of an older word), %0d commits taken on time",
+             model_changes, loads_t12, loads_t14, restarts, commits_t13);
     $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode",
              second_switches, commits_between, returns_done);
     $display("xnco_switch: %0d exact clocks checked, longest hold %0d, %0d clocks", relation_clocks, longest_hold,
