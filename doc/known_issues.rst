@@ -46,16 +46,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xnco_switch``
-     - An M/N commit that waits for a reference switch (T13, and the commits of its T14 and T15 cases) sets r to 0 from
-       the clock after its take until the load, while q stays. The turnaround table keeps q and r unchanged from the
-       decision clock to the load, so the test fails in 176 of its 212 switches with an M/N commit (in 35 r was 0
-       already, and one kept M and N). Everything else it checks passes in both engines: EXACT, the clock of the load,
-       the take of the commit, the non-coherent commit and the relation and q and r after the load. The effect is small.
-       The increment drops by less than one LSB of the 40-bit word a clock (58 µHz) for at most 48 clocks, so the
-       downlink phase falls behind by less than 48 LSB and the phase stays continuous. The unit does the same on the take
-       of a rerun commit without a switch (T4, T5), where the table does not say what r does until the load. Either the
-       table must allow it or the unit must keep r.
    * - ``transp_delay_0_100k``, ``transp_delay_p200k_100k``, ``transp_delay_p100k_100k``
      - Measurement limit. A 256-chip record at 100 kchip/s cannot resolve the mean delay to the target, because the
        loop's phase wander reaches the downlink with the code. With the 50 Hz tracking set ``transp_delay_0_100k`` read

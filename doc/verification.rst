@@ -200,17 +200,17 @@ Test plan
        two clocks after the access and two clocks before the next carrier word. The apply is read from the step of
        the uplink NCO and each take from the ratio in force
      - ``xnco_write_after_take``
-   * - reference switches of the turnaround NCO, with two carrier NCOs on ramps and the reference selection under
-       the automatic policy switched by the lock inputs: a switch at every clock offset to both channels' words and
-       applies with channel 1's words 3 clocks after channel 0's, in both directions, with and without an M/N commit
-       pending in the decision clock; 16 offsets with the words 13 clocks apart, where the commit may also arrive
-       after the switch or leave coherent mode; a second switch 1 to 47 clocks after the first; a switch by a fixed
-       policy to a channel whose loop makes no words, and switches to a channel that stops making words 1 to 11
-       clocks after the switch clock, with an older word applied before, in or after the division. Every switch is
-       checked against the bench's own model of the policy and of the turnaround table: EXACT low from the switch
-       clock to the load, q and r unchanged until it, the load on the apply of the new reference's first word made
-       in the switch clock or later, or 25 clocks after the start of the division of the word in use, a pending
-       commit taken in that word's clock or at that start with its M and N in the result, and from the load the
+   * - reference switches of the turnaround NCO, with two carrier NCOs on ramps and the reference selection under the
+       automatic policy switched by the lock inputs: a switch at every clock offset to both channels' words and applies
+       with channel 1's words 3 clocks after channel 0's, in both directions, with and without an M/N commit pending in
+       the decision clock; 16 offsets with the words 13 clocks apart, where the commit may also arrive after the switch
+       or leave coherent mode; a second switch 1 to 47 clocks after the first; a switch by a fixed policy to a channel
+       whose loop makes no words, and switches to a channel that stops making words 1 to 11 clocks after the switch
+       clock, with an older word applied before, in or after the division. Every switch is checked against the bench's
+       own model of the policy and of the turnaround table: EXACT low from the switch clock to the load, q and r
+       unchanged until it (but r set to 0 by the take of a rerun commit), the load on the apply of the new reference's
+       first word made in the switch clock or later, or 25 clocks after the start of the division of the word in use, a
+       pending commit taken in that word's clock or at that start with its M and N in the result, and from the load the
        relation against the new reference's NCO phase, with q and r after every apply, over two applies
      - ``xnco_switch``
    * - formal properties run in simulation

@@ -67,7 +67,8 @@ module tb_xnco_switch;
     end
   end
 
-  // carrier NCOs
+  // carrier NCOs, each reset while its channel is held
+  reg [1:0] hold = 2'b00;
   reg [1:0] nco_req = 2'b00;
   reg [39:0] nco_req_word[0:1];
   wire [39:0] nco_phase[0:1];
@@ -82,7 +83,7 @@ module tb_xnco_switch;
     for (ch = 0; ch < 2; ch = ch + 1) begin : g_channel
       rbx_cpll_nco u_nco (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_n && !hold[ch]),
           .nco_req       (nco_req[ch]),
           .nco_req_word  (nco_req_word[ch]),
           .apply_hold    (nco_hold[ch]),
@@ -128,6 +129,7 @@ module tb_xnco_switch;
   wire ref_new = ref_sel ? nco_new[1] : nco_new[0];
   wire ref_apply = ref_sel ? nco_apply[1] : nco_apply[0];
   wire ref_run = ref_sel ? run[1] : run[0];
+  wire ref_hold = ref_sel ? hold[1] : hold[0];
   wire apply_hold;
   assign nco_hold = ref_sel ? {apply_hold, 1'b0} : {1'b0, apply_hold};
 
@@ -152,6 +154,7 @@ module tb_xnco_switch;
       .apply_hold    (apply_hold),
       .ref_change    (ref_change),
       .ref_run       (ref_run),
+      .ref_hold      (ref_hold),
       .cpll_freq     (ref_freq),
       .xnco_phase    (xnco_phase),
       .xnco_rem      (xnco_rem),
@@ -504,6 +507,10 @@ module tb_xnco_switch;
                           $sformatf("in the word's clock S+%0d", sw_word_guess - sw_clock),
                           $sformatf("S+%0d", cycles - sw_clock));
             else commits_t13 = commits_t13 + 1;
+            // a rerun commit sets r to 0 at its take and keeps q
+            if (x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT] &&
+                x_shadow[32*RBX_XNCO_W_M+:64] != x_committed[32*RBX_XNCO_W_M+:64])
+              frozen_step = '0;
             if (!x_shadow[32*RBX_XNCO_W_CTRL+RBX_XNCO_CTRL_COHERENT]) begin
               sw_state = NONCOH;
               noncoh_from = cycles;
