@@ -206,12 +206,14 @@ Test plan
        the decision clock; 16 offsets with the words 13 clocks apart, where the commit may also arrive after the switch
        or leave coherent mode; a second switch 1 to 47 clocks after the first; a switch by a fixed policy to a channel
        whose loop makes no words, and switches to a channel that stops making words 1 to 11 clocks after the switch
-       clock, with an older word applied before, in or after the division. Every switch is checked against the bench's
-       own model of the policy and of the turnaround table: EXACT low from the switch clock to the load, q and r
-       unchanged until it (but r set to 0 by the take of a rerun commit), the load on the apply of the new reference's
-       first word made in the switch clock or later, or 25 clocks after the start of the division of the word in use, a
-       pending commit taken in that word's clock or at that start with its M and N in the result, and from the load the
-       relation against the new reference's NCO phase, with q and r after every apply, over two applies
+       clock, with an older word applied before, in or after the division. The active reference's channel is also held
+       and released, under a fixed policy naming it and under the automatic policy with its lock lost in the same clock.
+       Every switch is checked against the bench's own model of the policy and of the turnaround table: EXACT low from
+       the switch clock to the load, q and r unchanged until it (but r set to 0 by the take of a rerun commit), the load
+       on the apply of the new reference's first word made in the switch clock or later, or 25 clocks after the start of
+       the division of the word in use, a pending commit taken in that word's clock or at that start with its M and N in
+       the result, EXACT low while the reference is held and set again by the first apply after the release, and from
+       the load the relation against the new reference's NCO phase, with q and r after every apply, over two applies
      - ``xnco_switch``
    * - formal properties run in simulation
      - ``fifo_random``, ``commit_props``, ``xnco_props``, ``ratio_parts_props``, ``rgen_props``, ``cpll_seq_props``,

@@ -292,6 +292,7 @@ module tb_xnco_switch;
   reg model_pref = 1'b0;
   bit ref_model_on = 1'b0;
   integer model_changes = 0;
+  integer episodes = 0;
   integer evt_count = 0;
 
   function automatic bit rule_next(input bit take, input [1:0] mode, input bit pref,
@@ -309,8 +310,9 @@ module tb_xnco_switch;
 
   // Switch monitor. WAIT runs from the decision clock to the load, WATCH checks the relation
   // against the new reference after it, LOST follows a switch whose load never came. A commit
-  // out of coherent mode taken in WAIT leads to NONCOH, and the commit back to RETURN.
-  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3, NONCOH = 4, RETURN = 5;
+  // out of coherent mode taken in WAIT leads to NONCOH, and the commit back to RETURN. A held
+  // reference stays in HELD after its load and in RELEASED until the apply of its first word.
+  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3, NONCOH = 4, RETURN = 5, HELD = 6, RELEASED = 7;
   integer sw_state = START;
   integer sw_target = 0;
   integer sw_decision = 0;
@@ -350,6 +352,12 @@ module tb_xnco_switch;
   integer want_r;
   reg next_ref;
   bit take;
+  bit held_before = 1'b0;
+  integer holds_seen = 0;
+  integer releases = 0;
+  integer rel_word = -1;
+  integer rel_load = -1;
+  reg [39:0] rel_value;
   integer c;
 
   task automatic begin_switch(input integer t, input integer target);
@@ -358,6 +366,7 @@ module tb_xnco_switch;
         frozen_inc = st_inc;
         frozen_step = st_step;
       end
+      episodes = episodes + 1;
       sw_state = WAIT;
       sw_target = target;
       sw_decision = t;
@@ -410,10 +419,16 @@ module tb_xnco_switch;
       if (ref_change !== (next_ref != model_ref))
         report_case("decision clock", $sformatf("ref_change %0d", next_ref != model_ref),
                     $sformatf("ref_change %0d", ref_change));
+      if (hold[model_ref] && xnco_exact)
+        report_case("EXACT while the reference is held (T16)", "low", "set");
       if (next_ref != model_ref) begin
         model_changes = model_changes + 1;
         begin_switch(cycles, next_ref);
+      end else if (hold[model_ref] && !held_before) begin
+        holds_seen = holds_seen + 1;
+        begin_switch(cycles, model_ref);
       end
+      held_before = hold[next_ref];
       model_ref = next_ref;
     end
 
@@ -456,7 +471,7 @@ module tb_xnco_switch;
         end else if (sw_start >= 0 && cycles == sw_start + NO_WORD_LOAD) begin
           // T14: the word in use, loaded when the divider is done
           ratio_ref(nco_freq[sw_target], want_m, want_n, want_q, want_r);
-          if (!xnco_exact)
+          if (!xnco_exact && !hold[sw_target])
             report_case("EXACT after the load (T14)", $sformatf("set %0d clocks after the division start",
                                                                 NO_WORD_LOAD), "low");
           if (st_inc !== want_q || st_step != want_r)
@@ -468,6 +483,11 @@ module tb_xnco_switch;
           sw_state = WATCH;
           watch_from = cycles;
           watch_applies = 0;
+          if (hold[sw_target]) begin
+            sw_state = HELD;
+            frozen_inc = st_inc;
+            frozen_step = st_step;
+          end
         end else begin
           // A new word starts T12. A channel that makes no words before its first one starts T14,
           // a clock later if that clock is an apply, and an apply of an older word starts it again.
@@ -559,9 +579,9 @@ module tb_xnco_switch;
             watch_applies = watch_applies + 1;
           end
         end
-        if (sw_state == WATCH && switches_done < model_changes &&
+        if (sw_state == WATCH && switches_done < episodes &&
             (watch_applies >= WATCH_APPLIES || sw_start >= 0) && cycles - watch_from >= WATCH_CLOCKS)
-          switches_done = model_changes;
+          switches_done = episodes;
       end
 
       // T13 with a commit out of coherent mode, then T2 on the way back
@@ -598,8 +618,41 @@ module tb_xnco_switch;
         end
       end
 
+      // T16: q and r of the load stay while held, and the first word after the release runs as T1
+      HELD: begin
+        if (st_inc !== frozen_inc || st_step != frozen_step)
+          report_case("increment while held (T16)", $sformatf("q %h r %0d", frozen_inc, frozen_step),
+                      $sformatf("q %h r %0d", st_inc, st_step));
+        if (!hold[sw_target]) begin
+          sw_state = RELEASED;
+          rel_word = -1;
+          rel_load = -1;
+        end
+      end
+
+      RELEASED: begin
+        if (rel_load >= 0 && cycles == rel_load + 1) begin
+          ratio_ref(rel_value, want_m, want_n, want_q, want_r);
+          if (!xnco_exact) report_case("EXACT after the first word's apply (T16, T1)", "set", "low");
+          if (st_inc !== want_q || st_step != want_r)
+            report_case("q and r of the first word after the release (T16, T1)",
+                        $sformatf("q %h r %0d", want_q, want_r), $sformatf("q %h r %0d", st_inc, st_step));
+          releases = releases + 1;
+          sw_state = WATCH;
+          watch_from = cycles;
+          watch_applies = 0;
+          sw_start = -1;
+        end else begin
+          if (rel_word < 0 && nco_new[sw_target]) begin
+            rel_word = cycles;
+            rel_value = nco_next[sw_target];
+          end
+          if (rel_word >= 0 && cycles > rel_word && nco_apply[sw_target]) rel_load = cycles;
+        end
+      end
+
       default: begin
-        if (switches_done < model_changes) switches_done = model_changes;
+        if (switches_done < episodes) switches_done = episodes;
       end
     endcase
 
@@ -716,7 +769,7 @@ module tb_xnco_switch;
       wait_word(0);
       w = cycles;
       decision = w + PERIOD - 1 + offset;
-      target_count = model_changes + 1;
+      target_count = episodes + 1;
       c = word_clock[to];
       while (c < decision + 1) c = c + PERIOD;
       guess = c;
@@ -767,7 +820,7 @@ module tb_xnco_switch;
       guess = c;
       // a commit waiting for channel 1's word in the second decision clock has two readings
       if (with_commit && guess == second) second = second + 1;
-      target_count = model_changes + 2;
+      target_count = episodes + 2;
       case_what = $sformatf("T15, d %0d, 0->1 with S at %0d from channel 0's word, 1->0 %0d clocks later, %s",
                             slot_d, offset, second - decision, variant_name(with_commit ? 1 : 0));
       case_seen.delete();
@@ -804,7 +857,7 @@ module tb_xnco_switch;
       wait_word(int'(from));
       w = cycles;
       decision = w + PERIOD - 1 + offset;
-      target_count = model_changes + 1;
+      target_count = episodes + 1;
       case_what = $sformatf("T14, %0d->%0d, S at %0d from channel %0d's word, %s", from, to, offset, from,
                             variant_name(with_commit ? 1 : 0));
       case_seen.delete();
@@ -842,7 +895,7 @@ module tb_xnco_switch;
       w = cycles;
       decision = w + PERIOD - 1 + offset;
       stop = decision + 1 + gap;
-      target_count = model_changes + 1;
+      target_count = episodes + 1;
       case_what = $sformatf("T14 by a stop, d %0d, %0d->%0d, S at %0d from channel 0's word, stop at S+%0d, %s",
                             slot_d, from, to, offset, gap, variant_name(with_commit ? 1 : 0));
       case_seen.delete();
@@ -865,6 +918,58 @@ module tb_xnco_switch;
       repeat (4 * PERIOD) @(posedge clk);
       @(posedge clk);
       lock[from] <= 1'b1;
+      settle();
+      repeat (3) @(posedge clk);
+    end
+  endtask
+
+  // T16: the active reference's channel is held `offset` clocks after one of its words, under a
+  // fixed policy naming it, so that it stays the reference, or under the automatic policy with its
+  // lock lost in the same clock, so that the other channel takes over. It is released 100 clocks
+  // later and its loop starts again from its reset state.
+  task automatic hold_active(input integer offset, input bit fixed, input bit with_commit);
+    integer w, held_at, target_count, m, n;
+    bit x;
+    begin
+      x = model_ref;
+      if (fixed) begin
+        @(posedge clk);
+        r_shadow <= policy_word(x ? RBX_REF_MODE_CH1 : RBX_REF_MODE_CH0, 1'b0);
+        r_pending <= 1'b1;
+        repeat (4) @(posedge clk);
+        settle();
+      end
+      wait_word(int'(x));
+      w = cycles;
+      held_at = w + PERIOD + offset;
+      target_count = episodes + 1;
+      case_what = $sformatf("T16, d %0d, channel %0d held %0d clocks after its word, %s policy, %s", slot_d, x,
+                            offset, fixed ? "fixed" : "automatic", variant_name(with_commit ? 1 : 0));
+      case_seen.delete();
+      if (with_commit) next_ratio(m, n);
+      at_clock(held_at - 1);
+      settle();
+      req_on[x] = 1'b0;
+      at_clock(held_at);
+      hold[x] <= 1'b1;
+      run[x] <= 1'b0;
+      if (!fixed) lock[x] <= 1'b0;
+      if (with_commit) raise_xnco_commit(m, n);
+      repeat (100) @(posedge clk);
+      hold[x] <= 1'b0;
+      run[x] <= 1'b1;
+      settle();
+      word_clock[x] = -1000;
+      apply_clock[x] = -999;
+      req_on[x] = 1'b1;
+      wait_switch_done(target_count);
+      @(posedge clk);
+      if (fixed) begin
+        r_shadow <= policy_word(RBX_REF_MODE_AUTO, x);
+        r_pending <= 1'b1;
+      end else begin
+        lock[x] <= 1'b1;
+      end
       settle();
       repeat (3) @(posedge clk);
     end
@@ -955,6 +1060,14 @@ module tb_xnco_switch;
       switch_then_stop(1'b0, 2, 1, variant == 1);
     end
 
+    // holds of the active reference, one of them in the clock of an apply
+    for (variant = 0; variant < 2; variant = variant + 1) begin
+      hold_active(10, 1'b1, variant == 1);
+      hold_active(48, 1'b1, variant == 1);
+      hold_active(20, 1'b0, variant == 1);
+      hold_active(30, 1'b0, variant == 1);
+    end
+
     // d = 13: sampled offsets, commits also after the switch. Channel 1's requests only move later,
     // so its next word simply comes 10 clocks later.
     wait_word(1);
@@ -982,8 +1095,8 @@ module tb_xnco_switch;
 
     $display("xnco_switch: %0d switches, %0d T12 loads, %0d T14 loads (%0d of them after an apply of an older word), %0d commits taken on time",
              model_changes, loads_t12, loads_t14, restarts, commits_t13);
-    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode",
-             second_switches, commits_between, returns_done);
+    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode, %0d holds (%0d released and loaded again)",
+             second_switches, commits_between, returns_done, holds_seen, releases);
     $display("xnco_switch: %0d exact clocks checked, longest hold %0d, %0d clocks", relation_clocks, longest_hold,
              cycles);
     $display("xnco_switch: turnaround checker %0d clocks, %0d failures", u_turnaround_chk.check_count,
