@@ -55,6 +55,25 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
+   * - ``dual_fade_switch``
+     - Code lock ends at every switch of the automatic policy. When channel 0's carrier lock fails under the fade,
+       the reference's lock that the DLL sees is low in the decision clock, and the DLL leaves code tracking as on
+       any loss of carrier lock, so code lock is low from the switch clock and RDLL_LOSS is raised. The
+       specification says that the DLL keeps its state across a switch. The rest of the test passes on the
+       integrated RTL: EXACT is back 102 clocks after the switch, the DAC phase step at the switch is 0.0335 cycle
+       against 0.0386 before, and the delay after the switch reads 2346.71 ns against 2346.75 ns.
+   * - ``dual_switch_rows``
+     - Row T14 fails. After a commit of the fixed policy that names a channel held in reset, EXACT stays low for
+       the 17,000 clocks that the test watches, where the held channel's word in use should be divided from the
+       switch clock and loaded as soon as the result is ready, about 25 clocks later. Rows T15 (a second switch
+       four clocks after the first) and T13 (an M/N commit made four clocks after the switch, taken in the clock of
+       the new reference's first word and loaded 48 clocks later) pass.
+   * - ``dual_chan_reset``
+     - At the end of the serial bit that finishes under a channel reset, ``tc_bit`` drops to zero on the same edge
+       as ``tc_clk`` falls. The command decoder model counts that as a change while ``tc_clk`` was high, as it
+       does for every bit. The specification says that the clock falls and ``tc_bit`` and ``tc_clk`` then stay
+       low, and the 15 us hold after the rising edge is met, so the model or the RTL has to move. Every other
+       check of the test passes.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
@@ -164,6 +183,12 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
+   * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``
+     - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the other two not run in Verilator yet. The command
+       receiver and transparent two-channel builds have no Verilator build in CI.
+   * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
+     - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
+       passed in Verilator with ``make test`` and ``TEST_MODE=long`` on the integrated tree.
 
 Weaknesses
 ----------
@@ -304,6 +329,16 @@ Weaknesses
        the narrower levels would need seconds of signal. The STATE step count has three bits, so it cannot show the
        eighth step of such a hand-over. The K1 in force is in no status word, so the tests check the step count, d,
        TRACK_SET and the time of each step, not the bandwidth of each level.
+   * - reference switch and channel reset tests
+     - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
+       are taken once each, T13 only with a commit made after the switch (not one pending in the decision clock)
+       and T14 only with a held channel (not a disabled carrier loop). The fade holds code lock only with a DLL lock threshold of 0.008
+       of the clean prompt and the largest loss count, because the DLL's loss count covers at most 255 updates while
+       the carrier loop needs at least one failing window of 2^14 samples. The DAC phase step check cannot see a
+       jump smaller than the step of a ranging chip edge (about 0.03 cycle a clock), and the residual against M/N
+       times the reference's NCO resolves 0.01 cycle. An APB access cannot fall in the first clock after a channel
+       release, because the setup phase of the next transfer takes that clock, so the commit of
+       ``dual_chan_reset`` is accessed in the clock after it.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
