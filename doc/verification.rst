@@ -342,8 +342,8 @@ Test plan
        the switch clock to the load, q and r unchanged until it (but r set to 0 by the take of a rerun commit), the load
        on the apply of the new reference's first word made in the switch clock or later, or 25 clocks after the start of
        the division of the word in use, a pending commit taken in that word's clock or at that start with its M and N in
-       the result, EXACT low while the reference is held and set again by the first apply after the release, and from
-       the load the relation against the new reference's NCO phase, with q and r after every apply, over two applies
+       the result, for a hold EXACT low from its first clock and q and r loaded as zero 26 clocks after it, and from the
+       load the relation against the new reference's NCO phase, with q and r after every apply, over two applies
      - ``xnco_switch``
    * - reference switch on a fade while ranging, two channels: channel 0's antenna faded by 35 dB from 83 dBHz under
        the automatic policy, so that its lock floor (0xFFFF) fails while its DLL still sees the prompt. The

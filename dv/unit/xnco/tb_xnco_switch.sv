@@ -129,7 +129,12 @@ module tb_xnco_switch;
   wire ref_new = ref_sel ? nco_new[1] : nco_new[0];
   wire ref_apply = ref_sel ? nco_apply[1] : nco_apply[0];
   wire ref_run = ref_sel ? run[1] : run[0];
-  wire ref_hold = ref_sel ? hold[1] : hold[0];
+
+  // first clock of a hold of the active reference
+  reg [1:0] hold_q = 2'b00;
+  always @(posedge clk) hold_q <= hold;
+  wire [1:0] hold_start = hold & ~hold_q;
+  wire ref_reset = ref_sel ? hold_start[1] : hold_start[0];
   wire apply_hold;
   assign nco_hold = ref_sel ? {apply_hold, 1'b0} : {1'b0, apply_hold};
 
@@ -154,7 +159,7 @@ module tb_xnco_switch;
       .apply_hold    (apply_hold),
       .ref_change    (ref_change),
       .ref_run       (ref_run),
-      .ref_hold      (ref_hold),
+      .ref_reset     (ref_reset),
       .cpll_freq     (ref_freq),
       .xnco_phase    (xnco_phase),
       .xnco_rem      (xnco_rem),
@@ -310,9 +315,8 @@ module tb_xnco_switch;
 
   // Switch monitor. WAIT runs from the decision clock to the load, WATCH checks the relation
   // against the new reference after it, LOST follows a switch whose load never came. A commit
-  // out of coherent mode taken in WAIT leads to NONCOH, and the commit back to RETURN. A held
-  // reference stays in HELD after its load and in RELEASED until the apply of its first word.
-  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3, NONCOH = 4, RETURN = 5, HELD = 6, RELEASED = 7;
+  // out of coherent mode taken in WAIT leads to NONCOH, and the commit back to RETURN.
+  localparam integer START = 0, WAIT = 1, WATCH = 2, LOST = 3, NONCOH = 4, RETURN = 5;
   integer sw_state = START;
   integer sw_target = 0;
   integer sw_decision = 0;
@@ -354,10 +358,6 @@ module tb_xnco_switch;
   bit take;
   bit held_before = 1'b0;
   integer holds_seen = 0;
-  integer releases = 0;
-  integer rel_word = -1;
-  integer rel_load = -1;
-  reg [39:0] rel_value;
   integer c;
 
   task automatic begin_switch(input integer t, input integer target);
@@ -419,8 +419,8 @@ module tb_xnco_switch;
       if (ref_change !== (next_ref != model_ref))
         report_case("decision clock", $sformatf("ref_change %0d", next_ref != model_ref),
                     $sformatf("ref_change %0d", ref_change));
-      if (hold[model_ref] && xnco_exact)
-        report_case("EXACT while the reference is held (T16)", "low", "set");
+      if (hold[model_ref] && !held_before && xnco_exact)
+        report_case("EXACT in the first held clock (T16)", "low", "set");
       if (next_ref != model_ref) begin
         model_changes = model_changes + 1;
         begin_switch(cycles, next_ref);
@@ -471,7 +471,7 @@ module tb_xnco_switch;
         end else if (sw_start >= 0 && cycles == sw_start + NO_WORD_LOAD) begin
           // T14: the word in use, loaded when the divider is done
           ratio_ref(nco_freq[sw_target], want_m, want_n, want_q, want_r);
-          if (!xnco_exact && !hold[sw_target])
+          if (!xnco_exact)
             report_case("EXACT after the load (T14)", $sformatf("set %0d clocks after the division start",
                                                                 NO_WORD_LOAD), "low");
           if (st_inc !== want_q || st_step != want_r)
@@ -483,11 +483,6 @@ module tb_xnco_switch;
           sw_state = WATCH;
           watch_from = cycles;
           watch_applies = 0;
-          if (hold[sw_target]) begin
-            sw_state = HELD;
-            frozen_inc = st_inc;
-            frozen_step = st_step;
-          end
         end else begin
           // A new word starts T12. A channel that makes no words before its first one starts T14,
           // a clock later if that clock is an apply, and an apply of an older word starts it again.
@@ -615,39 +610,6 @@ module tb_xnco_switch;
           report_case("EXACT after a commit with no word waiting (T2)", $sformatf("at T+%0d", NO_WORD_LOAD),
                       "low");
           sw_state = LOST;
-        end
-      end
-
-      // T16: q and r of the load stay while held, and the first word after the release runs as T1
-      HELD: begin
-        if (st_inc !== frozen_inc || st_step != frozen_step)
-          report_case("increment while held (T16)", $sformatf("q %h r %0d", frozen_inc, frozen_step),
-                      $sformatf("q %h r %0d", st_inc, st_step));
-        if (!hold[sw_target]) begin
-          sw_state = RELEASED;
-          rel_word = -1;
-          rel_load = -1;
-        end
-      end
-
-      RELEASED: begin
-        if (rel_load >= 0 && cycles == rel_load + 1) begin
-          ratio_ref(rel_value, want_m, want_n, want_q, want_r);
-          if (!xnco_exact) report_case("EXACT after the first word's apply (T16, T1)", "set", "low");
-          if (st_inc !== want_q || st_step != want_r)
-            report_case("q and r of the first word after the release (T16, T1)",
-                        $sformatf("q %h r %0d", want_q, want_r), $sformatf("q %h r %0d", st_inc, st_step));
-          releases = releases + 1;
-          sw_state = WATCH;
-          watch_from = cycles;
-          watch_applies = 0;
-          sw_start = -1;
-        end else begin
-          if (rel_word < 0 && nco_new[sw_target]) begin
-            rel_word = cycles;
-            rel_value = nco_next[sw_target];
-          end
-          if (rel_word >= 0 && cycles > rel_word && nco_apply[sw_target]) rel_load = cycles;
         end
       end
 
@@ -1095,8 +1057,8 @@ module tb_xnco_switch;
 
     $display("xnco_switch: %0d switches, %0d T12 loads, %0d T14 loads (%0d of them after an apply of an older word), %0d commits taken on time",
              model_changes, loads_t12, loads_t14, restarts, commits_t13);
-    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode, %0d holds (%0d released and loaded again)",
-             second_switches, commits_between, returns_done, holds_seen, releases);
+    $display("xnco_switch: %0d second switches before a load, %0d commits after a switch, %0d returns from non-coherent mode, %0d holds",
+             second_switches, commits_between, returns_done, holds_seen);
     $display("xnco_switch: %0d exact clocks checked, longest hold %0d, %0d clocks", relation_clocks, longest_hold,
              cycles);
     $display("xnco_switch: turnaround checker %0d clocks, %0d failures", u_turnaround_chk.check_count,
