@@ -330,6 +330,21 @@ Test plan
        two clocks after the access and two clocks before the next carrier word. The apply is read from the step of
        the uplink NCO and each take from the ratio in force
      - ``xnco_write_after_take``
+   * - reference switches of the turnaround NCO, with two carrier NCOs on ramps and the reference selection under the
+       automatic policy switched by the lock inputs: a switch at every clock offset to both channels' words and applies
+       with channel 1's words 3 clocks after channel 0's, in both directions, with and without an M/N commit pending in
+       the decision clock; 16 offsets with the words 13 clocks apart, where the commit may also arrive after the switch
+       or leave coherent mode; a second switch 1 to 47 clocks after the first; a switch by a fixed policy to a channel
+       whose loop makes no words, and switches to a channel that stops making words 1 to 11 clocks after the switch
+       clock, with an older word applied before, in or after the division. The active reference's channel is also held
+       and released, under a fixed policy naming it and under the automatic policy with its lock lost in the same clock.
+       Every switch is checked against the bench's own model of the policy and of the turnaround table: EXACT low from
+       the switch clock to the load, q and r unchanged until it (but r set to 0 by the take of a rerun commit), the load
+       on the apply of the new reference's first word made in the switch clock or later, or 25 clocks after the start of
+       the division of the word in use, a pending commit taken in that word's clock or at that start with its M and N in
+       the result, for a hold EXACT low from its first clock and q and r loaded as zero 26 clocks after it, and from the
+       load the relation against the new reference's NCO phase, with q and r after every apply, over two applies
+     - ``xnco_switch``
    * - reference switch on a fade while ranging, two channels: channel 0's antenna faded by 35 dB from 83 dBHz under
        the automatic policy, so that its lock floor (0xFFFF) fails while its DLL still sees the prompt. The
        reference moves to channel 1, no DAC phase step within 1024 clocks of the switch exceeds the largest of
