@@ -306,6 +306,16 @@ Weaknesses
        the narrower levels would need seconds of signal. The STATE step count has three bits, so it cannot show the
        eighth step of such a hand-over. The K1 in force is in no status word, so the tests check the step count, d,
        TRACK_SET and the time of each step, not the bandwidth of each level.
+   * - rbx_refsel, rbx_xnco (switch)
+     - The decision is combinational from both channels' lock flags, and it reaches the turnaround NCO's switch
+       input and, through the reference multiplexer, the lock that the ranging units see in the same clock.
+       Synthesis has not timed these paths yet. A switch to a channel that is held or whose carrier PLL is
+       disabled (T14) divides that channel's word in use, which is zero for a held channel, so the downlink moves
+       to its centre frequency (phase continuous) until that channel's loop runs again. After a core reset with a
+       committed policy that names channel 1, the reload clock is a decision clock, so FLAGS.REF_CHANGE sets and
+       CHANGES reads 1 after every core reset. ``xnco_switch`` shifts a second switch by one clock where its
+       decision would fall on the first switch's word with a commit pending, because the specification can be read
+       two ways there.
    * - reference switch and channel reset tests
      - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
        are taken once each, T13 only with a commit made after the switch (not one pending in the decision clock)
