@@ -940,7 +940,6 @@ named differently, and were brought up to date. The table below gives every row 
      - cpll
      - Multiplier valid held high. The output valid is unused, because the products follow a fixed schedule.
      - equivalent (miter)
-     - listed
    * - M93
      - xnco
      - Remainder register reset value. It is read only with READY, which stays low until a result replaces it.
