@@ -22,7 +22,11 @@ Features not built yet
        only for the range-clock indices that the register file accepts). No row survives without a proof, and none
        is waived. The full campaign with the top-level tests (``make mutants-full``) has not been run on them.
    * - Runs outside CI
-     - ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
+     - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
+       ``review_false_lock_idle`` moved to ``make test-long``, because channel 1's pages made the register-file
+       testbenches' Verilator builds take about 400 to 500 CPU seconds each and CI on two cores would otherwise run
+       past 90 minutes; their simulator runs stay in CI, and the register file's channel-1 logic runs in Verilator
+       in CI through ``regs_channel1`` and ``dual_pages``. ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
        the verification plan). ``make mutants-full`` has not been run with the top-level tests, because the 22
        equivalent rows alone would take about 15 CPU hours.
    * - Second uplink channel
