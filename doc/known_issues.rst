@@ -20,15 +20,16 @@ Features not built yet
        unit tests of their files on the RTL before the last pipelining. Since then stronger tests killed M40, M43, M84 and
        M91, and sequential proofs from reset showed more rows equivalent. 92 are killed and 22 proved equivalent (M48
        only for the range-clock indices that the register file accepts). No row survives without a proof, and none
-       is waived. The full campaign with the top-level tests (``make mutants-full``) has not been run on them.
+       is waived. The full campaign with the top-level tests (``make mutants-full``) ran once on the tree before the second
+       uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
        ``review_false_lock_idle`` moved to ``make test-long``, because channel 1's pages made the register-file
        testbenches' Verilator builds take about 400 to 500 CPU seconds each and CI on two cores would otherwise run
        past 90 minutes; their simulator runs stay in CI, and the register file's channel-1 logic runs in Verilator
        in CI through ``regs_channel1`` and ``dual_pages``. ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
-       the verification plan). ``make mutants-full`` has not been run with the top-level tests, because the 22
-       equivalent rows alone would take about 15 CPU hours.
+       the verification plan). ``make mutants-full`` ran once with the top-level tests on the tree before the second
+       uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
      - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
        to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,

@@ -677,9 +677,16 @@ Stronger checks in ``acq_peak`` and ``tcd_cic`` then killed M43 and M84, and the
 described below proved every other survivor equivalent, so the table now splits into 92 killed rows and 22 equivalent
 ones, with none waived. Every proof of ``make mutants-equiv`` (the nine eqy scripts and the 16 rows of
 ``dv/mutants/equiv/miters.tsv``) passed on the tree with the changes since release 1.0, run three at a time in 38
-minutes of wall time. ``make mutants-full`` with the top-level tests has not been run. A row that survives runs every
-unit test of its file and then every top-level test of each build that holds it, about 40 CPU minutes in the
-simulator for a file in every build, so the 22 equivalent rows alone would take about 15 CPU hours.
+minutes of wall time.
+
+``make mutants-full`` with the top-level tests then ran once over all 114 rows, on the tree with the changes since
+release 1.0 and before the second uplink channel (the RTL of those proofs). A row that survives runs every unit test of
+its file and then every top-level test of each build that holds it, 86 to 170 tests a row. The run took four jobs for
+3 hours 45 minutes. It was finished in two parts on the same tree: M73, M76, M78 and M93 ran in a second run on two
+jobs beside it (the first run's copies of them were stopped), and M80, M85, M92 and M95, which the first run had not
+reached when it was stopped, in a third. 92 rows were killed, every one by a unit test of the files it touches
+before any top-level test ran, and the 22 equivalent rows survived every unit and top-level test, as their
+proofs say. No other row survived, none was waived, and no run timed out or failed to build.
 
 A survivor gets a stronger test where the specification gives a value that the mutant breaks, and an equivalence
 proof where the change cannot reach an output. The rest are listed in the known issues with their reason, which
