@@ -27,7 +27,12 @@ Features not built yet
        ``review_false_lock_idle`` moved to ``make test-long``, because channel 1's pages made the register-file
        testbenches' Verilator builds take about 400 to 500 CPU seconds each and CI on two cores would otherwise run
        past 90 minutes; their simulator runs stay in CI, and the register file's channel-1 logic runs in Verilator
-       in CI through ``regs_channel1`` and ``dual_pages``. ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
+       in CI through ``regs_channel1`` and ``dual_pages``. The full ``.ci/run`` of the tree before the next step took longer than 90 minutes
+       on two cores (see the verification plan), so the Verilator runs of ``tc_carrier_outage``,
+       ``tc_lock_bits_32k_s1``, ``review_commit_disable``, ``review_false_lock_once``, ``transp_coh_switch``,
+       ``transp_filter``, ``bw_commit_ramp``, ``cpll_ratio_max``, ``cpll_settle_min`` and ``lock_track_p200k``
+       (about 18 CPU minutes) moved to ``make test-long`` as well. Their simulator runs stay in CI. CI on two cores
+       has not been measured again after that move. ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
        the verification plan). ``make mutants-full`` ran once with the top-level tests on the tree before the second
        uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
