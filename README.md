@@ -118,7 +118,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release tree | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
-| line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.9% of branches, 14 of 14 cover points, with the changes since release 1.0 (99.2% and 98.7% on the release tree) | `make coverage` |
+| line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
 | synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of the release tree | `make gate-sim` |
@@ -159,7 +159,7 @@ their multiplier).
 channels), elaboration of the same six combinations by the synthesis lint with the chip rules, every self-checking test
 in `dv/tests/tests.list` in the simulator and in Verilator from a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
-what CI needs and calls it. A full `.ci/run` of the tree with the changes since release 1.0 took 74 minutes on two cores (`taskset -c 0,1`) while the other six cores of the machine ran long tests and proofs (70 minutes for the release tree; see the verification plan). The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
+what CI needs and calls it. A full `.ci/run` of this tree with the second uplink channel took 90.4 minutes on two cores (`taskset -c 0,1`), over the 90-minute limit, while the other six cores of the machine ran the full mutant campaign (74 minutes before the second channel, 70 for the release tree; see the verification plan). Ten more top-level Verilator runs (about 18 CPU minutes) then moved to `make test-long`, and CI has not been timed again since. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
 `make pnr`, `make equiv`, `make gate-sim`, `make mutants-full` and the full-length benches. The tools, their versions and
 which one runs each step are in [tools/README.rst](tools/README.rst).
