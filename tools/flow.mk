@@ -17,12 +17,13 @@ ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches \
   $(foreach m,$(ELAB_BLACKBOX),--blackbox $(m)) -I rtl/include -G BUILD=$(3) -G CHANNELS=$(4) \
   -f rtl/rbx_ram_models.f -f $(1)
 
-# synthesis: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder, $(5) build name.
+# synthesis: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder, $(5) build name,
+# $(6) CHANNELS value.
 # The folder is cleared first, so that a report that the run did not write is missing, not stale.
 SYNTH_THREADS ?= 4
 SYNTH_CMD = rm -rf $(4) && mkdir -p $(4) && \
   gatesyn --run-record $(4)/run.json tools/synth.tcl $(2) $(3) $(1) $(SYNTH_SDC) $(4) \
-    '$(SYNTH_UNITS)' '$(ELAB_BLACKBOX)' $(SYNTH_THREADS) && \
+    '$(SYNTH_UNITS)' '$(ELAB_BLACKBOX)' $(SYNTH_THREADS) $(6) && \
   python3 tools/synth_summary.py $(4) $(5) $(2)
 
 # formal proof: $(1) .sby file in dv/formal, $(2) work folder (replaced)

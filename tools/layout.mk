@@ -5,10 +5,11 @@ PNR_CORES ?= 4
 SRAM_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 CELL_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 
-# netlist for layout and equivalence: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder
+# netlist for layout and equivalence: $(1) file list, $(2) top, $(3) BUILD value, $(4) output folder,
+# $(5) CHANNELS value
 LAYOUT_SYNTH_CMD = rm -rf $(4) && mkdir -p $(4) && \
   gatesyn --run-record $(4)/run.json tools/layout_synth.tcl $(2) $(3) $(1) $(SYNTH_SDC) $(4) \
-    '$(SYNTH_UNITS)' '$(ELAB_BLACKBOX)' $(LAYOUT_THREADS)
+    '$(SYNTH_UNITS)' '$(ELAB_BLACKBOX)' $(LAYOUT_THREADS) $(5)
 
 # OpenROAD-flow-scripts on laypnr: $(1) build name, $(2) netlist, $(3) work folder.
 # The outer make's flags are dropped, so that BUILD and the like do not reach the flow's make.
@@ -34,14 +35,14 @@ PNR_REPORT_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(3) -f $(FL
 PNR_SUMMARY_CMD = python3 tools/layout_summary.py $(1) $(2) $(3)
 
 # equivalence of a netlist against the RTL: $(1) file list, $(2) top, $(3) BUILD value,
-# $(4) netlist, $(5) stages folder or empty, $(6) work folder.
+# $(4) netlist, $(5) stages folder or empty, $(6) work folder, $(7) CHANNELS value.
 # eqcheck refuses inputs in its own folder, so they go one folder below it.
 EQUIV_CMD = rm -rf $(6) && mkdir -p $(6)/in && cp $(4) $(6)/in/netlist.v && \
   $(if $(strip $(5)),cp -r $(strip $(5)) $(6)/in/stages &&) \
   gatesyn ref --top $(2) --lib $(CELL_LIB_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(foreach m,$(ELAB_BLACKBOX),--lib $(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib --blackbox $(m)) \
     --findings $(6)/in/findings.txt -o $(6)/in/ref.v \
-    -I rtl/include -G BUILD=$(3) -f rtl/rbx_ram_models.f -f $(1) && \
+    -I rtl/include -G BUILD=$(3) -G CHANNELS=$(7) -f rtl/rbx_ram_models.f -f $(1) && \
   python3 tools/equiv_job.py $(6) $(2) $(if $(strip $(5)),in/stages) \
     $(CELL_LIB_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(foreach m,$(ELAB_BLACKBOX),$(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib) && \

@@ -1,13 +1,13 @@
 # gatesyn script: netlist of one build for the layout and the equivalence check
 #
-# gatesyn tools/layout_synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS
+# gatesyn tools/layout_synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS CHANNELS
 # Same libraries, corner and kept units as tools/synth.tcl, plus the inner stages (-stages) that
 # guide eqcheck, and a flat copy of the netlist for the gate-level simulation.
 
-if {[llength $argv] != 8} {
-  error "usage: gatesyn tools/layout_synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS"
+if {[llength $argv] != 9} {
+  error "usage: gatesyn tools/layout_synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS CHANNELS"
 }
-lassign $argv top build filelist sdc out units macros threads
+lassign $argv top build filelist sdc out units macros threads channels
 file mkdir $out
 
 set ref $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -46,7 +46,7 @@ foreach macro $macros {
   read_lef $ref/sg13g2_sram/lef/${macro}.lef
 }
 
-set options [list -top $top -parameter BUILD=$build -language 1364-2005]
+set options [list -top $top -parameter BUILD=$build -parameter CHANNELS=$channels -language 1364-2005]
 foreach dir [lsort -unique $includes] {
   lappend options -include $dir
 }

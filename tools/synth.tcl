@@ -1,13 +1,13 @@
 # gatesyn script: one build at the IHP SG13G2 slow corner, with area by unit and the worst paths
 #
-# gatesyn tools/synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS
+# gatesyn tools/synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS CHANNELS
 # UNITS are the module names that stay apart so that their area is reported alone, and MACROS the
 # SRAM macros of the RAM wrapper, which stay black boxes timed by their Liberty.
 
-if {[llength $argv] != 8} {
-  error "usage: gatesyn tools/synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS"
+if {[llength $argv] != 9} {
+  error "usage: gatesyn tools/synth.tcl TOP BUILD FILELIST SDC OUTDIR UNITS MACROS THREADS CHANNELS"
 }
-lassign $argv top build filelist sdc out units macros threads
+lassign $argv top build filelist sdc out units macros threads channels
 file mkdir $out
 
 set ref $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -49,7 +49,7 @@ foreach macro $macros {
 }
 
 # design
-set rtl_options [list -top $top -parameter BUILD=$build -language 1364-2005]
+set rtl_options [list -top $top -parameter BUILD=$build -parameter CHANNELS=$channels -language 1364-2005]
 foreach dir [lsort -unique $includes] {
   lappend rtl_options -include $dir
 }
