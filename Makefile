@@ -69,6 +69,8 @@ check-tools:
 # Lint and elaboration run each build with one uplink channel (lint-regen) and with two
 # (lint-regen2, CHANNELS=2).
 LINT_BUILDS := $(BUILDS) $(addsuffix 2,$(BUILDS))
+# Builds with two uplink channels that are synthesized, laid out, proved and run at gate level
+DUAL_BUILDS ?= regen2 cmdrx2
 build_of = $(patsubst %2,%,$(1))
 channels_of = $(if $(filter %2,$(1)),2,1)
 
@@ -192,14 +194,14 @@ transp-arrival-model:
 SYNTH_SDC := syn/rbx_synth.sdc
 SYNTH_UNITS := rbx_regs rbx_rst_ctrl rbx_ddc rbx_agc rbx_acq rbx_cpll rbx_xnco rbx_dlmod rbx_rgen rbx_rdll rbx_racq rbx_tcd rbx_meas
 
-synth: $(addprefix synth-,$(BUILDS))
-	@for build in $(BUILDS); do echo; cat $(BUILD_DIR)/synth/$$build/summary.txt; done
+synth: $(addprefix synth-,$(BUILDS) $(DUAL_BUILDS))
+	@for build in $(BUILDS) $(DUAL_BUILDS); do echo; cat $(BUILD_DIR)/synth/$$build/summary.txt; done
 
 synth-%:
-	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }
 	@rm -f $(RESULTS)/synth-$*.txt
 	@$(call check,synth-$*,synth $*,$(BUILD_DIR)/synth/$*.log,\
-	  $(call SYNTH_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(BUILD_DIR)/synth/$*,$*))
+	  $(call SYNTH_CMD,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(BUILD_DIR)/synth/$*,$*,$(call channels_of,$*)))
 
 # Layout. The netlist for the router and the equivalence check is synthesized again with the
 # inner stages kept, from the same constraints and kept units as make synth.
@@ -207,10 +209,10 @@ BUILD ?= regen
 LAYOUT_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh rtl/common/*.v rtl/units/*.v) $(SYNTH_SDC) syn/rbx.sdc
 
 $(BUILD_DIR)/layout/%/synth/$(TOP).v: $(LAYOUT_SOURCES) tools/layout_synth.tcl
-	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }
 	@rm -f $(RESULTS)/layout-synth-$*.txt
 	@$(call check,layout-synth-$*,layout netlist $*,$(BUILD_DIR)/layout/$*/synth.log,\
-	  $(call LAYOUT_SYNTH_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(BUILD_DIR)/layout/$*/synth))
+	  $(call LAYOUT_SYNTH_CMD,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(BUILD_DIR)/layout/$*/synth,$(call channels_of,$*)))
 
 layout-synth-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	@true
@@ -254,26 +256,28 @@ equiv_netlist.synth = $(BUILD_DIR)/layout/$(1)/synth/$(TOP).v
 equiv_netlist.routed = $(BUILD_DIR)/layout/$(1)/flow/results/ihp-sg13g2/rbx_$(1)/base/6_final.v
 equiv_stages.synth = $(BUILD_DIR)/layout/$(1)/synth/stages
 
-equiv: $(addprefix equiv-,$(BUILDS))
+equiv: $(addprefix equiv-,$(BUILDS) $(DUAL_BUILDS))
 
 equiv-%:
-	@test -n "$(build_code.$*)" || { echo "unknown build $*"; exit 1; }
+	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }
 	@test -f $(call equiv_netlist.$(EQUIV_NETLIST),$*) || \
 	  { echo "no $(EQUIV_NETLIST) netlist of $*: run make layout-synth-$* or pnr-$*"; exit 1; }
 	@rm -f $(RESULTS)/equiv-$*-$(EQUIV_NETLIST).txt
 	@start=$$(date +%s); \
 	$(call check,equiv-$*-$(EQUIV_NETLIST),equivalence $(EQUIV_NETLIST) $*,$(BUILD_DIR)/equiv/$*-$(EQUIV_NETLIST).log,\
-	  $(call EQUIV_CMD,rtl/rbx_$*.f,$(TOP),$(build_code.$*),$(call equiv_netlist.$(EQUIV_NETLIST),$*),\
-	  $(call equiv_stages.$(EQUIV_NETLIST),$*),$(BUILD_DIR)/equiv/$*-$(EQUIV_NETLIST))); status=$$?; \
+	  $(call EQUIV_CMD,rtl/rbx_$(call build_of,$*).f,$(TOP),$(build_code.$(call build_of,$*)),$(call equiv_netlist.$(EQUIV_NETLIST),$*),\
+	  $(call equiv_stages.$(EQUIV_NETLIST),$*),$(BUILD_DIR)/equiv/$*-$(EQUIV_NETLIST),$(call channels_of,$*))); status=$$?; \
 	echo "equivalence $(EQUIV_NETLIST) $*: $$(( $$(date +%s) - start )) s wall"; exit $$status
 
 # Gate-level test of each build's synthesized netlist, with the simulation models of the SRAM macros.
 GATE_TEST.regen = gate_lock
 GATE_TEST.transp = gate_lock
 GATE_TEST.cmdrx = gate_tc
+GATE_TEST.regen2 = gate_dual_switch
+GATE_TEST.cmdrx2 = gate_dual_tc
 GATE_ARGS ?=
 
-gate-sim: $(addprefix gate-sim-,$(BUILDS))
+gate-sim: $(addprefix gate-sim-,$(BUILDS) $(DUAL_BUILDS))
 
 gate-sim-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	@rm -f $(RESULTS)/gate-sim-$*.txt
