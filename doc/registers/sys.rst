@@ -70,7 +70,7 @@ ID
      - 0x5242
    * - 15:8
      - VERSION
-     - 0x10, release 1.0 (major number in bits 15:12, minor in 11:8)
+     - 0x11, release 1.1 (major number in bits 15:12, minor in 11:8)
    * - 7:6
      -
      - 0
@@ -84,8 +84,8 @@ ID
      - BUILD
      - 0 regenerative, 1 transparent, 2 command receiver
 
-In the regenerative build with one uplink channel, ID therefore reads 0x52421010, and with two
-channels 0x52421020. Release 1.0 had no CHANNELS field and read 0x52421000.
+In the regenerative build with one uplink channel, ID therefore reads 0x52421110, and with two
+channels 0x52421120. Release 1.0 had no CHANNELS field and read 0x52421000.
 
 COMMIT
 ~~~~~~

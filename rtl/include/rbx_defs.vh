@@ -35,4 +35,4 @@ localparam integer RBX_SINCOS_LAT = 4;
 
 // identification
 localparam [15:0] RBX_ID_MAGIC = 16'h5242;
-localparam [7:0] RBX_ID_VERSION = 8'h10;
+localparam [7:0] RBX_ID_VERSION = 8'h11;

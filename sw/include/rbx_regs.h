@@ -45,7 +45,7 @@
 
 /* ID fields */
 #define RBX_ID_MAGIC 0x5242u
-#define RBX_ID_VERSION 0x10u
+#define RBX_ID_VERSION 0x11u
 #define RBX_ID_MAGIC_SHIFT 16
 #define RBX_ID_MAGIC_MASK 0xFFFF0000u
 #define RBX_ID_VERSION_SHIFT 8

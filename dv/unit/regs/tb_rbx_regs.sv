@@ -26,7 +26,7 @@ module tb_rbx_regs #(
   localparam int WORDS = 32;
   localparam real HALF_PERIOD = 7.8125;
   localparam bit DUAL = (CHANNELS == 2);
-  localparam logic [31:0] ID_EXPECT = {16'h5242, 8'h10, 2'd0, 2'(CHANNELS), 2'd0, 2'(BUILD)};
+  localparam logic [31:0] ID_EXPECT = {16'h5242, 8'h11, 2'd0, 2'(CHANNELS), 2'd0, 2'(BUILD)};
   localparam logic [31:0] FLAG0_MASK = DUAL ? (32'd1 << RBX_FLAG_N) - 1 :
       ((32'd1 << RBX_FLAG_N) - 1) & ~(32'd1 << RBX_FLAG_REF_CHANGE);
   localparam logic [31:0] FLAG1_MASK = DUAL ? 32'(RBX_FLAG_RX_MASK) : 32'd0;
