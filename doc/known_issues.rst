@@ -38,9 +38,9 @@ Features not built yet
    * - Second uplink channel
      - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
        to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
-       and synthesis and the layout still have no way to set ``CHANNELS``. No proof covers the selection rule, the
-       turnaround relation across a switch or the stream output under a channel reset yet (the selection rule is
-       checked in simulation by ``rbx_refsel_chk``). No mutant is drawn from rbx_refsel, from the switch logic in
+       and synthesis and the layout still have no way to set ``CHANNELS``. The selection rule is proved
+       (``refsel``) and the telecommand outputs under a channel reset are proved to 28 clocks (``tcd_out_hold``), but
+       no proof covers the turnaround relation across a switch yet. No mutant is drawn from rbx_refsel, from the switch logic in
        rbx_xnco or from the channel reset yet.
 
 Failing tests
@@ -74,6 +74,12 @@ Failing tests
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every
        index the code generator can then be given. No row is waived.
+   * - ``tcd_out_release`` (``make formal``)
+     - Design fault. A channel release while a serial bit still finishes leaves that bit counted as clocked, also
+       when ``out_en``, low in the first clock after the release, cuts it. A bit decided after the release then
+       finishes at the next channel reset on the phases of the bit before the first one, where the specification
+       drops it, because no bit was clocked since the release. The verification plan gives the case clock by clock.
+       The proof stays in ``make formal`` and fails there, and the RTL is unchanged.
 
 Targets
 -------
@@ -338,7 +344,10 @@ Weaknesses
        ``dual_chan_reset`` is accessed in the clock after it.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
-       4-entry queue.
+       4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) is bounded at 28 clocks, which
+       covers a finishing bit with low and high phases of up to 11 clocks together. It assumes a bit is decided only
+       while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). It is not
+       run in simulation.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

@@ -1203,6 +1203,20 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        taken less the bits dropped equal the bits queued plus the bits sent, so no bit is lost or duplicated.
      - bounded, 24 clocks, enough to fill, overflow and drain the queue. The same checker is bound to ``rbx_tcd_out`` in
        every unit and top-level test.
+   * - ``tcd_out_hold``
+     - The same stage with a free channel reset wired as in ``rbx_rx``, and free decisions, lock, ``sym_half``, EN and
+       TREADY. While ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is
+       high only for the beat offered before. A serial bit in progress that was loaded before any bit was clocked since
+       the core reset or the release is low on both pins from the first held clock. Any other bit in progress finishes:
+       ``tc_clk`` rises when the bit has waited the last bit's low phase since its load (in the first held clock if
+       that is already past), stays high for the last bit's high phase, ``tc_bit`` goes low one clock after the fall,
+       and both stay low while the channel is held.
+     - bounded, 28 clocks, enough to measure a bit of up to 11 clocks (low and high phase together) and then finish
+       one of the same length, or to run several holds and releases with the shortest bit of 2 clocks. Not run in
+       simulation.
+   * - ``tcd_out_release``
+     - ``tcd_out_hold`` with the one case that it leaves out: the channel is released while a bit still finishes.
+     - bounded, 12 clocks. Fails at clock 8, see *Channel reset of the telecommand outputs* below.
    * - ``fifo``
      - ``rbx_fifo`` at depth 4: the count equals pushes less pops, the flags and ``in_ready`` follow the count, and the pop
        with the same number as an arbitrary push returns its word, so nothing is lost, duplicated or reordered.
@@ -1215,6 +1229,15 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        takes a pending commit in the next clock unless it defers it, and a reload finds either the core just out of
        reset or the reset configuration committed.
      - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
+   * - ``refsel``
+     - ``rbx_refsel`` with free locks, policy words, commits, reloads and reset. A take is a reload or a commit
+       acknowledge. At a take a fixed policy names its channel, and the automatic policy the one channel in lock or the
+       preferred channel if both or neither are. Outside a take a fixed policy keeps the reference, and the automatic
+       policy moves it exactly when the active channel is out of lock and the other is in lock, so never to a channel
+       out of lock. ``ref_change`` is high exactly in the clock before ``ref_sel`` changes, ``evt_change`` follows it
+       one clock later, CHANGES adds one per change and wraps at 32 bits, and STATE reads the reference, both locks and
+       the policy in use.
+     - complete proof by induction over two clocks. ``refsel_rules`` runs the same checker.
    * - ``xnco``
      - The uplink NCO and ``rbx_xnco`` with free frequency requests and configuration, and the apply hold connected
        as in ``rbx_cpll``. In every clock where ``xnco_exact`` was set before and after, the downlink phase moved by q plus the remainder carry, the remainder by r
@@ -1312,6 +1335,57 @@ sequencer marks it current. The shift clamp to 0 and 63 and the
 coefficient register in ``rbx_cpll`` are outside the harness. Without the range assumption, a bounded run finds a first
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
 step of about 77 up to a tracking set wider than the wide set. The register file refuses both at the COMMIT.
+
+*Reference selection.* The harness (``fv_refsel.sv``) drives ``rbx_refsel`` with free locks, shadow and committed policy
+words, pending bits, reloads and core resets. The one assumption is that neither word holds MODE 3, which the register
+file refuses. Reloads come at any clock, also where the ``commit`` proof allows none, so the rule is shown for every take
+the unit can see. The checker keeps its own copy of the policy in use and checks each clock against the rule of the
+clock before. The one strengthening invariant says that this copy equals the unit's active policy. Planted faults in
+a copy of the unit (a move under the automatic policy with the other channel out of lock, the wrong channel at a take
+with one channel in lock, the old PREF at a take, a count that follows the event) each fail the proof.
+
+Channel reset of the telecommand outputs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The harness (``fv_tcd_out_hold.sv``) runs ``rbx_tcd_out`` with a 4-entry queue, drives ``chan_rst_n`` with ``rst_n``
+and not ``hold`` as ``rbx_rx`` does, and leaves every other input free. The checker measures, in running clocks, the
+clocks from a bit's load to the rise of ``tc_clk`` and the clocks for which ``tc_clk`` stays high, and counts a bit as
+clocked when its ``tc_clk`` falls. From the first held clock on it predicts both pins clock by clock and compares. The
+phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
+
+The harness assumes that a bit is decided only while ``tc_clk`` is low, which the demodulator keeps because it decides a
+bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without it a decision in the clock of a fall would
+leave ``tc_clk`` high over two bits. With ``sym_half`` free the shortest bit takes 2 clocks, one low and one high. A bit
+is measured and then another of the same length finishes in 2 (L + H) + 4 clocks from the reset, where L and H are
+its low and high phases, so the 28 clocks of the proof cover L + H up to 11. Planted faults in a copy of the unit (a
+rise one clock early or a fall one clock late under the channel reset, ``tc_bit`` dropped on the fall, an offered beat
+dropped, a decision taken while held, the gate for a dropped bit removed) each fail the proof.
+
+``tcd_out_hold`` also assumes that no bit is decided after a release that finds a bit still finishing, until a bit
+falls or the channel is held again. ``tcd_out_release`` drops that assumption and fails, because the unit then keeps
+the bit that was finishing counted as clocked. In the block ``out_en`` is low in the first clock after the release,
+which cuts that bit. An example (clocks counted from the core reset):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Clock
+     - Stimulus and outputs
+   * - 1 to 4
+     - Bit A is decided in clock 1, ``tc_clk`` is high in clock 3 and low from clock 4, and bit B is decided in clock 4.
+   * - 5
+     - The channel is held. B finishes.
+   * - 6
+     - The channel is released with ``out_en`` low. ``tc_clk`` of B is high in clock 6 and low from clock 7.
+   * - 7
+     - Bit C is decided. No bit was clocked since the release.
+   * - 8
+     - The channel is held again. Expected: ``tc_bit`` and ``tc_clk`` low from clock 8. Seen: ``tc_bit`` shows C and C
+       finishes on the low and high phases of A.
+
+In the block C needs a new bit lock after the release, so a second channel reset while C waits for its clock is needed
+to see it. If the bit rate was changed while the channel was held, C then finishes on the old rate's phases.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:

@@ -1,0 +1,19 @@
+# The tcd_out_hold proof with a release while a serial bit still finishes, bounded at 12 clocks
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D RELEASE_MID_BIT --top fv_tcd_out_hold rbx_fifo.v rbx_tcd_out.v rbx_tcd_hold_props.sv fv_tcd_out_hold.sv
+prep -top fv_tcd_out_hold
+
+[files]
+../../rtl/common/rbx_fifo.v
+../../rtl/units/rbx_tcd_out.v
+../../rtl/include/rbx_defs.vh
+../../rtl/include/rbx_tcd_regs.vh
+rbx_tcd_hold_props.sv
+fv_tcd_out_hold.sv
