@@ -451,8 +451,8 @@ run.
      - One rule in every clock: when the reference is not in lock and the other channel is, the reference moves, and
        otherwise it stays. The preferred channel decides only when the policy takes effect with both channels or
        neither in lock.
-     - ``dual_startup_blocked``, ``dual_both_loss``, ``dual_relock_stays``, ``refsel_rules``, and the rule checker
-       ``rbx_refsel_chk`` in every top-level test with two channels.
+     - ``dual_startup_blocked``, ``dual_both_loss``, ``dual_relock_stays``, ``refsel_rules``, the rule checker
+       ``rbx_refsel_chk`` in every top-level test with two channels, and the ``refsel`` proof.
    * - 52
      - A channel reset while its stream offers a soft bit under backpressure drops TVALID without a handshake and cuts
        the serial clock short.
@@ -461,7 +461,8 @@ run.
        the serial bit complete before the outputs go low. The FIFO behind them is flushed.
      - ``dual_chan_reset`` (both channels reset with TVALID high and TREADY low, AXI4-Stream assertions on, the
        handshake in the first clock after the release and channel 1's COMMIT in the access after it, because the
-       APB setup phase takes that clock), ``tcd_chan_reset``, ``rx_hold``.
+       APB setup phase takes that clock), ``tcd_chan_reset``, ``rx_hold``, and the ``tcd_out_hold`` proof. Its
+       companion ``tcd_out_release`` fails on a release during a finishing bit (see the known issues).
    * - 53
      - After an automatic switch and a relock of the preferred channel, a commit of the coherent mode or of M and N
        retakes the unchanged policy, and the reference returns to channel 0 uninvited.

@@ -39,7 +39,8 @@ Features not built yet
      - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
        to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
        and synthesis and the layout still have no way to set ``CHANNELS``. The selection rule is proved
-       (``refsel``) and the telecommand outputs under a channel reset are proved to 28 clocks (``tcd_out_hold``), but
+       (``refsel``), and so are the telecommand outputs under a channel reset (``tcd_out_hold``) except after a release
+       during a finishing bit, but
        no proof covers the turnaround relation across a switch yet. No mutant is drawn from rbx_refsel, from the switch logic in
        rbx_xnco or from the channel reset yet.
 
@@ -344,10 +345,9 @@ Weaknesses
        ``dual_chan_reset`` is accessed in the clock after it.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
-       4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) is bounded at 28 clocks, which
-       covers a finishing bit with low and high phases of up to 11 clocks together. It assumes a bit is decided only
-       while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). It is not
-       run in simulation.
+       4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
+       while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
+       checker is not run in simulation.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

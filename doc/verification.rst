@@ -1211,12 +1211,11 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        ``tc_clk`` rises when the bit has waited the last bit's low phase since its load (in the first held clock if
        that is already past), stays high for the last bit's high phase, ``tc_bit`` goes low one clock after the fall,
        and both stay low while the channel is held.
-     - bounded, 28 clocks, enough to measure a bit of up to 11 clocks (low and high phase together) and then finish
-       one of the same length, or to run several holds and releases with the shortest bit of 2 clocks. Not run in
+     - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. Not run in
        simulation.
    * - ``tcd_out_release``
      - ``tcd_out_hold`` with the one case that it leaves out: the channel is released while a bit still finishes.
-     - bounded, 12 clocks. Fails at clock 8, see *Channel reset of the telecommand outputs* below.
+     - bounded, 12 clocks. Fails at clock 8, as *Channel reset of the telecommand outputs* below shows.
    * - ``fifo``
      - ``rbx_fifo`` at depth 4: the count equals pushes less pops, the flags and ``in_ready`` follow the count, and the pop
        with the same number as an arbitrary push returns its word, so nothing is lost, duplicated or reordered.
@@ -1355,11 +1354,12 @@ phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 b
 
 The harness assumes that a bit is decided only while ``tc_clk`` is low, which the demodulator keeps because it decides a
 bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without it a decision in the clock of a fall would
-leave ``tc_clk`` high over two bits. With ``sym_half`` free the shortest bit takes 2 clocks, one low and one high. A bit
-is measured and then another of the same length finishes in 2 (L + H) + 4 clocks from the reset, where L and H are
-its low and high phases, so the 28 clocks of the proof cover L + H up to 11. Planted faults in a copy of the unit (a
-rise one clock early or a fall one clock late under the channel reset, ``tc_bit`` dropped on the fall, an offered beat
-dropped, a decision taken while held, the gate for a dropped bit removed) each fail the proof.
+leave ``tc_clk`` high over two bits. The strengthening invariants tie the checker's stage (waiting, high, tail or idle),
+counts and measured phases to the serial stage's armed, clock, tail, fell and timed flags, its phase count and its
+stored low and high phases. The induction holds for every phase length, so it covers every bit rate and the shortest
+bit that a free ``sym_half`` allows (one clock low, one high). Planted faults in a copy of the unit (a rise one clock
+early or a fall one clock late under the channel reset, ``tc_bit`` dropped on the fall, an offered beat dropped, a
+decision taken while held, the gate for a dropped bit removed) each give a counterexample within 20 clocks.
 
 ``tcd_out_hold`` also assumes that no bit is decided after a release that finds a bit still finishing, until a bit
 falls or the channel is held again. ``tcd_out_release`` drops that assumption and fails, because the unit then keeps

@@ -86,4 +86,50 @@ module fv_tcd_out_hold (
       .tc_clk    (tc_clk)
   );
 
+  // induction invariants: the checker's bit model against the serial stage
+  wire armed = u_out.out_armed_q;
+  wire high = u_out.out_clk_q;
+  wire tail = u_out.out_tail_q;
+  wire timed = u_out.out_timed_q;
+  wire fell = u_out.out_fell_q;
+  wire [23:0] phase = u_out.out_phase_q;
+  wire [1:0] stage_q = u_props.stage_q;
+  wire just_rose = u_props.rise_run;
+  wire gated = hold && !timed;
+
+  always @(*) begin
+    if (rst_n && !first && u_props.reset_seen) begin
+      assert (!(armed && high));
+      assert (!armed || phase == u_props.wait_q);
+      assert (!high || phase == u_props.high_age);
+      assert (!just_rose || u_out.out_low_q == u_props.wait_last);
+      assert (!(timed || fell || high) || just_rose || gated || u_out.out_low_q == u_props.low_len);
+      assert (!fell || u_out.out_high_q == u_props.high_run_q);
+      assert (!(timed && !fell) || u_out.out_high_q == u_props.high_len);
+      assert (!(armed || high || tail) || (u_props.finish_q == timed && u_props.bit_q == u_out.out_bit_q));
+      assert (!u_props.hold_last || !u_props.clocked_q);
+      if (!u_props.run_last) begin
+        assert (!armed && !high && !tail && !timed && !fell && stage_q == 2'd0);
+      end else if (u_props.hold_last) begin
+        assert ((stage_q == 2'd1) == (armed && !high));
+        assert ((stage_q == 2'd2) == high);
+        assert ((stage_q == 2'd3) == tail);
+        assert (!fell);
+        assert (timed == (stage_q != 2'd0));
+      end else begin
+        assert (!tail);
+        assert (stage_q != 2'd3);
+        assert (stage_q != 2'd1 || (armed && !high) || (high && phase == 24'd1 && (just_rose || gated)));
+        assert (stage_q != 2'd2 || high || (fell && !armed));
+        assert (stage_q != 2'd0 || (!armed && !high));
+        assert (u_props.clk_last == high || fell || just_rose || gated || !u_props.en_last);
+      end
+`ifndef RELEASE_MID_BIT
+      if (u_props.run_last && !hold && !still_unsettled) begin
+        assert (u_props.clocked == (timed || fell));
+      end
+`endif
+    end
+  end
+
 endmodule

@@ -1,7 +1,7 @@
-# Bounded proof of the telecommand outputs under a free channel reset over 28 clocks: a bit of up to 11 clocks is measured and then finishes
+# Proof of the telecommand outputs under a free channel reset by induction over two clocks, with the release of a finishing bit left out
 [options]
-mode bmc
-depth 28
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
