@@ -347,7 +347,7 @@ Weaknesses
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
        while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
-       checker is not run in simulation.
+       checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

@@ -1211,8 +1211,9 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        ``tc_clk`` rises when the bit has waited the last bit's low phase since its load (in the first held clock if
        that is already past), stays high for the last bit's high phase, ``tc_bit`` goes low one clock after the fall,
        and both stay low while the channel is held.
-     - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. Not run in
-       simulation.
+     - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. The same
+       checker is bound to ``rbx_tcd_out`` in the telecommand unit tests and ``rx_hold``, where it also asserts the
+       harness's assumption on decisions. ``tcd_chan_reset`` holds the channel while a bit finishes.
    * - ``tcd_out_release``
      - ``tcd_out_hold`` with the one case that it leaves out: the channel is released while a bit still finishes.
      - bounded, 12 clocks. Fails at clock 8, as *Channel reset of the telecommand outputs* below shows.
@@ -1352,7 +1353,7 @@ clocks from a bit's load to the rise of ``tc_clk`` and the clocks for which ``tc
 clocked when its ``tc_clk`` falls. From the first held clock on it predicts both pins clock by clock and compares. The
 phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
 
-The harness assumes that a bit is decided only while ``tc_clk`` is low, which the demodulator keeps because it decides a
+The harness assumes that a bit is decided only while ``tc_clk`` is low (the checker asserts it in simulation), which the demodulator keeps because it decides a
 bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without it a decision in the clock of a fall would
 leave ``tc_clk`` high over two bits. The strengthening invariants tie the checker's stage (waiting, high, tail or idle),
 counts and measured phases to the serial stage's armed, clock, tail, fell and timed flags, its phase count and its
@@ -1406,6 +1407,12 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
      - 32 s (7 s of CPU)
    * - all ten proofs
      - 3 min 30 s (2 min 7 s of CPU), of which ``fifo`` took 120 s
+   * - ``refsel``, ``tcd_out_hold``, ``tcd_out_release``
+     - 1 s, 2 s, 3 s (1 s, 2 s and 2 s of CPU), each run alone with the command of ``make formal`` at a load average
+       of 24
+   * - all 13 proofs
+     - 1 min 47 s (1 min 41 s of CPU) at a load average of 21 to 24 and no simulation of our own, of which ``fifo``
+       took 66 s. ``tcd_out_release`` fails, so ``make formal`` fails.
 
 Netlist checks
 --------------

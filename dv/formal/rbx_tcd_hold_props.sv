@@ -133,6 +133,7 @@ module rbx_tcd_hold_props #(
     end
   end
 
+  logic decide_ok;
   logic offer_ok;
   logic quiet_ok;
   logic rise_ok;
@@ -141,17 +142,19 @@ module rbx_tcd_hold_props #(
   logic clk_ok;
   logic bit_ok;
 
-  assign offer_ok = !(run_last && valid_last && !ready_last) || (tc_tvalid && tc_tdata == data_last);
-  assign quiet_ok = !(run_last && held) || !tc_tvalid || (valid_last && !ready_last);
-  assign rise_ok  = !(run_last && tc_clk && !clk_last) || hold_last || (stage_q == WAIT);
-  assign drop_ok  = !(hold_start && (stage_q == WAIT || stage_q == HIGH) && !finish_q) || (!tc_clk && !tc_bit);
-  assign start_ok = !(hold_start && finish_q && stage != IDLE) || (tc_bit == bit_q);
-  assign clk_ok   = !held || (tc_clk == (stage_q == HIGH));
-  assign bit_ok   = !held || (tc_bit == (stage_q != IDLE && bit_q));
+  assign decide_ok = !(take && tc_clk);
+  assign offer_ok  = !(run_last && valid_last && !ready_last) || (tc_tvalid && tc_tdata == data_last);
+  assign quiet_ok  = !(run_last && held) || !tc_tvalid || (valid_last && !ready_last);
+  assign rise_ok   = !(run_last && tc_clk && !clk_last) || hold_last || (stage_q == WAIT);
+  assign drop_ok   = !(hold_start && (stage_q == WAIT || stage_q == HIGH) && !finish_q) || (!tc_clk && !tc_bit);
+  assign start_ok  = !(hold_start && finish_q && stage != IDLE) || (tc_bit == bit_q);
+  assign clk_ok    = !held || (tc_clk == (stage_q == HIGH));
+  assign bit_ok    = !held || (tc_bit == (stage_q != IDLE && bit_q));
 
 `ifdef FORMAL
   always @(*) begin
     if (rst_n && reset_seen) begin
+      assert (decide_ok);
       assert (offer_ok);
       assert (quiet_ok);
       assert (rise_ok);
@@ -162,6 +165,8 @@ module rbx_tcd_hold_props #(
     end
   end
 `else
+  a_decide :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) decide_ok);
   a_offer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) offer_ok);
   a_quiet :

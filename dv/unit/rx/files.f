@@ -40,4 +40,6 @@ rtl/units/rbx_tcd.v
 rtl/units/rbx_rx.v
 dv/chk/rbx_tcd_chk.sv
 dv/unit/tcd/rbx_tcd_bind.sv
+dv/formal/rbx_tcd_hold_props.sv
+dv/formal/rbx_tcd_hold_bind.sv
 dv/unit/rx/tb_rx_hold.sv

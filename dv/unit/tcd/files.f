@@ -19,4 +19,6 @@ dv/chk/rbx_tcd_chk.sv
 dv/unit/tcd/rbx_tcd_bind.sv
 dv/formal/rbx_tcd_out_props.sv
 dv/formal/rbx_tcd_out_bind.sv
+dv/formal/rbx_tcd_hold_props.sv
+dv/formal/rbx_tcd_hold_bind.sv
 dv/unit/tcd/tb_tcd.sv
