@@ -40,9 +40,8 @@ Features not built yet
        to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
        and synthesis and the layout still have no way to set ``CHANNELS``. The selection rule is proved
        (``refsel``), and so are the telecommand outputs under a channel reset (``tcd_out_hold``) except after a release
-       during a finishing bit, but
-       no proof covers the turnaround relation across a switch yet. No mutant is drawn from rbx_refsel, from the switch logic in
-       rbx_xnco or from the channel reset yet.
+       during a finishing bit, but no proof covers the turnaround relation across a switch yet. No mutant is drawn
+       from rbx_refsel, from the switch logic in rbx_xnco or from the channel reset yet.
 
 Failing tests
 -------------

@@ -1336,13 +1336,14 @@ coefficient register in ``rbx_cpll`` are outside the harness. Without the range 
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
 step of about 77 up to a tracking set wider than the wide set. The register file refuses both at the COMMIT.
 
-*Reference selection.* The harness (``fv_refsel.sv``) drives ``rbx_refsel`` with free locks, shadow and committed policy
-words, pending bits, reloads and core resets. The one assumption is that neither word holds MODE 3, which the register
-file refuses. Reloads come at any clock, also where the ``commit`` proof allows none, so the rule is shown for every take
-the unit can see. The checker keeps its own copy of the policy in use and checks each clock against the rule of the
-clock before. The one strengthening invariant says that this copy equals the unit's active policy. Planted faults in
-a copy of the unit (a move under the automatic policy with the other channel out of lock, the wrong channel at a take
-with one channel in lock, the old PREF at a take, a count that follows the event) each fail the proof.
+*Reference selection.* The harness (``fv_refsel.sv``) drives ``rbx_refsel`` with free locks, shadow and committed
+policy words, pending bits, reloads and core resets. The one assumption is that neither word holds MODE 3, which the
+register file refuses. Reloads come at any clock, also where the ``commit`` proof allows none, so the rule is shown for
+every take the unit can see. The checker keeps its own copy of the policy in use and checks each clock against the rule
+of the clock before. The strengthening invariants say that this copy equals the unit's active policy, which never holds
+MODE 3. Planted faults in a copy of the unit (a move under the automatic policy with the other channel out of lock, the
+wrong channel at a take with one channel in lock, the old PREF at a take, a count that follows the event) each give a
+counterexample within 8 clocks.
 
 Channel reset of the telecommand outputs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1353,14 +1354,15 @@ clocks from a bit's load to the rise of ``tc_clk`` and the clocks for which ``tc
 clocked when its ``tc_clk`` falls. From the first held clock on it predicts both pins clock by clock and compares. The
 phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
 
-The harness assumes that a bit is decided only while ``tc_clk`` is low (the checker asserts it in simulation), which the demodulator keeps because it decides a
-bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without it a decision in the clock of a fall would
-leave ``tc_clk`` high over two bits. The strengthening invariants tie the checker's stage (waiting, high, tail or idle),
-counts and measured phases to the serial stage's armed, clock, tail, fell and timed flags, its phase count and its
-stored low and high phases. The induction holds for every phase length, so it covers every bit rate and the shortest
-bit that a free ``sym_half`` allows (one clock low, one high). Planted faults in a copy of the unit (a rise one clock
-early or a fall one clock late under the channel reset, ``tc_bit`` dropped on the fall, an offered beat dropped, a
-decision taken while held, the gate for a dropped bit removed) each give a counterexample within 20 clocks.
+The harness assumes that a bit is decided only while ``tc_clk`` is low, which the checker asserts in simulation. The
+demodulator keeps it because it decides a bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without
+it a decision in the clock of a fall would leave ``tc_clk`` high over two bits. The strengthening invariants tie the
+checker's stage (waiting, high, tail or idle), counts and measured phases to the serial stage's armed, clock, tail,
+fell and timed flags, its phase count and its stored low and high phases. The induction holds for every phase length,
+so it covers every bit rate and the shortest bit that a free ``sym_half`` allows (one clock low, one high). Planted
+faults in a copy of the unit (a rise one clock early or a fall one clock late under the channel reset, ``tc_bit``
+dropped on the fall, an offered beat dropped, a decision taken while held, the gate for a dropped bit removed) each
+give a counterexample within 20 clocks.
 
 ``tcd_out_hold`` also assumes that no bit is decided after a release that finds a bit still finishing, until a bit
 falls or the channel is held again. ``tcd_out_release`` drops that assumption and fails, because the unit then keeps
@@ -1408,11 +1410,11 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - all ten proofs
      - 3 min 30 s (2 min 7 s of CPU), of which ``fifo`` took 120 s
    * - ``refsel``, ``tcd_out_hold``, ``tcd_out_release``
-     - 1 s, 2 s, 3 s (1 s, 2 s and 2 s of CPU), each run alone with the command of ``make formal`` at a load average
-       of 24
+     - 2 s, 3 s, 4 s (1 s, 2 s and 3 s of CPU), each run alone with the command of ``make formal`` at a load average
+       of 20
    * - all 13 proofs
-     - 1 min 47 s (1 min 41 s of CPU) at a load average of 21 to 24 and no simulation of our own, of which ``fifo``
-       took 66 s. ``tcd_out_release`` fails, so ``make formal`` fails.
+     - 2 min 17 s (2 min 12 s of CPU) at a load average of 19 to 22 and no simulation of our own, of which ``fifo``
+       took 78 s. ``tcd_out_release`` fails, so ``make formal`` fails.
 
 Netlist checks
 --------------
