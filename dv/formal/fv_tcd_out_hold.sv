@@ -1,0 +1,135 @@
+// Proof harness of the telecommand output stage under a free channel reset, wired as in rbx_rx
+module fv_tcd_out_hold (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       hold,
+    input logic       out_en,
+    input logic       count_clear,
+    input logic       bit_lock,
+    input logic       soft_valid,
+    input logic [5:0] soft_bit,
+    input logic       sym_half,
+    input logic       tc_tready
+);
+
+  logic [ 7:0] tc_tdata;
+  logic        tc_tvalid;
+  logic        tc_bit;
+  logic        tc_clk;
+  logic [ 2:0] fifo_count;
+  logic [31:0] bit_count;
+  logic [15:0] drop_count;
+  logic        evt_fifo_ovf;
+
+  wire chan_rst_n = rst_n & ~hold;
+
+  logic first = 1'b1;
+  always @(posedge clk) first <= 1'b0;
+  always @(*) if (first) assume (!rst_n);
+
+  // The demodulator decides a bit only while tc_clk is low, a few clocks after the symbol boundary.
+  always @(*) assume (!(out_en && bit_lock && soft_valid && !hold && tc_clk));
+
+`ifndef RELEASE_MID_BIT
+  // A release while a bit still finishes leaves that bit counted as clocked, also when out_en
+  // then cuts it, so a bit decided before the next fall would finish at the next channel reset
+  // instead of being dropped. tcd_out_release keeps that case and fails, so we leave it out here.
+  logic unsettled;
+  wire release_mid_bit = u_props.run_last && u_props.hold_last && !hold &&
+                         u_props.stage_q != 2'd0 && u_props.finish_q;
+  wire still_unsettled = (unsettled || release_mid_bit) && !u_props.fall_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unsettled <= 1'b0;
+    else unsettled <= still_unsettled && !hold;
+  end
+
+  always @(*) assume (!(still_unsettled && out_en && bit_lock && soft_valid && !hold));
+`endif
+
+  rbx_tcd_out #(
+      .FIFO_DEPTH(4)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chan_rst_n  (chan_rst_n),
+      .hold        (hold),
+      .out_en      (out_en),
+      .count_clear (count_clear),
+      .bit_lock    (bit_lock),
+      .soft_valid  (soft_valid),
+      .soft_bit    (soft_bit),
+      .sym_half    (sym_half),
+      .tc_tdata    (tc_tdata),
+      .tc_tvalid   (tc_tvalid),
+      .tc_tready   (tc_tready),
+      .tc_bit      (tc_bit),
+      .tc_clk      (tc_clk),
+      .fifo_count  (fifo_count),
+      .bit_count   (bit_count),
+      .drop_count  (drop_count),
+      .evt_fifo_ovf(evt_fifo_ovf)
+  );
+
+  rbx_tcd_hold_props u_props (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (hold),
+      .out_en    (out_en),
+      .bit_lock  (bit_lock),
+      .soft_valid(soft_valid),
+      .soft_sign (soft_bit[5]),
+      .tc_tdata  (tc_tdata),
+      .tc_tvalid (tc_tvalid),
+      .tc_tready (tc_tready),
+      .tc_bit    (tc_bit),
+      .tc_clk    (tc_clk)
+  );
+
+  // induction invariants: the checker's bit model against the serial stage
+  wire armed = u_out.out_armed_q;
+  wire high = u_out.out_clk_q;
+  wire tail = u_out.out_tail_q;
+  wire timed = u_out.out_timed_q;
+  wire fell = u_out.out_fell_q;
+  wire [23:0] phase = u_out.out_phase_q;
+  wire [1:0] stage_q = u_props.stage_q;
+  wire just_rose = u_props.rise_run;
+  wire gated = hold && !timed;
+
+  always @(*) begin
+    if (rst_n && !first && u_props.reset_seen) begin
+      assert (!(armed && high));
+      assert (!armed || phase == u_props.wait_q);
+      assert (!high || phase == u_props.high_age);
+      assert (!just_rose || u_out.out_low_q == u_props.wait_last);
+      assert (!(timed || fell || high) || just_rose || gated || u_out.out_low_q == u_props.low_len);
+      assert (!fell || u_out.out_high_q == u_props.high_run_q);
+      assert (!(timed && !fell) || u_out.out_high_q == u_props.high_len);
+      assert (!(armed || high || tail) || (u_props.finish_q == timed && u_props.bit_q == u_out.out_bit_q));
+      assert (!u_props.hold_last || !u_props.clocked_q);
+      if (!u_props.run_last) begin
+        assert (!armed && !high && !tail && !timed && !fell && stage_q == 2'd0);
+      end else if (u_props.hold_last) begin
+        assert ((stage_q == 2'd1) == (armed && !high));
+        assert ((stage_q == 2'd2) == high);
+        assert ((stage_q == 2'd3) == tail);
+        assert (!fell);
+        assert (timed == (stage_q != 2'd0));
+      end else begin
+        assert (!tail);
+        assert (stage_q != 2'd3);
+        assert (stage_q != 2'd1 || (armed && !high) || (high && phase == 24'd1 && (just_rose || gated)));
+        assert (stage_q != 2'd2 || high || (fell && !armed));
+        assert (stage_q != 2'd0 || (!armed && !high));
+        assert (u_props.clk_last == high || fell || just_rose || gated || !u_props.en_last);
+      end
+`ifndef RELEASE_MID_BIT
+      if (u_props.run_last && !hold && !still_unsettled) begin
+        assert (u_props.clocked == (timed || fell));
+      end
+`endif
+    end
+  end
+
+endmodule
