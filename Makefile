@@ -126,10 +126,25 @@ coverage:
 	  --results $(RESULTS)/coverage.txt >$(BUILD_DIR)/coverage/report.txt; status=$$?; \
 	cat $(BUILD_DIR)/coverage/report.txt; exit $$status
 
+# A proof listed in dv/tests/known_issues.list as "NAME proof fails" reports KNOWN when it ends in a
+# counterexample, and fails when it passes or ends any other way, so that the list is mended.
 formal:
-	@rm -f $(RESULTS)/formal.txt; status=0; \
+	@rm -f $(RESULTS)/formal.txt; mkdir -p $(RESULTS) $(BUILD_DIR)/formal; status=0; \
 	for proof in dv/formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
+	  if grep -q "^$$name proof fails" dv/tests/known_issues.list; then \
+	    if ( cd dv/formal && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name) ) \
+	        >$(BUILD_DIR)/formal/$$name.log 2>&1 </dev/null; then \
+	      echo "FAIL   formal $$name passes but is listed as failing ($(BUILD_DIR)/formal/$$name.log)" \
+	        | tee -a $(RESULTS)/formal.txt; status=1; \
+	    elif grep -q 'DONE (FAIL' $(BUILD_DIR)/formal/$$name.log; then \
+	      echo "KNOWN  formal $$name fails, listed ($(BUILD_DIR)/formal/$$name.log)" | tee -a $(RESULTS)/formal.txt; \
+	    else \
+	      echo "FAIL   formal $$name ended without a counterexample ($(BUILD_DIR)/formal/$$name.log)" \
+	        | tee -a $(RESULTS)/formal.txt; status=1; \
+	    fi; \
+	    continue; \
+	  fi; \
 	  { $(call check,formal,formal $$name,$(BUILD_DIR)/formal/$$name.log,\
 	    cd dv/formal && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name)); } || status=1; \
 	done; exit $$status
