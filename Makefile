@@ -270,6 +270,7 @@ equiv-%:
 	echo "equivalence $(EQUIV_NETLIST) $*: $$(( $$(date +%s) - start )) s wall"; exit $$status
 
 # Gate-level test of each build's synthesized netlist, with the simulation models of the SRAM macros.
+# Synthesis names a second copy of a unit with a suffix (rbx_ddc$1), which the rename must keep.
 GATE_TEST.regen = gate_lock
 GATE_TEST.transp = gate_lock
 GATE_TEST.cmdrx = gate_tc
@@ -282,7 +283,7 @@ gate-sim: $(addprefix gate-sim-,$(BUILDS) $(DUAL_BUILDS))
 gate-sim-%: $(BUILD_DIR)/layout/%/synth/$(TOP).v
 	@rm -f $(RESULTS)/gate-sim-$*.txt
 	@mkdir -p $(BUILD_DIR)/gate/$*
-	@sed -e 's/^module rbx_/module gate_rbx_/' -e 's/^  rbx_\([a-z_]* \)/  gate_rbx_\1/' $< > $(BUILD_DIR)/gate/$*/netlist.v
+	@sed -e 's/^module rbx_/module gate_rbx_/' -e 's/^  rbx_\([a-z_0-9$$]* \)/  gate_rbx_\1/' $< > $(BUILD_DIR)/gate/$*/netlist.v
 	@sed 's/^module $(TOP) /module $(TOP)_rtl /' rtl/$(TOP).v > $(BUILD_DIR)/gate/$*/$(TOP)_rtl.v
 	@start=$$(date +%s); \
 	$(call check,gate-sim-$*,gate-level $* $(GATE_TEST.$*),$(BUILD_DIR)/gate/$*/sim.log,\
