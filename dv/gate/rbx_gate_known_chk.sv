@@ -1,6 +1,7 @@
 // Control outputs of a netlist must be known once both resets are released
 module rbx_gate_known_chk #(
-    parameter int SETTLE = 8
+    parameter int SETTLE   = 8,
+    parameter int CHANNELS = 1
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -13,11 +14,19 @@ module rbx_gate_known_chk #(
     input logic       tc_clk,
     input logic       tc_lock,
     input logic       tm_clk,
-    input logic [7:0] agc_gain
+    input logic [7:0] agc_gain,
+    input logic       tc1_tvalid,
+    input logic       tc1_bit,
+    input logic       tc1_clk,
+    input logic       tc1_lock,
+    input logic [7:0] agc1_gain
 );
 
-  wire [15:0] controls = {
-    pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain
+  // channel 1 only where it is built
+  wire [11:0] channel1 = CHANNELS == 2 ? {tc1_tvalid, tc1_bit, tc1_clk, tc1_lock, agc1_gain} : '0;
+
+  wire [27:0] controls = {
+    pready, pslverr, irq, tc_tvalid, tc_bit, tc_clk, tc_lock, tm_clk, agc_gain, channel1
   };
 
   // The reset synchronizers need a few clocks before the outputs can settle.
@@ -35,6 +44,7 @@ module rbx_gate_known_chk #(
       if ($isunknown(controls)) begin
         fail_count <= fail_count + 1;
         // pready pslverr irq tc_tvalid tc_bit tc_clk tc_lock tm_clk agc_gain[7:0]
+        // tc1_tvalid tc1_bit tc1_clk tc1_lock agc1_gain[7:0]
         if (fail_count < 4) $error("unknown control output: %b", controls);
       end
     end

@@ -157,6 +157,8 @@ module rbx_top #(
   wire xnco_exact = u_rtl.xnco_exact;
   wire [39:0] rdll_code_phase = u_rtl.rdll_code_phase;
   wire [47:0] rdll_chip_count = u_rtl.rdll_chip_count;
+  wire rdll_code_lock = u_rtl.rdll_code_lock;
+  wire ref_sel = u_rtl.ref_sel;
 
   // checkers of dv/chk/rbx_top_bind.sv
   rbx_turnaround_chk u_turnaround_chk (
@@ -202,19 +204,26 @@ module rbx_top #(
       .rng_data       (u_rtl.rng_data)
   );
 
-  rbx_gate_known_chk u_known_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
-      .tc_tvalid(tc_tvalid),
-      .tc_bit   (tc_bit),
-      .tc_clk   (tc_clk),
-      .tc_lock  (tc_lock),
-      .tm_clk   (tm_clk),
-      .agc_gain (agc_gain)
+  rbx_gate_known_chk #(
+      .CHANNELS(CHANNELS)
+  ) u_known_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .tc_tvalid (tc_tvalid),
+      .tc_bit    (tc_bit),
+      .tc_clk    (tc_clk),
+      .tc_lock   (tc_lock),
+      .tm_clk    (tm_clk),
+      .agc_gain  (agc_gain),
+      .tc1_tvalid(tc1_tvalid),
+      .tc1_bit   (tc1_bit),
+      .tc1_clk   (tc1_clk),
+      .tc1_lock  (tc1_lock),
+      .agc1_gain (agc1_gain)
   );
 
   // output comparison
