@@ -42,7 +42,10 @@ module rbx_gate_tests;
 `ifdef RBX_GATE_RTL
     $display("RTL run: no netlist compared");
 `else
+    $display("control outputs checked in %0d clocks, unknown in %0d",
+             tb_top.u_dut.u_known_chk.check_count, tb_top.u_dut.u_known_chk.fail_count);
     tb_top.check(tb_top.u_dut.u_known_chk.check_count > 0, "control outputs checked");
+    tb_top.check(tb_top.u_dut.u_known_chk.fail_count == 0, "control outputs never unknown");
     tb_top.check(tb_top.u_dut.mismatch_count == 0, $sformatf(
                  "netlist outputs equal the RTL's over %0d clocks", tb_top.u_dut.compare_count));
 `endif
