@@ -492,6 +492,9 @@ runs that stay out of CI are these.
        and ``dual_commits_after_switch`` run the switch in Verilator in CI.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
+   * - Simulator runs of ``gate_dual_switch`` and ``gate_dual_tc``
+     - The gate-level tests of the two-channel builds on the RTL, 15 CPU seconds each, which check the tests before a
+       netlist run. ``dual_relock_stays``, ``dual_fixed_switch`` and ``dual_lock_cmd`` cover the same paths in CI.
    * - Verilator runs of ``tc_idle_32k``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_reset_core``
      - Top-level telecommand tests of 2 to 4 M clocks. The unit tests of ``rbx_tcd`` and the other top-level
@@ -1374,8 +1377,9 @@ inputs, and at every falling clock edge from eight clocks after both resets ever
 known value must equal the netlist's. The internal nets that the tests read and the checkers that
 ``dv/chk/rbx_top_bind.sv`` binds in an RTL run are taken from the RTL copy, which the output comparison ties to the
 netlist. ``rbx_gate_known_chk`` requires the control outputs (``pready``, ``pslverr``, ``irq``, the ``tc_*`` outputs,
-``tm_clk`` and ``agc_gain``) of the netlist to be known from eight clocks after both resets. The simulator runs in four
-states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM models. The two short tests sit in
+``tm_clk`` and ``agc_gain``, and with two channels also the ``tc1_*`` outputs and ``agc1_gain``) of the netlist to be
+known from eight clocks after both resets, and a test fails on any clock in which one is not. The simulator runs in four
+states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM models. The short tests sit in
 ``dv/gate/rbx_gate_tests.sv``, which is bound into ``tb_top`` and uses its tasks and verdict:
 
 * ``gate_lock`` (transponder builds) locks the carrier loop on an unmodulated uplink at rest, checks the lock flag
@@ -1384,6 +1388,24 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
 * ``gate_tc`` (command receiver) locks the carrier and the telecommand demodulator at 32 kbit/s on a 64 kHz subcarrier,
   waits for 64 bits on the serial output that match the sent bits, and runs the stream and serial checks of the
   top-level telecommand tests (no bit error, every stream beat a serial bit in order, no timing or range error).
+* ``gate_dual_switch`` (regenerative build with two channels) locks both carrier loops on one clean uplink, with
+  channel 0 driving the coherent downlink at 880/749, and reads both lock flags through the APB. It then commits the
+  automatic policy preferring channel 0 and blocks channel 0's antenna. The loss count is 1, so channel 0 drops its
+  lock within two lock windows and the reference moves to channel 1 as row T12 of the turnaround table. The switch is
+  checked with the helpers of the RTL switch tests: EXACT low in the switch clock and high again 48 to 562 clocks after
+  it, the exact turnaround checker running again from the load with no failure in the run, no DAC phase step larger
+  than the ones before the switch, and the downlink within 0.01 cycle peak-to-peak of 880/749 times the reference's NCO
+  phase across the switch. The reference STATE, CHANGES and FLAGS.REF_CHANGE are read back at the end.
+* ``gate_dual_tc`` (command receiver with two channels) runs the uplink and settings of ``dual_lock_cmd`` on both
+  channels, reads both channels' carrier and bit lock flags through the APB, waits for 64 more bits on both serial
+  outputs and runs the stream and serial checks of the two-channel tests on both channels.
+
+The two-channel tests also run on the RTL, in the simulator in ``make test-long``. Their file lists
+(``dv/gate/top_regen2_rtl_files.f`` and ``dv/gate/top_cmdrx2_rtl_files.f``) put ``rbx_top`` itself under the testbench
+and define ``RBX_GATE_RTL``, which leaves out the netlist comparison. Both passed there in 542,000 and 549,000 clocks.
+
+The first three rows below ran on the release tree and the two-channel rows on the present tree, with the netlists of
+``make layout-synth-regen2`` and ``make layout-synth-cmdrx2``.
 
 .. list-table::
    :header-rows: 1
@@ -1392,7 +1414,7 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
    * - Build
      - Test
      - Netlist
-     - Result (``make gate-sim-BUILD``), release tree
+     - Result (``make gate-sim-BUILD``)
    * - regenerative
      - ``gate_lock``
      - ``build/layout/regen/synth/rbx_top.v`` (234,644 cells)
@@ -1408,6 +1430,19 @@ states from X, with the kit's cell models, ``-nospecify`` and the project's SRAM
      - ``build/layout/cmdrx/synth/rbx_top.v`` (157,111 cells)
      - passed: carrier lock after 262,155 clocks, bit lock 153,904 clocks later, 64 bits checked with no error on
        either interface, 545,199 clocks compared with no mismatch; 1 minute
+   * - regenerative, two channels (``regen2``)
+     - ``gate_dual_switch``
+     - ``build/layout/regen2/synth/rbx_top.v`` (393,835 cells)
+     - passed: lock after 262,265 clocks on channel 0 and 262,268 on channel 1, switch to channel 1 228,930 clocks
+       after the block, EXACT back 102 clocks after the switch clock, DAC phase step 0.00047 cycle at the switch
+       (0.00046 before), 0.00065 cycle peak-to-peak against the reference, turnaround checked in 541,593 of 541,818
+       clocks, 541,803 clocks compared with no mismatch; 8 minutes
+   * - command receiver, two channels (``cmdrx2``)
+     - ``gate_dual_tc``
+     - ``build/layout/cmdrx2/synth/rbx_top.v`` (316,247 cells)
+     - passed: carrier lock after 262,265 and 262,268 clocks, bit lock on both 153,440 clocks later, 66 and 82 bits
+       checked with no error on either interface of either channel, 549,183 clocks compared with no mismatch; 7
+       minutes
 
 The gate-level tests run the netlist that was synthesized for the layout, not the routed one, which the equivalence
 proof ties to it. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see
