@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
 # Draw mutant lines for the named units and append them to mutants.tsv
 #
-# usage: dv/mutants/draw.sh UNIT[:FILE]...
-# A unit is the RTL in rtl/units/rbx_UNIT.v and rtl/units/rbx_UNIT_*.v, or a shared module
-# rtl/common/rbx_UNIT.v. UNIT:FILE draws from that one file of the unit only. Every file drawn
-# from gets at least one row and the unit at least MUTANT_MIN rows, half of them in control
-# logic where the lines allow. Rows already in the table count, so a unit that has them gets
-# only the missing ones and later draws only add rows. The draw is reproducible because shuf
-# reads a byte stream seeded by the unit and file names.
+# usage: dv/mutants/draw.sh UNIT[:FILE[:LINES]]...
+# A unit is the RTL in rtl/units/rbx_UNIT.v and rtl/units/rbx_UNIT_*.v, a shared module
+# rtl/common/rbx_UNIT.v, or the top level rtl/rbx_UNIT.v. UNIT:FILE draws from that one file of
+# the unit only. Every file drawn from gets at least one row and the unit at least MUTANT_MIN
+# rows, half of them in control logic where the lines allow. Rows already in the table count, so
+# a unit that has them gets only the missing ones and later draws only add rows. The draw is
+# reproducible because shuf reads a byte stream seeded by the unit and file names.
+#
+# UNIT:FILE:LINES draws MUTANT_MIN rows from part of one file. LINES is a list of ranges
+# (120-180,212-218) or else an extended regular expression that a line's code must match
+# (ref_|switch). Only the unit's rows already on those lines count, and the seed takes LINES
+# as well, so the same part gives the same rows.
 set -eu
 
 here=$(dirname "$0")
@@ -88,7 +93,7 @@ candidates() {
 # RTL files of a unit, generated constant tables left out
 unit_files() {
   local file
-  for file in rtl/units/rbx_"$1".v rtl/units/rbx_"$1"_*.v rtl/common/rbx_"$1".v; do
+  for file in rtl/units/rbx_"$1".v rtl/units/rbx_"$1"_*.v rtl/common/rbx_"$1".v rtl/rbx_"$1".v; do
     [ -f "$file" ] && ! head -n 1 "$file" | grep -qiE '^// *generated' && echo "$file"
   done
   return 0
@@ -137,8 +142,22 @@ is_control() {
   grep -qE "$control_pattern" <<<"$1"
 }
 
+# whether a line of a file lies in LINES, by its ranges or by its code matching the expression
+in_part() {
+  local file=$1 line=$2 lines=$3 range text
+  [ -n "$lines" ] || return 0
+  if [[ $lines =~ ^[0-9]+-[0-9]+(,[0-9]+-[0-9]+)*$ ]]; then
+    for range in ${lines//,/ }; do
+      [ "$line" -lt "${range%-*}" ] || [ "$line" -gt "${range#*-}" ] || return 0
+    done
+    return 1
+  fi
+  text=$(sed -n "${line}p" "$file" | sed -e 's|//.*||')
+  grep -qE -- "$lines" <<<"$text"
+}
+
 [ $# -gt 0 ] || {
-  echo "usage: $0 UNIT[:FILE]..." >&2
+  echo "usage: $0 UNIT[:FILE[:LINES]]...   (LINES: FIRST-LAST[,FIRST-LAST...] or a regular expression)" >&2
   exit 1
 }
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"
@@ -147,31 +166,48 @@ next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max
 for arg in "$@"; do
   unit=${arg%%:*}
   only=""
+  lines=""
   [ "$arg" = "$unit" ] || only=${arg#*:}
+  if [[ $only == *:* ]]; then
+    lines=${only#*:}
+    only=${only%%:*}
+  fi
   files=$(unit_files "$unit")
   [ -z "$only" ] || files=$(grep -E "/${only%.v}\.v\$" <<<"$files" || true)
   [ -n "$files" ] || {
     echo "$arg: no RTL files" >&2
     exit 1
   }
+  if [ -n "$lines" ] && [ "$(grep -c . <<<"$files")" != 1 ]; then
+    echo "$arg: LINES needs one file" >&2
+    exit 1
+  fi
+  seed=$unit${lines:+:$lines}
 
-  # rows the unit has, in all and in control logic
-  have=$(awk -F'\t' -v u="$unit" '$2 == u' "$table" | wc -l)
+  # rows the unit has, in all and in control logic, on the lines drawn from
+  unit_rows=$(awk -F'\t' -v u="$unit" '$2 == u' "$table" | while IFS=$'\t' read -r row; do
+    IFS=$'\t' read -r _ _ row_file row_line _ <<<"$row"
+    [ -z "$lines" ] || { [ "$row_file" = "$files" ] && in_part "$row_file" "$row_line" "$lines"; } || continue
+    printf '%s\n' "$row"
+  done)
+  have=$(grep -c . <<<"$unit_rows" || true)
   have_control=0
   while IFS=$'\t' read -r _ _ _ _ old _; do
+    [ -n "$old" ] || continue
     ! is_control "$old" || have_control=$((have_control + 1))
-  done < <(awk -F'\t' -v u="$unit" '$2 == u' "$table")
+  done <<<"$unit_rows"
 
   # Each file of the unit gets its part of the minimum, rounded up. The rows missing from each
   # file drawn from are taken in turns, so that the control rows spread over the files.
   all_files=$(unit_files "$unit" | wc -l)
+  [ -z "$lines" ] || all_files=1
   part=$(((minimum + all_files - 1) / all_files))
   plan=$(while read -r file; do
-    rows=$(awk -F'\t' -v f="$file" '$3 == f' "$table" | wc -l)
+    rows=$(awk -F'\t' -v f="$file" '$3 == f' <<<"$unit_rows" | wc -l)
     for ((i = rows; i < part; i++)); do
       printf '%s\t%s\n' "$i" "$file"
     done
-  done < <(shuf --random-source=<(stream "$unit:files") <<<"$files") |
+  done < <(shuf --random-source=<(stream "$seed:files") <<<"$files") |
     sort -s -t$'\t' -k1,1n | cut -f2)
   want=$(grep -c . <<<"$plan" || true)
   if [ "$want" -eq 0 ]; then
@@ -211,7 +247,10 @@ for arg in "$@"; do
         done_row=1
         break
       done < <(candidates "$file" | awk -F'\t' -v c="$pool" 'c == "any" || $3 == c' |
-        shuf --random-source=<(stream "$unit:$file:$pool"))
+        while IFS=$'\t' read -r candidate_file candidate_line candidate_class; do
+          ! in_part "$candidate_file" "$candidate_line" "$lines" ||
+            printf '%s\t%s\t%s\n' "$candidate_file" "$candidate_line" "$candidate_class"
+        done | shuf --random-source=<(stream "$seed:$file:$pool"))
       [ $done_row = 0 ] || break
     done
     [ $done_row = 1 ] || echo "$unit: no line left to draw in $file" >&2
