@@ -2,10 +2,12 @@
 # Apply rows of dv/mutants/mutants.tsv to a copy of rtl/ and run their tests in the simulator
 #
 # usage: dv/mutants/run.sh [ID...]     (no ids: the rows in dv/mutants/ci.list)
+#        dv/mutants/run.sh --tests [ID...]     (the full campaign's tests of each row, nothing run)
 # Each row runs against the test it names. With MUTANT_MODE=full (no ids: every row) it runs
 # instead against the unit tests whose file list holds its file and then the top-level tests of
-# every build that holds it, shortest first, until one of them kills it. MUTANT_SCOPE=unit leaves
-# the top-level tests out.
+# every build that holds it, the builds with two uplink channels first, until one of them kills
+# it. A file whose modules only the second channel instances skips the one-channel builds.
+# MUTANT_SCOPE=unit leaves the top-level tests out.
 set -u
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
@@ -90,24 +92,45 @@ expand_list() {
   done
 }
 
+# modules that rbx_top instances only in the second channel's generate branch
+channel1_modules() {
+  awk '
+    /begin : g_rx1/ { inside = 1 }
+    /begin : g_no_rx1/ { inside = 0 }
+    /^ *rbx_[a-z0-9_]+ +(#|u_)/ { if (inside) second[$1] = 1; else first[$1] = 1 }
+    END { for (name in second) if (!(name in first)) print name }' rtl/rbx_top.v
+}
+
 # The tests of the full campaign for one file of a unit: the unit's own tests, the other unit
-# tests whose file list holds the file, then the top-level tests whose file list holds it, each
-# group shortest first by its simulator time.
+# tests whose file list holds the file, then the top-level tests with two uplink channels and
+# those with one, each group shortest first by its simulator time. A file of channel 1 only
+# leaves out the one-channel top level, where its modules are not built.
 campaign_tests() {
-  local file=$1 unit=$2 modules
+  local file=$1 unit=$2 modules dual_only=1 module
   modules=" $(grep -oE '^\s*module\s+[A-Za-z0-9_]+' "$file" | awk '{ print $2 }' | tr '\n' ' ') "
+  for module in $modules; do
+    grep -qxF "$module" <<<"$channel1_only" || dual_only=0
+  done
+  # the campaign runs in the simulator only
   sed 's/#.*//' dv/tests/tests.list | awk 'NF >= 3 {
       split($1, words, "_"); dut = "rbx_" words[1]
-      for (i = 4; i <= NF; i++) if ($i ~ /^dut=/) dut = substr($i, 5)
+      for (i = 4; i <= NF; i++) {
+        if ($i ~ /^dut=/) dut = substr($i, 5)
+        if ($i ~ /^engines=/ && $i !~ /sim/) next
+      }
       print $1, $2, dut }' |
     while read -r name list dut; do
       grep -qxF "$file" "$lists/$(tr '/' '_' <<<"$list")" || continue
       # a test that fails unmutated can kill nothing
       ! grep -q "^$name " "$known" 2>/dev/null || continue
       case $list in
-        dv/tb/*) group=2 ;;
+        dv/tb/*) group=3 ;;
         *) group=1 ;;
       esac
+      if [ $group = 3 ] && grep -q '^+define+RBX_CHANNELS=2' "$list"; then
+        group=2
+      fi
+      [ $group = 3 ] && [ $dual_only = 1 ] && continue
       [ $group = 1 ] || [ "$scope" != unit ] || continue
       if [ $group = 1 ] && { [[ $name == "$unit" || $name == "$unit"_* ]] || [[ $modules == *" $dut "* ]]; }; then
         group=0
@@ -121,6 +144,12 @@ if [ "${1:-}" = --one ]; then
   shift
   one "$@"
   exit 0
+fi
+list_only=""
+if [ "${1:-}" = --tests ]; then
+  shift
+  list_only=1
+  mode=full
 fi
 
 mkdir -p "$out"
@@ -137,6 +166,7 @@ rows=$(awk -F'\t' -v want="$want" '
 if [ "$mode" = full ]; then
   lists=$out/lists
   mkdir -p "$lists"
+  channel1_only=$(channel1_modules)
   for list in $(sed 's/#.*//' dv/tests/tests.list | awk 'NF >= 3 { print $2 }' | sort -u); do
     expand_list "$list" >"$lists/$(tr '/' '_' <<<"$list")"
   done
@@ -144,6 +174,10 @@ if [ "$mode" = full ]; then
     tests=$(campaign_tests "$file" "$unit")
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "${tests:-$test}"
   done <<<"$rows")
+fi
+if [ -n "$list_only" ]; then
+  awk -F'\t' '{ print $1 ":", $7 }' <<<"$rows"
+  exit 0
 fi
 if [ -z "$rows" ]; then
   echo "no mutants in $table"
