@@ -863,6 +863,7 @@ module tb_top;
   `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
   `RBX_TEST("dual_switch_rows", test_dual_switch_rows())
   `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())
+  `RBX_TEST("dual_hold_other", test_dual_hold_other())
   `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
 `endif
 `ifdef RBX_SWITCH_TRANSP_TESTS

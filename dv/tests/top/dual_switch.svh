@@ -1,5 +1,5 @@
-// dual_fade_switch, dual_fixed_switch, dual_switch_rows, dual_commits_after_switch: the reference
-// switch while ranging in the regenerative build with two channels
+// dual_fade_switch, dual_fixed_switch, dual_switch_rows, dual_commits_after_switch, dual_hold_other: the
+// reference switch while ranging in the regenerative build with two channels
 
 task automatic switch_ranging_up(input real doppler_hz);
   longint unsigned clocks;
@@ -244,4 +244,52 @@ task automatic test_dual_commits_after_switch();
   switch_check_exact(1, 48, SWITCH_EXACT_MAX_CLOCKS, "commit of the policy group");
   switch_ref_check(1'b0, 2, "after the commit of the policy group");
   switch_watch = 1'b0;
+endtask
+
+// Channel 1 held while channel 0 is the reference. Both streams normally carry their samples on
+// the same clocks, so only a held channel shows which channel's valid the ranging units take.
+// The DLL coasts on its carrier aid through a gap of that length, so the samples are counted.
+bit hold_other_watch = 1'b0;
+int hold_other_taken = 0;
+int hold_other_missed = 0;
+
+always @(posedge clk) begin
+  if (hold_other_watch && u_dut.rx0_wo_valid === 1'b1) begin
+    if (u_dut.wo_valid === 1'b1) hold_other_taken++;
+    else hold_other_missed++;
+  end
+end
+
+task automatic test_dual_hold_other();
+  longint unsigned turn_before;
+  longint unsigned chips_before;
+  longint unsigned since;
+  set_watchdog(1_000_000);
+  switch_ranging_up(-40.0e3);
+  clear_flags();
+  switch_watch_start($itor(RNG_M) / $itor(RNG_N));
+  wait_clocks(8192);
+  turn_before = u_dut.u_turnaround_chk.fail_count;
+  chips_before = u_dut.u_rgen_chk.check_count;
+  since = cycle;
+
+  chan_reset_write(2'b10);
+  hold_other_watch = 1'b1;
+  wait_clocks(65_536);
+  hold_other_watch = 1'b0;
+  $display("channel 1 held: %0d of channel 0's samples reached the ranging units, %0d did not",
+           hold_other_taken, hold_other_missed);
+  check(hold_other_missed == 0 && hold_other_taken >= 8000,
+        "the ranging units take every sample of channel 0 while channel 1 is held");
+  check(switch_clock.size() == 0, "the reference stays on channel 0 while channel 1 is held");
+  check(u_dut.xnco_exact === 1'b1, "EXACT held while channel 1 is held");
+  check(u_dut.u_turnaround_chk.fail_count == turn_before, "turnaround relation never broken");
+  switch_check_chips(chips_before, since, "channel 1 held");
+  switch_check_residual("channel 1 held");
+  rng_check_locked("channel 1 held");
+
+  chan_reset_write(2'b00);
+  wait_clocks(8192);
+  switch_watch = 1'b0;
+  rng_check_locked("after channel 1's release");
 endtask
