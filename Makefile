@@ -32,7 +32,7 @@ help:
 	@echo "make test-long     the runs that tests.list moves out of CI (long=) and dv/tests/long.list (outside CI)"
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
-	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
+	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc', unit:file, or unit:file:lines for part of a file)"
 	@echo "make mutants-equiv equivalence proofs of the mutants in dv/mutants/equiv, eqy and miters from reset (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
@@ -136,7 +136,7 @@ formal:
 
 # Units and shared modules that mutants are drawn from. A draw only adds the rows that a unit
 # or file lacks, so drawing every unit again is safe.
-MUTANT_UNITS := acq agc cpll ddc dlmod meas racq rdll regs rgen tcd xnco cfg_active cordic divu fifo mul sincos
+MUTANT_UNITS := acq agc cpll ddc dlmod meas racq rdll refsel regs rgen rx tcd xnco cfg_active cordic divu fifo mul sincos
 
 mutants-draw:
 	dv/mutants/draw.sh $(or $(UNITS),$(MUTANT_UNITS))
