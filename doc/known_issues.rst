@@ -15,13 +15,16 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - Every one of the 114 rows of ``dv/mutants/mutants.tsv`` (at least five a unit) has run against its named test on
-       the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121 against all the
-       unit tests of their files on the RTL before the last pipelining. Since then stronger tests killed M40, M43, M84 and
-       M91, and sequential proofs from reset showed more rows equivalent. 92 are killed and 22 proved equivalent (M48
-       only for the range-clock indices that the register file accepts). No row survives without a proof, and none
-       is waived. The full campaign with the top-level tests (``make mutants-full``) ran once on the tree before the second
-       uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other (see the verification plan).
+     - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
+       test on the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
+       against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
+       killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
+       with the top-level tests (``make mutants-full``) ran once over those 114 rows on the tree before the second
+       uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other. M125 to M157, drawn from
+       the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That makes
+       125 killed and 22 proved equivalent (M48 only for the range-clock indices that the register file accepts).
+       No row survives without a proof, and none is waived. The first 114 rows have not run through
+       ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
        ``review_false_lock_idle`` moved to ``make test-long``, because channel 1's pages made the register-file
@@ -40,8 +43,8 @@ Features not built yet
        to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
        and synthesis and the layout still have no way to set ``CHANNELS``. No proof covers the selection rule, the
        turnaround relation across a switch or the stream output under a channel reset yet (the selection rule is
-       checked in simulation by ``rbx_refsel_chk``). No mutant is drawn from rbx_refsel, from the switch logic in
-       rbx_xnco or from the channel reset yet.
+       checked in simulation by ``rbx_refsel_chk``). The mutants of the channel leave out the lines that no draw can
+       take (see Weaknesses).
 
 Failing tests
 -------------
@@ -170,8 +173,9 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
-   * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``
-     - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the other two not run in Verilator yet. The command
+   * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``, ``dual_hold_other``
+     - 66 CPU seconds for ``dual_fade_switch`` and 34 for ``dual_hold_other`` in Verilator (``dual_hold_other``
+       passed there with ``make test-long``); the other two not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
    * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
      - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
@@ -326,6 +330,19 @@ Weaknesses
        CHANGES reads 1 after every core reset. ``xnco_switch`` shifts a second switch by one clock where its
        decision would fall on the first switch's word with a commit pending, because the specification can be read
        two ways there.
+   * - mutants of the second uplink channel
+     - The draw never takes a line that names ``rst_n`` or a port connection. So no row changes the channel reset
+       ``chan_rst_n = rst_n & ~hold`` of ``rbx_rx``, the reset of its ``hold_q`` or of ``chan_reset_q`` in
+       ``rbx_top``, or the wiring of ``cpll_run`` and the units' ports in ``rbx_rx``. These are covered by
+       ``rx_hold`` and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
+       killed only by top-level tests (14 to 22 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
+       M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
+   * - ``dual_hold_other``
+     - Both channels' streams carry their samples on the same clocks, so a multiplexer that took the other channel's
+       sample valid (M150) passed every other two-channel test. With channel 1 held for 65,536 clocks the DLL
+       coasts on its carrier aid without losing code lock and raises no flag, so the test counts channel 0's samples
+       at the input of the ranging units, a probe inside ``rbx_top``, rather than seeing the fault at an output.
+       It holds only channel 1, with channel 0 as the reference.
    * - reference switch and channel reset tests
      - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
        are taken once each, T13 only with a commit made after the switch (not one pending in the decision clock)

@@ -366,6 +366,11 @@ Test plan
        non-coherent mode and one back with M/N 880/749 leave ACTIVE and CHANGES as they were, and a commit of the
        policy group returns the reference to channel 0 two clocks after its access, with EXACT as above
      - ``dual_commits_after_switch``
+   * - the other channel held while ranging: channel 1 held for 65,536 clocks with channel 0 the reference, which
+       stays, with EXACT, the turnaround relation, the downlink against M/N times the reference, the chip count
+       and code lock all kept. Every 8 Msps sample of channel 0 must reach the ranging units, because the DLL would
+       coast through the gap on its carrier aid
+     - ``dual_hold_other``
    * - channel reset with commands on both channels (command receiver): the reference held with a beat stalled
        while the other channel delivers, the reference moving two clocks after the CHAN_RESET access and
        ``tc_lock`` low from the clock after it, the beat stable until it is taken and TVALID low after, the
@@ -486,9 +491,10 @@ runs that stay out of CI are these.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
-   * - Verilator runs of ``dual_fade_switch``, ``dual_chan_reset`` and ``dual_transp_switch``
-     - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and the other
-       two would each add a Verilator build of about five minutes. ``dual_fixed_switch``, ``dual_switch_rows``
+   * - Verilator runs of ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch`` and ``dual_hold_other``
+     - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and the
+       next two would each add a Verilator build of about five minutes. ``dual_hold_other`` takes 34 CPU seconds
+       in Verilator and was added when CI was already near its limit. ``dual_fixed_switch``, ``dual_switch_rows``
        and ``dual_commits_after_switch`` run the switch in Verilator in CI.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
@@ -655,15 +661,23 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` from the RTL of each unit once its own tests pass, with the
 fault picked from the operators in ``dv/mutants/operators.txt``. ``make mutants-draw`` draws with ``dv/mutants/draw.sh``:
 every file of a unit gets at least its share of six rows, half of the unit's rows fall on control lines where the file
-allows, and a unit's rows that are already in the table count, so a later draw only adds rows. Each row names the test
+allows, and a unit's rows that are already in the table count, so a later draw only adds rows. A draw can also be
+held to part of one file, given as line ranges or as a regular expression on the code
+(``dv/mutants/draw.sh 'xnco:rbx_xnco.v:ref_|switch'``). It then adds rows until that part has MUTANT_MIN of them
+(six unless set), and its seed takes the part as well, so the same part always gives the same rows. The unit
+``top`` is ``rtl/rbx_top.v``. Each row names the test
 that must catch it. A mutant is applied to a copy of ``rtl/`` and run in the simulator. ``make mutants`` runs the rows of
 ``dv/mutants/ci.list`` against their named tests in CI. ``make mutants-full`` runs every row against the unit tests whose
 file list holds its file, its own unit's tests first, and then against the top-level tests of every build that holds the
-file, shortest first, until one kills it, and prints killed, survived and equivalent rows per unit. A build error or a
-wall-clock time-out is no kill. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
+file, until one kills it, and prints killed, survived and equivalent rows per unit. The top-level tests of the builds
+with two uplink channels run first, and those with one after them, each group shortest first. A file whose modules
+only the second channel instances (``rbx_refsel``) skips the one-channel builds, where it is not elaborated.
+``dv/mutants/run.sh --tests`` lists each row's tests without running them. A build error or a
+wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 114 rows, at least five for every unit and shared module. M35 to M78 were drawn for the measurement
+The table has 147 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+uplink channel, and M125 to M157 cover that channel (see below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
@@ -759,8 +773,8 @@ own. M50 and
 M83, M87, M89, M96, M99, M110, M111 and M113 needed no new check. Existing unit tests kill them, and their rows
 name those tests now. The CI part, ``dv/mutants/ci.list``, holds all 92 killed rows and the three equivalent rows
 M10, M16 and M19. Before M40, M43, M84 and M91 joined it, it took 3.3 CPU minutes in ``make mutants`` at a load average near
-30, and 3.0 minutes of wall time on two jobs. With the new checks and the miters from reset below, the rows now split as in this
-table.
+30, and 3.0 minutes of wall time on two jobs. With the new checks, the miters from reset below and the rows of the
+second uplink channel, the rows now split as in this table.
 
 
 .. list-table::
@@ -837,9 +851,14 @@ table.
      - 4
      - 2
      - 0
+   * - refsel
+     - 6
+     - 6
+     - 0
+     - 0
    * - regs
-     - 6
-     - 6
+     - 8
+     - 8
      - 0
      - 0
    * - rgen
@@ -847,24 +866,34 @@ table.
      - 5
      - 1
      - 0
+   * - rx
+     - 6
+     - 6
+     - 0
+     - 0
    * - sincos
      - 6
      - 3
      - 3
      - 0
    * - tcd
-     - 7
-     - 5
+     - 12
+     - 10
      - 2
      - 0
+   * - top (``rtl/rbx_top.v``)
+     - 8
+     - 8
+     - 0
+     - 0
    * - xnco
-     - 5
-     - 3
+     - 11
+     - 9
      - 2
      - 0
    * - total
-     - 114
-     - 92
+     - 147
+     - 125
      - 22
      - 0
 
@@ -980,6 +1009,114 @@ named differently, and were brought up to date. The table below gives every row 
 
 Every survivor is proved equivalent (M48 for the range-clock indices that the register file accepts), and none is
 waived.
+
+Second uplink channel
+^^^^^^^^^^^^^^^^^^^^^
+
+M125 to M157 were drawn from the logic that the second uplink channel added. Most of it sits in files with older
+rows, so the draws were held to the lines of each area. M150, which the channel-reset draw took from line 636
+of ``rbx_top`` (``wo_valid``), belongs to the reference multiplexers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Area
+     - Draw (``dv/mutants/draw.sh``)
+     - Rows
+   * - receive chain of one channel
+     - ``rx``
+     - M125 to M130
+   * - reference selection and multiplexers
+     - ``refsel``, ``top:rbx_top.v:615-624``
+     - M131 to M142, M150
+   * - switch logic of the turnaround NCO
+     - ``'xnco:rbx_xnco.v:ref_|switch|apply_unseen'``
+     - M143 to M148
+   * - channel reset
+     - ``top:rbx_top.v:627-636`` (MUTANT_MIN=2), ``tcd:rbx_tcd_out.v:154-178,216-218`` (4),
+       ``'tcd:rbx_tcd.v:hold \?'`` (1), ``regs:rbx_regs.v:chan_reset`` (2)
+     - M149, M151 to M157
+
+Some lines cannot be drawn, because every draw leaves out lines that name ``rst_n`` and port connections. In
+``rbx_rx`` that is the channel reset ``chan_rst_n = rst_n & ~hold`` and the reset of ``hold_q``, and the wiring of
+``cpll_run`` and of each unit's ports. The reset line of ``chan_reset_q`` in ``rbx_top`` is left out for the same
+reason. In ``rbx_rx`` the draw took the reload on release and the five acknowledges under the hold, which are all its
+lines that an operator changes.
+
+All 33 rows ran on this tree with ``taskset -c 0-3 make mutants-full MUTANTS='M125 ... M157' JOBS=3``, in 14 minutes of
+wall time and 137 simulator runs (21.6 CPU minutes). Every row was killed. None survived, none timed out and none
+failed to build. The run listed ``xnco_switch`` and ``refsel_rules`` for the rows of ``rbx_refsel``, ``rx_hold`` for
+those of ``rbx_rx``, ``tcd_chan_reset`` and ``rx_hold`` for the telecommand output, ``regs_channel1``,
+``regs_channel1_dual`` and ``regs_random_dual`` for the register file, and the two-channel top-level tests ahead of
+the one-channel ones for every row. Each row now names the test that killed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Rows
+     - Killed by
+     - What fails
+   * - M125 to M130
+     - ``rx_hold``
+     - The reload on release or an acknowledge of a commit taken under the hold.
+   * - M131 to M136
+     - ``refsel_rules``
+     - The clock model of the selection rule, the change count or the status word.
+   * - M137, M138, M140, M141
+     - ``dual_fixed_switch``
+     - The turnaround relation after the switch to channel 1.
+   * - M139
+     - ``dual_fade_switch``
+     - Code lock falls after the automatic switch, because the ranging units see channel 0's lock.
+   * - M142
+     - ``dual_switch_rows``
+     - EXACT does not return in row T14, because the turnaround NCO watches the wrong channel's ``cpll_run``.
+   * - M143, M144, M147, M148
+     - ``xnco_switch``
+     - EXACT or the turnaround relation across the switch rows.
+   * - M145, M146
+     - ``xnco_exact``
+     - The turnaround relation without any switch.
+   * - M149
+     - ``dual_commits_after_switch``
+     - EXACT is not masked in the first held clock of the reference (T16).
+   * - M150
+     - ``dual_hold_other`` (new)
+     - Channel 0's samples do not reach the ranging units while channel 1 is held.
+   * - M151
+     - ``tcd_overflow``
+     - The serial output and queue in normal running.
+   * - M152, M153
+     - ``tcd_chan_reset``
+     - The finish of a serial bit under the channel reset.
+   * - M154
+     - ``tcd_cic``
+     - ``tc_clk`` high in reset (``rbx_tcd_chk``).
+   * - M155
+     - ``tcd_loss``
+     - Its cycle watchdog. FIFO reads 0 outside the channel reset, and the test waits for 10 queued bits.
+   * - M156, M157
+     - ``regs_channel1``
+     - The CHAN_RESET bits after a write.
+
+In the full run M150 passed all 14 two-channel top-level tests and was first killed by ``rng_wrap``, a one-channel
+test, where channel 1's stream is tied off. The two channels' streams carry their samples on the same clocks, so a
+multiplexer that takes channel 1's ``wo_valid`` for channel 0 shows only when one channel stops. We added
+``dual_hold_other``. It locks both channels with ranging, holds channel 1 in reset for 65,536 clocks while channel 0
+is the reference, and checks that the reference stays, EXACT and the turnaround relation hold, the chip count is
+checked and code lock holds, and that every sample of channel 0 reaches the ranging units. The DLL coasts on its
+carrier aid through a gap of that length without losing code lock, so only the sample count catches M150.
+The test passes in the simulator in 411,602 clocks (29 CPU seconds) and in Verilator (34 CPU seconds, with
+``make test-long``), and kills M150 as its named test (``make mutants MUTANTS=M150``). A second
+``make mutants-full MUTANTS=M150`` with the new test in the list killed it with ``dual_hold_other`` after the 13
+other two-channel tests (14 runs, 5.8 CPU minutes). The Verilator run stays out of CI to hold its time.
+
+Six of the new rows joined ``dv/mutants/ci.list``, one or two for each area, each killed by a unit test of 1 to 7
+simulator seconds: M126 (``rx_hold``), M133 (``refsel_rules``), M144 and M148 (``xnco_switch``), M152
+(``tcd_chan_reset``) and M157 (``regs_channel1``). ``make mutants`` with these six took 14 s of wall time on two
+jobs (15 CPU seconds). The rows of ``rbx_top`` stay out of CI, because only top-level tests kill them.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
