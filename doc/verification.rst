@@ -1116,7 +1116,10 @@ other two-channel tests (14 runs, 5.8 CPU minutes). The Verilator run stays out 
 Six of the new rows joined ``dv/mutants/ci.list``, one or two for each area, each killed by a unit test of 1 to 7
 simulator seconds: M126 (``rx_hold``), M133 (``refsel_rules``), M144 and M148 (``xnco_switch``), M152
 (``tcd_chan_reset``) and M157 (``regs_channel1``). ``make mutants`` with these six took 14 s of wall time on two
-jobs (15 CPU seconds). The rows of ``rbx_top`` stay out of CI, because only top-level tests kill them.
+jobs (15 CPU seconds), and the whole CI part, now 101 rows, took 2.0 minutes on three jobs (4.0 CPU minutes)
+with 98 killed and the three equivalent rows reported as KNOWN. The rows of ``rbx_top`` stay out of CI, because
+only top-level tests kill them. All 33 new rows also ran against their named tests alone (``make mutants`` with
+the 33 ids, three jobs, 3.0 minutes and 5.6 CPU minutes), and each was killed.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
