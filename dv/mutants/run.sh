@@ -108,6 +108,7 @@ channel1_modules() {
 campaign_tests() {
   local file=$1 unit=$2 modules dual_only=1 module
   modules=" $(grep -oE '^\s*module\s+[A-Za-z0-9_]+' "$file" | awk '{ print $2 }' | tr '\n' ' ') "
+  [ -n "${modules// /}" ] || dual_only=0
   for module in $modules; do
     grep -qxF "$module" <<<"$channel1_only" || dual_only=0
   done
