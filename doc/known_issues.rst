@@ -335,7 +335,7 @@ Weaknesses
        ``chan_rst_n = rst_n & ~hold`` of ``rbx_rx``, the reset of its ``hold_q`` or of ``chan_reset_q`` in
        ``rbx_top``, or the wiring of ``cpll_run`` and the units' ports in ``rbx_rx``. These are covered by
        ``rx_hold`` and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
-       killed only by top-level tests (14 to 22 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
+       killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
    * - ``dual_hold_other``
      - Both channels' streams carry their samples on the same clocks, so a multiplexer that took the other channel's
