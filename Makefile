@@ -37,8 +37,8 @@ help:
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
 	@echo "make bench-tcd     telecommand loss and Eb/N0 bench at full length (outside CI)"
 	@echo "make bench-tcd-4bps Costas and DTTL jitter and the loss estimate at 4 bit/s (outside CI)"
-	@echo "make bench-top-cpll carrier phase error at full length at the top level, through the AGC (outside CI)"
-	@echo "make bench-top-tcd  telecommand loss at 32 kbit/s at full length at the top level, through the AGC (outside CI)"
+	@echo "make bench-top-cpll carrier phase error at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
+	@echo "make bench-top-tcd  telecommand loss at 32 kbit/s at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
 	@echo "make transp-delay-full  transparent delay at every Doppler and chip rate, 1 s records at 100 kchip/s (outside CI)"
 	@echo "make transp-arrival-model  transparent delay against arrival phase in the NumPy model, angle at 32 and 8 Msps"
 	@echo "make model-check   generator and loop model against the NumPy model"
@@ -161,20 +161,28 @@ bench-tcd-4bps:
 	$(MAKE) -C dv/bench/tcd jitter-4bps OUT=$(abspath $(BUILD_DIR))/bench-tcd
 
 # Carrier phase error and telecommand loss at full length at the top level, through the ADC, the
-# DDC and the AGC. Each runs one test of dv/tests/figures.list in the simulator. The figures are
-# printed even when a check fails, and the target fails then too.
+# DDC and the AGC. Each runs one test of dv/tests/figures.list in the simulator, on channel 0 or,
+# with CHANNEL=1, on channel 1 of the two-channel build. The figures are printed even when a
+# check fails, and the target fails then too.
+CHANNEL ?= 0
+figure_test = $(1)$(if $(filter 1,$(CHANNEL)),_ch1)
+
 .PHONY: bench-top-cpll bench-top-tcd
 bench-top-cpll:
+	@test "$(CHANNEL)" = 0 || test "$(CHANNEL)" = 1 || { echo "CHANNEL must be 0 or 1"; exit 1; }
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/bench-top-cpll.txt
 	@TEST_LIST=dv/tests/figures.list TEST_OUT=$(BUILD_DIR)/bench-top RESULTS=$(RESULTS)/bench-top-cpll.txt \
-	  ENGINES=sim TEST_TIMEOUT=7200 dv/tests/run.sh phase_err_top; status=$$?; \
-	grep -h '^PHASE_TOP_RESULT' $(BUILD_DIR)/bench-top/phase_err_top/sim.log || status=1; exit $$status
+	  ENGINES=sim TEST_TIMEOUT=7200 dv/tests/run.sh $(call figure_test,phase_err_top); status=$$?; \
+	grep -h '^PHASE_TOP_RESULT' $(BUILD_DIR)/bench-top/$(call figure_test,phase_err_top)/sim.log || status=1; \
+	exit $$status
 
 bench-top-tcd:
+	@test "$(CHANNEL)" = 0 || test "$(CHANNEL)" = 1 || { echo "CHANNEL must be 0 or 1"; exit 1; }
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/bench-top-tcd.txt
 	@TEST_LIST=dv/tests/figures.list TEST_OUT=$(BUILD_DIR)/bench-top RESULTS=$(RESULTS)/bench-top-tcd.txt \
-	  ENGINES=sim TEST_TIMEOUT=7200 dv/tests/run.sh tc_loss_top; status=$$?; \
-	grep -h '^TC_LOSS_RESULT\|^ideal detector' $(BUILD_DIR)/bench-top/tc_loss_top/sim.log || status=1; exit $$status
+	  ENGINES=sim TEST_TIMEOUT=7200 dv/tests/run.sh $(call figure_test,tc_loss_top); status=$$?; \
+	grep -h '^TC_LOSS_RESULT\|^ideal detector' $(BUILD_DIR)/bench-top/$(call figure_test,tc_loss_top)/sim.log || \
+	  status=1; exit $$status
 
 # The 100 kchip/s points run about 66 M clocks each, so they run in the simulator only.
 transp-delay-full:

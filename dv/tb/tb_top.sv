@@ -592,11 +592,12 @@ module tb_top;
   real nco_unwrapped = 0.0;
   real nco_last = 0.0;
   real phase_error_cycles = 0.0;
+  bit phase_from_channel1 = 1'b0;
 
   always @(negedge clk) begin
     real now;
     real step;
-    true_phase_hist[true_phase_wr] = carrier_phase;
+    true_phase_hist[true_phase_wr] = phase_from_channel1 ? carrier_phase1 : carrier_phase;
     true_phase_wr = (true_phase_wr + 1) % TRUE_DELAY_MAX;
     now = $isunknown(u_dut.cpll_phase) ? 0.0 : cpll_phase_cycles();
     step = now - nco_last;
@@ -828,13 +829,14 @@ module tb_top;
   `RBX_TEST("tc_carrier_outage", test_tc_carrier_outage())
 `endif
 `ifdef RBX_FIGURE_TESTS
-  // carrier phase error and telecommand loss at full length through the AGC, outside CI
+  // carrier phase error and telecommand loss at full length through the AGC on either channel,
+  // outside CI
   `include "figures_common.svh"
   `include "phase_err_top.svh"
   `include "tc_lock.svh"
   `include "tc_loss_top.svh"
-  `RBX_TEST("phase_err_top", test_phase_err_top())
-  `RBX_TEST("tc_loss_top", test_tc_loss_top())
+  `RBX_TEST_IF(test_name == "phase_err_top" || test_name == "phase_err_top_ch1", test_phase_err_top(test_name == "phase_err_top_ch1"))
+  `RBX_TEST_IF(test_name == "tc_loss_top" || test_name == "tc_loss_top_ch1", test_tc_loss_top(test_name == "tc_loss_top_ch1"))
 `endif
 `ifdef RBX_MEAS_TESTS
   // The measurement-latch and transparent tests are built apart as well, one list per build.

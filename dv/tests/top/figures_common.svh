@@ -16,20 +16,74 @@ localparam longint unsigned FIG_AGC_SETTLE_CLOCKS = 640_000;  // 10 ms, 78 windo
 // noise peak would be a stimulus of its own.
 localparam real FIG_AGC_SETPOINT = 22.5;
 
-// Linear gain from the ADC input to the AGC output, from the word on agc_gain through the VGA
-// model and the digital gain in use.
+`include "rbx_ref_regs.vh"
+
+// Receiver under measurement. Both antennas carry the same uplink, each with noise of its own.
+// Channel 1 is measured in the two-channel build with the reference fixed on it, because the loop
+// phase that the testbench reads is the reference's. Channel 0's receiver stays disabled then.
+int fig_channel = 0;
+
+task automatic fig_select(input int channel);
+  fig_channel = channel;
+  if (channel == 1 && CHANNELS != 2) fail("channel 1 is measured in the two-channel build only");
+  if (channel == 1) begin
+    rx_page = 1'b0;
+    reg_write(u_ref.cfg_addr(RBX_BLK_REF, RBX_REF_W_POLICY),
+              32'(RBX_REF_MODE_CH1) << RBX_REF_POLICY_MODE_LSB);
+    commit(RBX_GRP_N'(1) << RBX_GRP_REF, 100);
+    rx_page = 1'b1;
+    phase_from_channel1 = 1'b1;
+  end
+endtask
+
+function automatic bit fig_locked();
+  if (fig_channel == 0) return carrier_locked();
+  return u_dut.rx1_cpll_lock === 1'b1 && u_dut.ref_sel === 1'b1;
+endfunction
+
+task automatic fig_wait_lock(input longint unsigned max_clocks, output longint unsigned clocks);
+  longint unsigned start;
+  if (fig_channel == 0) begin
+    wait_lock(max_clocks, clocks);
+    return;
+  end
+  start = cycle;
+  while (!fig_locked()) begin
+    @(posedge clk);
+    if (cycle - start > max_clocks)
+      fail($sformatf("no carrier lock on channel 1 within %0d clocks", max_clocks));
+  end
+  clocks = cycle - start;
+endtask
+
+function automatic int unsigned fig_clips();
+  return (fig_channel == 0) ? u_adc.clip_count : u_adc1.clip_count;
+endfunction
+
+task automatic fig_clear_clips();
+  if (fig_channel == 0) u_adc.clear_counts();
+  else u_adc1.clear_counts();
+endtask
+
+// Linear gain from the ADC input to the AGC output, from the gain word through the VGA model and
+// the digital gain in use.
 task automatic fig_agc_gain(output real gain);
   logic [31:0] digital;
   stat_read(RBX_BLK_AGC, RBX_AGC_S_DIGITAL_GAIN, digital);
-  gain = (10.0 ** (u_adc.gain_word_db(agc_gain) / 20.0)) *
-      (2.0 ** ($itor($signed(digital)) / 65536.0));
+  if (fig_channel == 0)
+    gain = (10.0 ** (u_adc.gain_word_db(agc_gain) / 20.0)) *
+        (2.0 ** ($itor($signed(digital)) / 65536.0));
+  else
+    gain = (10.0 ** (u_adc1.gain_word_db(agc1_gain) / 20.0)) *
+        (2.0 ** ($itor($signed(digital)) / 65536.0));
 endtask
 
 // DDC and AGC on, settled at the setpoint
 task automatic fig_agc_up(output real gain);
   logic [31:0] power;
   logic [31:0] state;
-  u_adc.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
+  if (fig_channel == 0) u_adc.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
+  else u_adc1.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
   ddc_enable();
   agc_write(1'b1, FIG_AGC_STEP_DB, FIG_AGC_INIT_WORD, FIG_AGC_WINDOW, FIG_AGC_SHIFT,
             FIG_AGC_SETPOINT, FIG_AGC_DELAY, 0, 12.0);
@@ -38,7 +92,8 @@ task automatic fig_agc_up(output real gain);
   stat_read(RBX_BLK_AGC, RBX_AGC_S_POWER, power);
   stat_read(RBX_BLK_AGC, RBX_AGC_S_STATE, state);
   fig_agc_gain(gain);
-  $display("AGC: word %0d, gain %.3f dB, window power %.3f (setpoint %.3f)", agc_gain,
+  $display("AGC: word %0d, gain %.3f dB, window power %.3f (setpoint %.3f)",
+           fig_channel == 0 ? agc_gain : agc1_gain,
            20.0 * $log10(gain), $itor($signed(power)) / 1024.0, FIG_AGC_SETPOINT);
   check(state[8], "AGC loop running");
   check($itor($signed(power)) / 1024.0 - FIG_AGC_SETPOINT < 0.2 && FIG_AGC_SETPOINT - $itor(

@@ -1,6 +1,7 @@
-// phase_err_top: carrier phase-error RMS against linear PLL theory at full length, through the
-// ADC, the DDC and the AGC. 3 kHz at d = 3, loop SNR 20 dB, 10 kHz/s ramp. About 3.0e6 clocks
-// to lock and settle, then PHASE_TOP_CLOCKS measured (default 2.56e8, 4 s).
+// phase_err_top, phase_err_top_ch1: carrier phase-error RMS against linear PLL theory at full
+// length on channel 0 or 1, through the ADC, the DDC and the AGC. 3 kHz at d = 3, loop SNR 20 dB,
+// 10 kHz/s ramp. About 3.0e6 clocks to lock and settle, then PHASE_TOP_CLOCKS measured (default
+// 2.56e8, 4 s).
 
 localparam real PHASE_TOP_BL_HZ = 3000.0;
 localparam real PHASE_TOP_LOOP_SNR_DB = 20.0;
@@ -12,7 +13,7 @@ localparam int PHASE_TOP_AMP_SHIFT = 12;
 localparam int PHASE_TOP_STRIDE = 8;
 localparam real PHASE_TOP_TARGET = 0.10;
 
-task automatic test_phase_err_top();
+task automatic test_phase_err_top(input int channel);
   cpll_setup_t setup;
   longint unsigned lock_clocks;
   longint unsigned clocks;
@@ -36,6 +37,7 @@ task automatic test_phase_err_top();
   void'($value$plusargs("PHASE_TOP_CLOCKS=%d", clocks));
   set_watchdog(4_000_000 + clocks + clocks / 8);
   start_up();
+  fig_select(channel);
 
   // noise for the stated loop SNR at the programmed loop's noise bandwidth
   cpll_gains(PHASE_TOP_BL_HZ, 3, k1, k2, k3);
@@ -64,11 +66,11 @@ task automatic test_phase_err_top();
   void'($value$plusargs("AMP_SHIFT=%d", setup.amp_shift));
   cpll_write(setup);
   commit(1 << RBX_GRP_CPLL, 2000);
-  wait_lock(600_000, lock_clocks);
+  fig_wait_lock(600_000, lock_clocks);
   $display("carrier lock after %0d clocks", lock_clocks);
   wait_clocks(PHASE_TOP_SETTLE_CLOCKS);
   clear_flags();
-  u_adc.clear_counts();
+  fig_clear_clips();
 
   // The pipeline delay of the DDC and the loop times the ramp gives an offset that grows with
   // the Doppler, so the residual is taken about its least-squares line.
@@ -76,9 +78,9 @@ task automatic test_phase_err_top();
   for (longint unsigned k = 0; k < clocks; k += PHASE_TOP_STRIDE) begin
     repeat (PHASE_TOP_STRIDE) @(negedge clk);
     err = trend_add(err, $itor(cycle) / FS_HZ, TWO_PI * phase_error_cycles);
-    if (!carrier_locked()) fail($sformatf("carrier lock lost at clock %0d", cycle));
+    if (!fig_locked()) fail($sformatf("carrier lock lost at clock %0d", cycle));
   end
-  clips = u_adc.clip_count;
+  clips = fig_clips();
   fig_agc_gain(gain_end);
   read_flags(flags);
 
@@ -93,8 +95,8 @@ task automatic test_phase_err_top();
   $display("span %.4f rad, %0d ADC clips in %0d clocks, AGC gain %.3f dB at the end",
            err.high - err.low, clips, clocks, 20.0 * $log10(gain_end));
   $display(
-      "PHASE_TOP_RESULT bl_hz=%.0f loop_snr_db=%.1f amp_shift=%0d seconds=%.3f clocks=%0d theory_rad=%.4f rms_rad=%.4f ratio=%.4f spread=%.4f limit=%.4f",
-      PHASE_TOP_BL_HZ, PHASE_TOP_LOOP_SNR_DB, setup.amp_shift, $itor(clocks) / FS_HZ, clocks,
+      "PHASE_TOP_RESULT channel=%0d bl_hz=%.0f loop_snr_db=%.1f amp_shift=%0d seconds=%.3f clocks=%0d theory_rad=%.4f rms_rad=%.4f ratio=%.4f spread=%.4f limit=%.4f",
+      channel, PHASE_TOP_BL_HZ, PHASE_TOP_LOOP_SNR_DB, setup.amp_shift, $itor(clocks) / FS_HZ, clocks,
       theory, measured, ratio, spread, PHASE_TOP_TARGET + 3.0 * spread);
   check(
       ratio - 1.0 < PHASE_TOP_TARGET + 3.0 * spread &&

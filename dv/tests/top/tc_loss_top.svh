@@ -1,5 +1,5 @@
-// tc_loss_top: telecommand Eb/N0 loss against ideal coherent BPSK at 32 kbit/s on 64 kHz, all
-// loops closed, through the ADC, the DDC and the AGC. Measured at 7.29 dB, where ideal BPSK gives
+// tc_loss_top, tc_loss_top_ch1: telecommand Eb/N0 loss against ideal coherent BPSK at 32 kbit/s
+// on 64 kHz on channel 0 or 1, all loops closed, through the ADC, the DDC and the AGC. Measured at 7.29 dB, where ideal BPSK gives
 // 5.31e-4, so a loss of at most 0.5 dB is a BER of at most 1e-3. TC_LOSS_BITS bits are counted
 // (default 100,000, 3.1 s) from 5 / B_L of the DTTL after bit lock, about 2.2e8 clocks in all.
 
@@ -16,7 +16,8 @@ localparam real TC_LOSS_TARGET = 1.0e-3;
 
 // It derotates each 64 MHz IF sample by the fs/4 mixer and the true carrier phase and correlates
 // the quadrature part with the true subcarrier fundamental over the true bit. It sees the same
-// noise as the ADC, before the VGA, so it is the optimum detector for the DUT's own input. The
+// noise as the measured channel's ADC, before the VGA, so it is the optimum detector for the DUT's
+// own input. The
 // generator advances its subcarrier and bit state after computing each sample, so a sample
 // belongs to the state seen at the falling edge before it.
 bit tc_ideal_on = 1'b0;
@@ -34,16 +35,23 @@ int tc_ideal_decided = 0;
 always @(negedge clk) begin
   real rotated_q;
   real carrier;
+  real sample;
   longint index;
   if (tc_ideal_on) begin
     if (tc_ideal_primed) begin
       index   = u_gen.clock_index - 1;
-      carrier = TWO_PI * (carrier_phase - $floor(carrier_phase));
+      if (fig_channel == 0) begin
+        carrier = TWO_PI * (carrier_phase - $floor(carrier_phase));
+        sample  = if_sample;
+      end else begin
+        carrier = TWO_PI * (carrier_phase1 - $floor(carrier_phase1));
+        sample  = if_sample1;
+      end
       case (index % 4)
-        0: rotated_q = -2.0 * if_sample * $sin(carrier);
-        1: rotated_q = -2.0 * if_sample * $cos(carrier);
-        2: rotated_q = 2.0 * if_sample * $sin(carrier);
-        default: rotated_q = 2.0 * if_sample * $cos(carrier);
+        0: rotated_q = -2.0 * sample * $sin(carrier);
+        1: rotated_q = -2.0 * sample * $cos(carrier);
+        2: rotated_q = 2.0 * sample * $sin(carrier);
+        default: rotated_q = 2.0 * sample * $cos(carrier);
       endcase
       if (tc_ideal_count_last != tc_ideal_bit) begin
         if (tc_ideal_whole) begin
@@ -141,8 +149,57 @@ function automatic real tc_loss_poisson_bound(input int k, input real p, input b
 endfunction
 
 // ---------------------------------------------------------------------
+// decoder of the measured channel
 
-task automatic test_tc_loss_top();
+task automatic tc_loss_sink_up(input real bit_clocks);
+  if (fig_channel == 0) begin
+    u_tc.set_bit_period(bit_clocks);
+    u_tc.set_ready_percent(100);
+    u_tc.content_check = 1'b1;
+  end else begin
+    u_tc1.set_bit_period(bit_clocks);
+    u_tc1.set_ready_percent(100);
+    u_tc1.content_check = 1'b1;
+  end
+endtask
+
+task automatic tc_loss_serial(output bit bits[$], output int refs[$], output bit invert);
+  if (fig_channel == 0) begin
+    bits = u_tc.serial_bits;
+    refs = u_tc.serial_ref;
+    invert = u_tc.serial_invert;
+  end else begin
+    bits = u_tc1.serial_bits;
+    refs = u_tc1.serial_ref;
+    invert = u_tc1.serial_invert;
+  end
+endtask
+
+task automatic tc_loss_wait_lock1(input longint unsigned max_clocks,
+                                  output longint unsigned clocks);
+  longint unsigned start;
+  start = cycle;
+  while (tc1_lock !== 1'b1) begin
+    wait_clocks(16);
+    if (cycle - start > max_clocks) fail($sformatf("no bit lock on channel 1 within %0d clocks",
+                                                   max_clocks));
+  end
+  clocks = cycle - start;
+endtask
+
+bit tc_loss_watch1 = 1'b0;
+int unsigned tc_loss_drops1 = 0;
+
+always @(posedge clk) begin
+  if (tc_loss_watch1 && tc1_lock !== 1'b1) begin
+    if (tc_loss_drops1 == 0) $display("channel 1 bit lock lost at clock %0d", cycle);
+    tc_loss_drops1++;
+  end
+end
+
+// ---------------------------------------------------------------------
+
+task automatic test_tc_loss_top(input int channel);
   real amp;
   real cn0;
   real gain;
@@ -165,6 +222,8 @@ task automatic test_tc_loss_top();
   int dut_only;
   int ideal_only;
   int missing;
+  int unsigned locks;
+  int unsigned timing;
   longint first_counted;
   longint last_counted;
   longint unsigned clocks;
@@ -174,6 +233,9 @@ task automatic test_tc_loss_top();
   tcd_setup_t tc;
   logic [31:0] events;
   bit dut_wrong[longint];
+  bit serial_bits[$];
+  int serial_ref[$];
+  bit serial_invert;
 
   bits = TC_LOSS_BITS;
   void'($value$plusargs("TC_LOSS_BITS=%d", bits));
@@ -183,6 +245,7 @@ task automatic test_tc_loss_top();
   set_watchdog(64'(6_000_000.0 + $itor(lock_max
                ) + (5.0 / tc.dttl_bl_hz + 1.0e-3) * FS_HZ + 1.1 * $itor(bits) * bit_clocks));
   start_up();
+  fig_select(channel);
   u_gen.set_seed(61);
 
   cn0 = u_ref.tc_cn0_for_ebn0(TC_LOSS_EBN0_DB, TC_INDEX_RAD, TC_LOSS_RATE);
@@ -199,18 +262,21 @@ task automatic test_tc_loss_top();
   carrier.amp_floor = 2 * carrier.amp_floor;
   cpll_write(carrier);
   commit(1 << RBX_GRP_CPLL, 2000);
-  wait_lock(TC_CARRIER_LOCK_MAX, clocks);
+  fig_wait_lock(TC_CARRIER_LOCK_MAX, clocks);
   $display("carrier lock after %0d clocks", clocks);
 
   tcd_write(tc, 1'b1);
-  u_tc.set_bit_period(bit_clocks);
-  u_tc.set_ready_percent(100);
-  u_tc.content_check = 1'b1;
+  tc_loss_sink_up(bit_clocks);
   commit(1 << RBX_GRP_TCD, 2000);
-  tc_serial_base = u_tc.serial_bits.size();
-  tc_wait_bit_lock(lock_max, clocks);
+  if (channel == 0) begin
+    tc_serial_base = u_tc.serial_bits.size();
+    tc_wait_bit_lock(lock_max, clocks);
+  end else begin
+    tc_loss_wait_lock1(lock_max, clocks);
+  end
   $display("bit lock %0d clocks (%.1f bits) after enable", clocks, $itor(clocks) / bit_clocks);
-  tc_lock_watch = 1'b1;
+  tc_lock_watch = channel == 0;
+  tc_loss_watch1 = channel == 1;
 
   // count from five DTTL time constants after bit lock, like the bench
   wait_clocks(64'(5.0 / tc.dttl_bl_hz * FS_HZ));
@@ -225,9 +291,9 @@ task automatic test_tc_loss_top();
   start = cycle;
   forever begin
     int last_ref;
+    tc_loss_serial(serial_bits, serial_ref, serial_invert);
     last_ref = -1;
-    for (int k = u_tc.serial_bits.size() - 1; k >= 0 && last_ref < 0; k--)
-    last_ref = u_tc.serial_ref[k];
+    for (int k = serial_bits.size() - 1; k >= 0 && last_ref < 0; k--) last_ref = serial_ref[k];
     if (last_ref >= last_counted) break;
     if (cycle - start > 64'(16.0 * bit_clocks)) begin
       tc_status_report();
@@ -236,11 +302,12 @@ task automatic test_tc_loss_top();
     wait_clocks(longint'(bit_clocks));
   end
   tc_lock_watch = 1'b0;
-  for (int k = 0; k < u_tc.serial_bits.size(); k++) begin
+  tc_loss_watch1 = 1'b0;
+  for (int k = 0; k < serial_bits.size(); k++) begin
     int index;
-    index = u_tc.serial_ref[k];
+    index = serial_ref[k];
     if (index >= first_counted && index <= last_counted)
-      dut_wrong[index] = u_tc.serial_bits[k] != (u_gen.tc_sent[index] ^ u_tc.serial_invert);
+      dut_wrong[index] = serial_bits[k] != (u_gen.tc_sent[index] ^ serial_invert);
   end
 
   // plain counts and the paired estimate over the bits that both decided
@@ -277,12 +344,12 @@ task automatic test_tc_loss_top();
       ideal_errors, counted, theory * n, ideal_low, ideal_high, 10.0 * $log10
       (ideal_mean * ideal_mean / ideal_var / 2.0));
   $display(
-      "TC_LOSS_RESULT plain rate=%0.0f ebn0_db=%.3f bits=%0d errors=%0d ber=%.3e ber95=[%.3e,%.3e] loss_db=%.3f loss95=[%.3f,%.3f]",
-      TC_LOSS_RATE, TC_LOSS_EBN0_DB, counted, dut_errors, dut_errors / n, plain_low, plain_high,
+      "TC_LOSS_RESULT plain channel=%0d rate=%0.0f ebn0_db=%.3f bits=%0d errors=%0d ber=%.3e ber95=[%.3e,%.3e] loss_db=%.3f loss95=[%.3f,%.3f]",
+      channel, TC_LOSS_RATE, TC_LOSS_EBN0_DB, counted, dut_errors, dut_errors / n, plain_low, plain_high,
       tc_loss_db(dut_errors / n), tc_loss_db(plain_low), tc_loss_db(plain_high));
   $display(
-      "TC_LOSS_RESULT paired rate=%0.0f ebn0_db=%.3f bits=%0d dut_only=%0d ideal_only=%0d ber=%.3e upper95=%.3e loss_db=%.3f loss_upper95=%.3f",
-      TC_LOSS_RATE, TC_LOSS_EBN0_DB, counted, dut_only, ideal_only, paired_ber, paired_upper,
+      "TC_LOSS_RESULT paired channel=%0d rate=%0.0f ebn0_db=%.3f bits=%0d dut_only=%0d ideal_only=%0d ber=%.3e upper95=%.3e loss_db=%.3f loss_upper95=%.3f",
+      channel, TC_LOSS_RATE, TC_LOSS_EBN0_DB, counted, dut_only, ideal_only, paired_ber, paired_upper,
       tc_loss_db(paired_ber), tc_loss_db(paired_upper));
 
   check(missing == 0, $sformatf("%0d bits of the counted range not decided by both", missing));
@@ -290,10 +357,12 @@ task automatic test_tc_loss_top();
         "ideal detector's count within the 99.9% Poisson interval of theory");
   check(paired_upper <= TC_LOSS_TARGET, $sformatf(
         "one-sided 95%% bound of the BER %.3e against %.1e", paired_upper, TC_LOSS_TARGET));
-  check(tc_lock_drops == 0, "bit lock held");
-  check(carrier_locked(), "carrier lock held");
-  check(u_tc.lock_count == 1, $sformatf("%0d bit locks seen by the decoder", u_tc.lock_count));
+  check(tc_lock_drops == 0 && tc_loss_drops1 == 0, "bit lock held");
+  check(fig_locked(), "carrier lock held");
+  locks = (channel == 0) ? u_tc.lock_count : u_tc1.lock_count;
+  check(locks == 1, $sformatf("%0d bit locks seen by the decoder", locks));
   stat_read(RBX_BLK_TCD, RBX_TCD_S_EVENTS, events);
   check(events[15:8] == 8'd0, $sformatf("EVENTS 0x%08h: no loss of bit lock", events));
-  check(u_tc.timing_errors == 0, "tc_bit stable around every tc_clk edge");
+  timing = (channel == 0) ? u_tc.timing_errors : u_tc1.timing_errors;
+  check(timing == 0, "tc_bit stable around every tc_clk edge");
 endtask
