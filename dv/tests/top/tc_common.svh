@@ -288,14 +288,22 @@ endtask
 // ---------------------------------------------------------------------
 // checks that run in the background
 
-// tc_lock must stay high from tc_lock_watch_on until it is turned off
+// tc_lock must stay high from tc_lock_watch_on until it is turned off, and so must tc1_lock under
+// tc_lock_watch1. Both share one process, because the simulator seeds each process by its place
+// in the source and another process would change the stimulus of every later test.
 bit tc_lock_watch = 1'b0;
 int unsigned tc_lock_drops = 0;
+bit tc_lock_watch1 = 1'b0;
+int unsigned tc_lock_drops1 = 0;
 
 always @(posedge clk) begin
   if (tc_lock_watch && tc_lock !== 1'b1) begin
     if (tc_lock_drops == 0) $display("bit lock lost at clock %0d", cycle);
     tc_lock_drops++;
+  end
+  if (tc_lock_watch1 && tc1_lock !== 1'b1) begin
+    if (tc_lock_drops1 == 0) $display("channel 1 bit lock lost at clock %0d", cycle);
+    tc_lock_drops1++;
   end
 end
 

@@ -187,16 +187,6 @@ task automatic tc_loss_wait_lock1(input longint unsigned max_clocks,
   clocks = cycle - start;
 endtask
 
-bit tc_loss_watch1 = 1'b0;
-int unsigned tc_loss_drops1 = 0;
-
-always @(posedge clk) begin
-  if (tc_loss_watch1 && tc1_lock !== 1'b1) begin
-    if (tc_loss_drops1 == 0) $display("channel 1 bit lock lost at clock %0d", cycle);
-    tc_loss_drops1++;
-  end
-end
-
 // ---------------------------------------------------------------------
 
 task automatic test_tc_loss_top(input int channel);
@@ -276,7 +266,7 @@ task automatic test_tc_loss_top(input int channel);
   end
   $display("bit lock %0d clocks (%.1f bits) after enable", clocks, $itor(clocks) / bit_clocks);
   tc_lock_watch = channel == 0;
-  tc_loss_watch1 = channel == 1;
+  tc_lock_watch1 = channel == 1;
 
   // count from five DTTL time constants after bit lock, like the bench
   wait_clocks(64'(5.0 / tc.dttl_bl_hz * FS_HZ));
@@ -302,7 +292,7 @@ task automatic test_tc_loss_top(input int channel);
     wait_clocks(longint'(bit_clocks));
   end
   tc_lock_watch = 1'b0;
-  tc_loss_watch1 = 1'b0;
+  tc_lock_watch1 = 1'b0;
   for (int k = 0; k < serial_bits.size(); k++) begin
     int index;
     index = serial_ref[k];
@@ -357,7 +347,7 @@ task automatic test_tc_loss_top(input int channel);
         "ideal detector's count within the 99.9% Poisson interval of theory");
   check(paired_upper <= TC_LOSS_TARGET, $sformatf(
         "one-sided 95%% bound of the BER %.3e against %.1e", paired_upper, TC_LOSS_TARGET));
-  check(tc_lock_drops == 0 && tc_loss_drops1 == 0, "bit lock held");
+  check(tc_lock_drops == 0 && tc_lock_drops1 == 0, "bit lock held");
   check(fig_locked(), "carrier lock held");
   locks = (channel == 0) ? u_tc.lock_count : u_tc1.lock_count;
   check(locks == 1, $sformatf("%0d bit locks seen by the decoder", locks));
