@@ -61,6 +61,19 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
+   * - ``dual_fade_switch_0``
+     - Missed target. After the automatic switch to channel 1 at zero Doppler and 2 Mchip/s the turnaround delay
+       reads 2350.67 ns, which is 3.92 ns beyond the nominal 150 clocks plus the 3 ns path difference (2 ns
+       allowed). It fails the DAC phase step check as well (0.0335 cycle at the switch against 0.0309 before,
+       0.002 allowed). The same points at -200, +60 and +200 kHz pass within 0.12 ns. The fade is not the cause,
+       because the delay is the same when the reference moves to channel 1 by the fixed policy with no fade
+       (2350.67 to 2350.87 ns). The delay follows the sub-clock part of the path instead. With channel 1's path at
+       3 ns and no carrier phase it read 7.35 ns above nominal, with 1 rad and no delay 0.85 ns, and channel 0
+       alone with a 3 ns path read 7.25 ns above nominal and with half a clock (7.81 ns) 1.89 ns above. These
+       runs were made once each on copies of the test, so at zero Doppler the delay moves by about 10 ns across
+       one clock of arrival phase, and ``rng_phase_sweep`` cannot see it because it moves the arrival by whole
+       clocks. Whether the regenerative path or the testbench's delay estimate with its static sub-clock offset
+       is at fault was not found.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
@@ -96,7 +109,10 @@ Targets
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
        ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
-       sample of arrival phase the delay moves by 1.59 ns, which is 80% of the budget. In the transparent build, with the angle taken at 32 Msps
+       sample of arrival phase, in steps of whole clocks, the delay moves by 1.59 ns, which is 80% of the budget.
+       Missed after a switch to channel 1 at zero Doppler in the two-channel build, 3.92 ns beyond the nominal plus
+       the 3 ns path (``dual_fade_switch_0`` under Failing tests, which also gives the sub-clock arrival phases
+       that miss on channel 0). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
        From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
@@ -170,8 +186,9 @@ it within its time on two cores. The verification plan lists them in its section
        are kept out of CI to hold its time
    * - ``transp_short_0_100k``
      - about 10 M clocks with the 50 Hz tracking set, 63 CPU seconds in the simulator (not run in Verilator yet)
-   * - ``dual_fade_switch``, ``dual_chan_reset``, ``dual_transp_switch``
-     - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the other two not run in Verilator yet. The command
+   * - ``dual_fade_switch``, ``dual_fade_switch_m200k``, ``dual_fade_switch_0``, ``dual_fade_switch_p200k``,
+       ``dual_chan_reset``, ``dual_transp_switch``
+     - 66 CPU seconds for ``dual_fade_switch`` in Verilator; the others not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
    * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
      - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
@@ -327,7 +344,8 @@ Weaknesses
        decision would fall on the first switch's word with a commit pending, because the specification can be read
        two ways there.
    * - reference switch and channel reset tests
-     - Each switch test runs at one Doppler with one path difference (3 ns). Rows T13 to T15 of the turnaround table
+     - The fade runs at -200, 0, +60 and +200 kHz, the other switch tests at one Doppler each, and every one
+       with one path difference (3 ns). Rows T13 to T15 of the turnaround table
        are taken once each, T13 only with a commit made after the switch (not one pending in the decision clock)
        and T14 only with a held channel (not a disabled carrier loop). The fade holds code lock only with a DLL lock threshold of 0.008
        of the clean prompt and the largest loss count, because the DLL's loss count covers at most 255 updates while

@@ -353,6 +353,9 @@ Test plan
        checker then runs in every clock. Code lock holds and the chip-count checker runs across the switch, and
        the delay after the switch is the nominal plus the 3 ns path difference within 2 ns
      - ``dual_fade_switch``
+   * - the same fade at -200, 0 and +200 kHz, for the turnaround delay after the automatic switch at 2 Mchip/s
+       (see Turnaround delay after a switch)
+     - ``dual_fade_switch_m200k``, ``dual_fade_switch_0``, ``dual_fade_switch_p200k``
    * - switches of the fixed policy by commit while ranging, channel 0 to 1 and back: each switch two clocks after
        the COMMIT access, EXACT and the DAC phase as above, code lock and the chip count kept, CHANGES 2
      - ``dual_fixed_switch``
@@ -486,9 +489,10 @@ runs that stay out of CI are these.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
-   * - Verilator runs of ``dual_fade_switch``, ``dual_chan_reset`` and ``dual_transp_switch``
-     - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and the other
-       two would each add a Verilator build of about five minutes. ``dual_fixed_switch``, ``dual_switch_rows``
+   * - Verilator runs of ``dual_fade_switch``, ``dual_fade_switch_m200k``, ``dual_fade_switch_0``,
+       ``dual_fade_switch_p200k``, ``dual_chan_reset`` and ``dual_transp_switch``
+     - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and so would
+       the other fades. The last two would each add a Verilator build of about five minutes. ``dual_fixed_switch``, ``dual_switch_rows``
        and ``dual_commits_after_switch`` run the switch in Verilator in CI.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
@@ -591,6 +595,18 @@ detectors got wrong, and the one-sided 95% upper bound is theory plus the Poisso
 run passes when that bound is at most 1e-3 (a loss of at most 0.5 dB), the ideal detector's count lies within the
 99.9% Poisson interval of theory (53.1 errors expected), and bit lock and carrier lock hold throughout.
 
+Turnaround delay after a switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``dual_fade_switch`` runs again at -200, 0 and +200 kHz as ``dual_fade_switch_m200k``, ``dual_fade_switch_0`` and
+``dual_fade_switch_p200k``, in the two-channel regenerative build at 2 Mchip/s. Both receivers lock on one uplink at
+83 dBHz with channel 0 as the reference, and the automatic policy is committed. Channel 0's antenna then fades by
+35 dB over 0.5 ms, so its carrier loop loses lock and the reference moves to channel 1 by itself. Channel 1's antenna
+lies 3 ns further along the path, with 1 rad of carrier phase, so after the switch the delay must be the nominal
+150 clocks plus 3 ns (2346.75 ns) within 2 ns. It is measured ten DLL time constants after the switch, over one
+recording, in the same way as ``rng_delay_*``. Each point takes 28 to 36 CPU seconds in the simulator, so the three
+run in ``make test`` with the other switch tests, and in Verilator only in ``make test-long``.
+
 Results
 ^^^^^^^
 
@@ -640,6 +656,13 @@ level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to 
      - 20 points of Doppler and chip rate, eight arrival phases
      - 149.987 to 150.056 clocks (at most 0.88 ns off), 1.59 ns over the arrival phases
      - 5 min for the CI points of both builds
+   * - regenerative turnaround delay after the automatic switch to channel 1, nominal 150 clocks plus the 3 ns path,
+       2 Mchip/s (this tree, measured once)
+     - ``make test`` (``dual_fade_switch_m200k``, ``dual_fade_switch_0``, ``dual_fade_switch_p200k``)
+     - one recording of about 0.21 M clocks a point
+     - 2346.668 ns at -200 kHz and 2346.631 ns at +200 kHz (-0.08 and -0.12 ns), 2350.666 ns at 0 Hz (+3.92 ns,
+       missed, see the known issues)
+     - about 2 min
    * - transparent turnaround delay, nominal 592.5 clocks, after the angle moved to 32 Msps (not the release tree)
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,

@@ -861,7 +861,7 @@ module tb_top;
   `include "ref_switch_common.svh"
   `include "dual_switch.svh"
   `include "dual_chan_reset.svh"
-  `RBX_TEST("dual_fade_switch", test_dual_fade_switch())
+  `RBX_TEST_IF(fade_switch_point(test_name), test_dual_fade_switch(fade_switch_doppler_hz))
   `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
   `RBX_TEST("dual_switch_rows", test_dual_switch_rows())
   `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())

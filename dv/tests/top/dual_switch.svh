@@ -1,5 +1,6 @@
-// dual_fade_switch, dual_fixed_switch, dual_switch_rows, dual_commits_after_switch: the reference
-// switch while ranging in the regenerative build with two channels
+// dual_fade_switch (and its Doppler points), dual_fixed_switch, dual_switch_rows,
+// dual_commits_after_switch: the reference switch while ranging in the regenerative build with
+// two channels
 
 task automatic switch_ranging_up(input real doppler_hz);
   longint unsigned clocks;
@@ -37,14 +38,28 @@ task automatic switch_check_delay(input real path_ns, input string what);
   rng_nominal_clocks = nominal;
 endtask
 
-task automatic test_dual_fade_switch();
+// Doppler of dual_fade_switch (60 kHz) and of dual_fade_switch_m200k, _0 and _p200k
+real fade_switch_doppler_hz;
+
+function automatic bit fade_switch_point(input string name);
+  case (name)
+    "dual_fade_switch": fade_switch_doppler_hz = 60.0e3;
+    "dual_fade_switch_m200k": fade_switch_doppler_hz = -200.0e3;
+    "dual_fade_switch_0": fade_switch_doppler_hz = 0.0;
+    "dual_fade_switch_p200k": fade_switch_doppler_hz = 200.0e3;
+    default: return 1'b0;
+  endcase
+  return 1'b1;
+endfunction
+
+task automatic test_dual_fade_switch(input real doppler_hz);
   longint unsigned turn_before;
   longint unsigned chips_before;
   longint unsigned since;
   real baseline;
   logic [31:0] flags;
   set_watchdog(3_000_000);
-  switch_ranging_up(60.0e3);
+  switch_ranging_up(doppler_hz);
   switch_policy_commit(RBX_REF_MODE_AUTO, 1'b0);
   switch_ref_check(1'b0, 0, "automatic policy with both channels in lock");
   wait_clocks(rng_settle_clocks());
