@@ -82,8 +82,10 @@ endtask
 task automatic fig_agc_up(output real gain);
   logic [31:0] power;
   logic [31:0] state;
-  if (fig_channel == 0) u_adc.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
-  else u_adc1.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
+  if (fig_channel == 0)
+    u_adc.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
+  else
+    u_adc1.set_vga(FIG_AGC_STEP_DB, FIG_AGC_VGA_DELAY, 1.0, FIG_AGC_VGA_OFFSET_DB);
   ddc_enable();
   agc_write(1'b1, FIG_AGC_STEP_DB, FIG_AGC_INIT_WORD, FIG_AGC_WINDOW, FIG_AGC_SHIFT,
             FIG_AGC_SETPOINT, FIG_AGC_DELAY, 0, 12.0);

@@ -1,7 +1,8 @@
 // tc_loss_top, tc_loss_top_ch1: telecommand Eb/N0 loss against ideal coherent BPSK at 32 kbit/s
-// on 64 kHz on channel 0 or 1, all loops closed, through the ADC, the DDC and the AGC. Measured at 7.29 dB, where ideal BPSK gives
-// 5.31e-4, so a loss of at most 0.5 dB is a BER of at most 1e-3. TC_LOSS_BITS bits are counted
-// (default 100,000, 3.1 s) from 5 / B_L of the DTTL after bit lock, about 2.2e8 clocks in all.
+// on 64 kHz on channel 0 or 1, all loops closed, through the ADC, the DDC and the AGC. Measured
+// at 7.29 dB, where ideal BPSK gives 5.31e-4, so a loss of at most 0.5 dB is a BER of at most
+// 1e-3. TC_LOSS_BITS bits are counted (default 100,000, 3.1 s) from 5 / B_L of the DTTL after bit
+// lock, about 2.2e8 clocks in all.
 
 localparam real TC_LOSS_EBN0_DB = 7.29;
 localparam real TC_LOSS_RATE = 32.0e3;
@@ -17,9 +18,8 @@ localparam real TC_LOSS_TARGET = 1.0e-3;
 // It derotates each 64 MHz IF sample by the fs/4 mixer and the true carrier phase and correlates
 // the quadrature part with the true subcarrier fundamental over the true bit. It sees the same
 // noise as the measured channel's ADC, before the VGA, so it is the optimum detector for the DUT's
-// own input. The
-// generator advances its subcarrier and bit state after computing each sample, so a sample
-// belongs to the state seen at the falling edge before it.
+// own input. The generator advances its subcarrier and bit state after computing each sample, so a
+// sample belongs to the state seen at the falling edge before it.
 bit tc_ideal_on = 1'b0;
 bit tc_ideal_primed = 1'b0;
 longint tc_ideal_bit = -1;
