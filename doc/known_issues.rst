@@ -37,8 +37,8 @@ Features not built yet
        uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
      - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
-       to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
-       and synthesis and the layout still have no way to set ``CHANNELS``. No proof covers the selection rule, the
+       to their RTL or run at gate level, and synthesis and the layout still have no way to set ``CHANNELS``. The
+       carrier and telecommand targets were measured once each on channel 1 at the top level. No proof covers the selection rule, the
        turnaround relation across a switch or the stream output under a channel reset yet (the selection rule is
        checked in simulation by ``rbx_refsel_chk``). No mutant is drawn from rbx_refsel, from the switch logic in
        rbx_xnco or from the channel reset yet.
@@ -99,7 +99,8 @@ Targets
      - Status
    * - Telecommand loss at most 0.5 dB at BER 1e-3
      - Met at 32 kbit/s, on the bench (``make bench-tcd`` and ``tcd_bench_ber``) and at the top level through the DDC
-       and the AGC (``make bench-top-tcd``, one-sided 95% bound 0.12 dB over 100,000 bits). Not measured at 4 bit/s,
+       and the AGC (``make bench-top-tcd``, one-sided 95% bound 0.12 dB over 100,000 bits), and on channel 1 of the
+       two-channel build, measured once (``make bench-top-tcd CHANNEL=1``, bound 0.20 dB). Not measured at 4 bit/s,
        because a 95% bound at 1e-3 needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
        a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
@@ -124,7 +125,8 @@ Targets
    * - Carrier phase error within 10% of theory
      - Met on the release tree: ratios of 0.991 to 1.066 on the full-length bench
        (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
-       spread of 0.45% (``make bench-top-cpll``). At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as
+       spread of 0.45% (``make bench-top-cpll``). On channel 1 of the two-channel build it read 0.995, measured once on
+       this tree (``make bench-top-cpll CHANNEL=1``). At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as
        before. The top-level figure depends on the amplitude filter: with the 16-dump filter (AMP_SHIFT 4) that the
        other top-level tests use it read 1.062 over 2 s on the tree of commit b133306, because that filter's own noise
        reaches the detector gain. The specification gives no setting for AMP_SHIFT.

@@ -550,6 +550,19 @@ DDC and the AGC with its loop closed through the VGA model (``make bench-top-cpl
 top-level runs are the tests ``phase_err_top`` and ``tc_loss_top`` of ``dv/tests/figures.list``, built from
 ``dv/tb/top_figures_files.f`` (``RBX_FIGURE_TESTS``).
 
+With ``CHANNEL=1`` the two targets run ``phase_err_top_ch1`` and ``tc_loss_top_ch1`` instead, on channel 1 of the
+two-channel regenerative build (``dv/tb/top_figures_dual_files.f``). Both antennas then receive the same uplink with
+no path difference, each with noise of its own at the same level, which is what a cross-strapped unit sees. Channel 1
+gets the set-up that channel 0 gets in the one-channel runs, through its own pages, ADC model and VGA, and channel 0's
+receiver stays disabled. The fixed policy of channel 1 is committed right after the reset, because the testbench
+reads the uplink NCO phase of the active reference, and the phase-error run checks on every eighth clock that the
+reference is channel 1 and that channel 1's carrier loop is in lock. The phase error is taken against the true phase
+at channel 1's antenna, the ideal detector takes channel 1's IF samples, and the DUT's bits are those of ``tc1_*``,
+read by the second decoder model. Channel 1's noise comes from a random stream of its own, so its figures scatter
+against channel 0's as two runs with different seeds would. The default ``CHANNEL=0`` runs the one-channel tests as
+before, and their short runs (``PHASE_TOP_CLOCKS`` of 200,000 and ``TC_LOSS_BITS`` of 300) print the same lines as
+before this change, apart from the added channel field.
+
 In both top-level runs the AGC works with 0.5 dB VGA steps (word 128 at 0 dB), a window of 2^10 samples, SHIFT 3, the
 compensation delay of the AGC numerics (135 clocks for the model's 20-clock VGA delay) and the fast attack off. Its
 setpoint of 22.5 lies about 1 dB above the level that the IF noise of 0.2 of full scale gives at 0 dB, so the loop
@@ -575,6 +588,10 @@ The amplitude filter matters. A first run of this test with the 16-dump filter (
 quarter of the carrier that the other top-level tests use read 1.062 over 2 s on the tree of commit b133306. A filter that short
 puts its own noise on the detector gain, which linear theory leaves out.
 
+On channel 1 the run read 0.1002 rad against the same theory, a ratio of 0.995, where channel 0 read 1.013. Both are
+well inside the target. The two lie 1.8% apart, about 2.8 times the standard deviation of the difference of two
+independent runs (0.64%), and why they differ by that much was not looked into.
+
 Telecommand loss at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -594,6 +611,9 @@ As on the bench, the DUT's BER is estimated as theory plus the difference of the
 detectors got wrong, and the one-sided 95% upper bound is theory plus the Poisson bound of the DUT-only errors. The
 run passes when that bound is at most 1e-3 (a loss of at most 0.5 dB), the ideal detector's count lies within the
 99.9% Poisson interval of theory (53.1 errors expected), and bit lock and carrier lock hold throughout.
+
+On channel 1 the same run gave a loss of 0.06 dB with a one-sided 95% bound of 0.20 dB, against 0.01 and 0.12 dB on
+channel 0, so both channels are well inside the target.
 
 Turnaround delay after a switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -615,6 +635,8 @@ known issues list. Wall times are those of the eight-core machine at a load aver
 four of these runs at once. An earlier run of every target on the tree of commit b133306 gave the same figures to the
 digits shown, except for the telecommand loss (0.07 dB with a bound of 0.18 dB on the bench and 0.03 dB at the top
 level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to +2.00 ns over the arrival phase).
+The rows marked this tree were measured once each on this tree, the channel-1 figures in the two-channel regenerative
+build, with the load of the other work on the two cores the runs were pinned to.
 
 .. list-table::
    :header-rows: 1
@@ -635,6 +657,11 @@ level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to 
      - 4 s, spread 0.45%
      - 0.1020 rad against 0.1006 rad, ratio 1.013
      - 17 min
+   * - carrier phase error against theory, top level, 3 kHz at 20 dB, channel 1 (this tree, measured once)
+     - ``make bench-top-cpll CHANNEL=1``
+     - 4 s, spread 0.45%
+     - 0.1002 rad against 0.1006 rad, ratio 0.995; 664 ADC clips in 2.56e8 clocks
+     - 30 min
    * - telecommand loss at BER 1e-3, 32 kbit/s, bench
      - ``make bench-tcd``
      - 100,000 bits
@@ -646,6 +673,12 @@ level) and the transparent delay (up to +0.56 ns at the 20 points, and -2.00 to 
      - paired BER 5.4e-4, loss 0.01 dB, one-sided 95% bound 0.12 dB (4 DUT-only and 3 ideal-only errors); ideal
        detector 53 errors against 53.1 expected
      - 16 min
+   * - telecommand loss at BER 1e-3, 32 kbit/s, top level, channel 1 (this tree, measured once)
+     - ``make bench-top-tcd CHANNEL=1``
+     - 100,000 bits
+     - paired BER 5.7e-4, loss 0.06 dB, one-sided 95% bound 0.20 dB (9 DUT-only and 5 ideal-only errors); ideal
+       detector 60 errors against 53.1 expected, plain count 64 errors
+     - 27 min
    * - DLL code jitter at 50 dBHz against theory
      - ``make -C dv/bench/rdll full``
      - 1.7e8 clocks (7.7e8 at 100 kchip/s), 95% interval 1.1% to 1.6%

@@ -90,7 +90,8 @@ Since release 1.0:
   rows T12 to T16 of the turnaround table, a channel reset bit per channel, both channels' carrier fields in the
   measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count, so the regenerative
   build with one channel reads 0x52421010. The dual builds are tested in simulation only: they have not been
-  synthesized, laid out, proved equivalent or run at gate level, and their targets are not measured on channel 1.
+  synthesized, laid out, proved equivalent or run at gate level. On channel 1 the carrier phase error and the
+  telecommand loss were measured once at the top level, and the turnaround delay after a switch at three Doppler points.
 
 The figures below name the tree they were measured on. The layout, the equivalence proofs of the synthesized and
 routed netlists and the gate-level tests ran on the release tree and have not been repeated since the RTL changed.
@@ -108,6 +109,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 | carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.066 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), on the release tree | `make bench-cpll` |
 | the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release tree | `make test` (`cpll_pll_*`) |
 | the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release tree | `make bench-top-cpll` |
+| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | within 10% | ratio 0.995 over 4 s (estimate spread 0.45%); measured once, on this tree | `make bench-top-cpll CHANNEL=1` |
 | downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; on this tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
@@ -120,6 +122,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release tree | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
+| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on this tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
 | synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
@@ -127,7 +130,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
 at a shorter length in `make test`. The carrier phase error and the telecommand loss are also measured at full length at the
-top level, through the down-converter and the AGC. Coverage and the formal proofs are reported by `make coverage` and `make formal`, and
+top level, through the down-converter and the AGC, on channel 0 and, with `CHANNEL=1`, on channel 1. Coverage and the formal proofs are reported by `make coverage` and `make formal`, and
 their figures are in [doc/verification.rst](doc/verification.rst).
 
 ### Area
