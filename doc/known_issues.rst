@@ -68,11 +68,11 @@ Failing tests
        0.002 allowed). The same points at -200, +60 and +200 kHz pass within 0.12 ns. The fade is not the cause,
        because the delay is the same when the reference moves to channel 1 by the fixed policy with no fade
        (2350.67 to 2350.87 ns). The delay follows the sub-clock part of the path instead. With channel 1's path at
-       3 ns and no carrier phase it read 7.35 ns above nominal, with 1 rad and no delay 0.85 ns, and channel 0
-       alone with a 3 ns path read 7.25 ns above nominal and with half a clock (7.81 ns) 1.89 ns above. These
-       runs were made once each on copies of the test, so at zero Doppler the delay moves by about 10 ns across
-       one clock of arrival phase, and ``rng_phase_sweep`` cannot see it because it moves the arrival by whole
-       clocks. Whether the regenerative path or the testbench's delay estimate with its static sub-clock offset
+       3 ns and no carrier phase it read 7.35 ns above nominal, with 1 rad and no delay 0.85 ns. With channel 0
+       as the reference and the path delay on its own antenna it read 7.25 ns above nominal for 3 ns and 1.89 ns
+       above for half a clock (7.81 ns). These runs were made once each on copies of the test that were not
+       kept. At zero Doppler the error of the delay thus swings by about 10 ns (from +4.3 to -5.9 ns) within half
+       a clock of arrival phase, and ``rng_phase_sweep`` cannot see it because it moves the arrival by whole clocks. Whether the regenerative path or the testbench's delay estimate with its static sub-clock offset
        is at fault was not found.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
