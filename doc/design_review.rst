@@ -417,8 +417,8 @@ Second uplink channel
 
 The plan for a second uplink channel was reviewed the same way before its design began (rows 50 to 53), and the
 channel was then built with those fixes. Rows 54 to 59 are the faults that its own tests and benches found while it was
-built. The bounded proof over two update intervals that row 50 plans belongs to the channel's closure and has not been
-run.
+built, and rows 60 to 62 those found while it was closed (proofs, mutants, figures on channel 1). Rows 60 and 62 are not
+fixed in this release and stand in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -511,3 +511,29 @@ run.
      - Kept in the RTL, because the remainder must stay below the new N. The specification now says that every rerun
        commit sets r to zero at its take, so until the load the downlink advances by q alone with EXACT low.
      - ``xnco_switch``.
+   * - 60
+     - A channel is released while its last serial bit still finishes, and ``out_en``, low in the first clock after
+       the release, cuts that bit. The output stage still counts it as clocked, so a bit decided after the release
+       finishes at the next channel reset on the phase lengths of an earlier bit (the old rate, if the rate was
+       committed while the channel was held), where it should go low at once (found by the proof of the outputs
+       under a channel reset).
+     - low
+     - None in this release. The case needs a second channel reset soon after the channel has locked again, and the
+       cut bit's short clock on release is not specified either.
+     - ``tcd_out_release`` (fails, listed), and ``tcd_out_hold`` for every other order of hold, release, TREADY and
+       bits.
+   * - 61
+     - Channel 0 is the reference and channel 1 stops making samples (held in reset). A reference multiplexer that
+       took the valid strobe of the wrong channel passed every two-channel top-level test, because both channels make
+       their samples on the same clocks and the DLL coasts through the gap on its carrier aid (mutant M150).
+     - medium
+     - The RTL was right. A test now holds channel 1 for 65,536 clocks while channel 0 carries ranging, and counts the
+       samples that reach the ranging units.
+     - ``dual_hold_other``.
+   * - 62
+     - Ranging at 2 Mchip/s and zero Doppler, reference on channel 1 after a switch, channel 1's antenna 3 ns further
+       along the path. The mean turnaround delay is 3.9 ns over the nominal plus the path, and a sub-clock path on
+       channel 0 alone moves it by +4.3 to -5.9 ns. At -200 and +200 kHz the same switch reads -0.08 and -0.12 ns.
+     - high
+     - None in this release. The cause is listed in the known issues.
+     - ``dual_fade_switch_0`` (fails, listed), ``dual_fade_switch_m200k`` and ``dual_fade_switch_p200k`` (pass).
