@@ -532,8 +532,11 @@ fixed in this release and stand in the known issues.
      - ``dual_hold_other``.
    * - 62
      - Ranging at 2 Mchip/s and zero Doppler, reference on channel 1 after a switch, channel 1's antenna 3 ns further
-       along the path. The mean turnaround delay is 3.9 ns over the nominal plus the path, and a sub-clock path on
+       along the path (a release 1.0 fault that the switch tests showed). The mean turnaround delay is 3.9 ns over the nominal plus the path, and a sub-clock path on
        channel 0 alone moves it by +4.3 to -5.9 ns. At -200 and +200 kHz the same switch reads -0.08 and -0.12 ns.
      - high
-     - None in this release. The cause is listed in the known issues.
+     - None in this release. The regeneration puts each chip edge in one interpolated sample, and the PM of that step
+       on the real fs/4 carrier folds an image back around the carrier, which moves the edge that a receiver sees by
+       up to half a clock with the sub-clock edge position and the carrier phase. A band-limited edge over 4 to 8
+       clocks is the fix, with a longer nominal delay.
      - ``dual_fade_switch_0`` (fails, listed), ``dual_fade_switch_m200k`` and ``dual_fade_switch_p200k`` (pass).

@@ -65,18 +65,21 @@ Failing tests
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
    * - ``dual_fade_switch_0``
-     - Missed target. After the automatic switch to channel 1 at zero Doppler and 2 Mchip/s the turnaround delay
-       reads 2350.67 ns, which is 3.92 ns beyond the nominal 150 clocks plus the 3 ns path difference (2 ns
-       allowed). It fails the DAC phase step check as well (0.0335 cycle at the switch against 0.0309 before,
-       0.002 allowed). The same points at -200, +60 and +200 kHz pass within 0.12 ns. The fade is not the cause,
-       because the delay is the same when the reference moves to channel 1 by the fixed policy with no fade
-       (2350.67 to 2350.87 ns). The delay follows the sub-clock part of the path instead. With channel 1's path at
-       3 ns and no carrier phase it read 7.35 ns above nominal, with 1 rad and no delay 0.85 ns. With channel 0
-       as the reference and the path delay on its own antenna it read 7.25 ns above nominal for 3 ns and 1.89 ns
-       above for half a clock (7.81 ns). These runs were made once each on copies of the test that were not
-       kept. At zero Doppler the error of the delay thus swings by about 10 ns (from +4.3 to -5.9 ns) within half
-       a clock of arrival phase, and ``rng_phase_sweep`` cannot see it because it moves the arrival by whole clocks. Whether the regenerative path or the testbench's delay estimate with its static sub-clock offset
-       is at fault was not found.
+     - Missed target, a design fault of the regenerative downlink. After the automatic switch to channel 1 at zero
+       Doppler and 2 Mchip/s the turnaround delay reads 2350.67 ns, 3.92 ns beyond the nominal 150 clocks plus the
+       3 ns path difference (2 ns allowed), and the DAC phase step at the switch is 0.0335 cycle against 0.0309 before
+       it (0.002 allowed). The same switch at -200, +60 and +200 kHz passes within 0.12 ns, and a fixed-policy switch
+       with no fade at zero Doppler fails the same way. The cause is the chip edge on the real downlink. At a
+       chip end the regeneration gives one interpolated sample, and the PM of that one-sample step on the real fs/4
+       carrier has an image that folds back around the carrier, so any receiver of ``dac_data`` sees the edge moved
+       by up to half a clock (7.8 ns). The shift depends on the sub-clock position of the edge and on twice the
+       downlink carrier phase against the sample grid, so with Doppler it averages out, and whole-clock arrival steps
+       (``rng_phase_sweep``) land where it is small. Scratch runs at zero Doppler with one channel showed it: the DLL
+       followed sub-clock paths of 0 to 7.81 ns to within 0.2 ns and the regeneration's edge position moved with them,
+       while the delay at the DAC erred by -5.8 to +7.7 ns, changed with the uplink carrier phase alone, and was
+       right (6.00 ns for a 6 ns path) when measured on the regenerated word before the modulator. The fix is a
+       band-limited chip edge (for example a raised-cosine step over 4 to 8 clocks, ±0.24 to ±0.07 ns in a model),
+       which adds 2 to 4 clocks to the nominal delay and changes the specification. It is not made in this release.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
@@ -120,9 +123,10 @@ Targets
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
        ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
        sample of arrival phase, in steps of whole clocks, the delay moves by 1.59 ns, which is 80% of the budget.
-       Missed after a switch to channel 1 at zero Doppler in the two-channel build, 3.92 ns beyond the nominal plus
-       the 3 ns path (``dual_fade_switch_0`` under Failing tests, which also gives the sub-clock arrival phases
-       that miss on channel 0). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
+       Missed at zero Doppler whenever the arrival is not a whole number of clocks: after a switch to channel 1 whose
+       antenna is 3 ns further it reads 3.92 ns beyond the nominal plus the path, and scratch runs on channel 0 erred
+       by -5.8 to +7.7 ns (``dual_fade_switch_0`` under Failing tests gives the cause, the one-sample chip edge on
+       the real downlink carrier). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
        From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
