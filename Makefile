@@ -19,7 +19,7 @@ include tools/layout.mk
 export JOBS TEST_TIMEOUT
 
 .PHONY: pnr equiv gate-sim
-.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -32,6 +32,7 @@ help:
 	@echo "make test-long     the runs that tests.list moves out of CI (long=) and dv/tests/long.list (outside CI)"
 	@echo "make coverage      RTL line and branch coverage and cover points of the Verilator runs of make test"
 	@echo "make formal        proofs of dv/formal/*.sby"
+	@echo "make formal-long   proofs of dv/formal/long/*.sby, outside CI for their time"
 	@echo "make mutants-draw  adds the rows that each unit lacks (UNITS='ddc agc' or unit:file for some)"
 	@echo "make mutants-equiv equivalence proofs of the mutants in dv/mutants/equiv, eqy and miters from reset (outside CI)"
 	@echo "make bench-cpll    carrier loop phase-error bench at full length (outside CI)"
@@ -132,6 +133,14 @@ formal:
 	  name=$$(basename $$proof .sby); \
 	  { $(call check,formal,formal $$name,$(BUILD_DIR)/formal/$$name.log,\
 	    cd dv/formal && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name)); } || status=1; \
+	done; exit $$status
+
+formal-long:
+	@rm -f $(RESULTS)/formal-long.txt; status=0; \
+	for proof in dv/formal/long/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  { $(call check,formal-long,formal-long $$name,$(BUILD_DIR)/formal/$$name.log,\
+	    cd dv/formal/long && $(call FORMAL_CMD,$$name.sby,$(abspath $(BUILD_DIR))/formal/$$name)); } || status=1; \
 	done; exit $$status
 
 # Units and shared modules that mutants are drawn from. A draw only adds the rows that a unit

@@ -1,0 +1,370 @@
+// Proof harness of the turnaround across a reference switch: two carrier NCOs, rbx_refsel and rbx_xnco
+module fv_xnco_switch (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  1:0] hold,
+    input logic [  1:0] run,
+    input logic [  1:0] want,
+    input logic [ 39:0] word0,
+    input logic [ 39:0] word1,
+    input logic [  1:0] lock,
+    input logic [ 31:0] policy_shadow,
+    input logic [ 31:0] policy_committed,
+    input logic         policy_pending,
+    input logic [159:0] cfg_shadow,
+    input logic [159:0] cfg_committed,
+    input logic         cfg_reload,
+    input logic         cfg_pending
+);
+
+  `include "rbx_xnco_regs.vh"
+
+  localparam integer PERIOD = 64;
+  localparam integer LATENCY = 48;
+  localparam integer NO_WORD_LOAD = 25;
+
+  logic first = 1'b1;
+  always @(posedge clk) first <= 1'b0;
+  always @(*) assume (rst_n == !first);
+
+  // The reset control reloads in the clock after the core reset ends, or with the reset
+  // configuration committed, as the commit proof shows.
+  logic rst_last = 1'b0;
+  always @(posedge clk) rst_last <= rst_n;
+  always @(*) begin
+    if (cfg_reload) assume ((rst_n && !rst_last) || cfg_committed == RBX_XNCO_CFG_RESET);
+  end
+
+`ifdef NARROW_WORDS
+  // Words of 8 bits and M and N below 4, to keep the solver's time within reach. The timing does
+  // not depend on the words, only on whether M and N change.
+  always @(*) begin
+    assume (word0[39:8] == 32'd0 && word1[39:8] == 32'd0);
+    assume (cfg_shadow[32*RBX_XNCO_W_M+:32] < 32'd4 && cfg_shadow[32*RBX_XNCO_W_N+:32] < 32'd4);
+    assume (cfg_committed[32*RBX_XNCO_W_M+:32] < 32'd4 && cfg_committed[32*RBX_XNCO_W_N+:32] < 32'd4);
+    assume (cfg_shadow[32*RBX_XNCO_W_FREQ_LO+:64] == 64'd0 && cfg_committed[32*RBX_XNCO_W_FREQ_LO+:64] == 64'd0);
+    assume (u_xnco.u_ratio.model_q[39:8] == 32'd0);
+  end
+`endif
+
+  // Dumps of 2^3 samples at 8 Msps come every 64 clocks. Each channel's dump phase is free after
+  // the core reset and after its channel reset, because its loop starts again at any sample.
+  // The loop may skip a dump (want low), and run is free as well, so the words also cover a loop
+  // that makes no words or stops.
+  (* anyseq *) logic [5:0] dump_start0;
+  (* anyseq *) logic [5:0] dump_start1;
+  logic [1:0][5:0] dump_count;
+  logic [1:0] dump;
+  logic [1:0] held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_count[0] <= dump_start0;
+      dump_count[1] <= dump_start1;
+      held          <= 2'b00;
+    end else begin
+      dump_count[0] <= hold[0] ? dump_start0 : dump_count[0] + 6'd1;
+      dump_count[1] <= hold[1] ? dump_start1 : dump_count[1] + 6'd1;
+      held          <= hold;
+    end
+  end
+
+  assign dump[0] = dump_count[0] == 6'd63;
+  assign dump[1] = dump_count[1] == 6'd63;
+
+  wire [1:0] channel_rst_n = {rst_n & ~hold[1], rst_n & ~hold[0]};
+  wire [1:0] request = dump & want & ~hold;
+  wire [1:0] running = run & ~hold;
+  wire [1:0] locked = lock & ~hold;
+
+  // carrier NCOs
+  logic [1:0][39:0] phase;
+  logic [1:0][39:0] freq;
+  logic [1:0][39:0] freq_next;
+  logic [ 1:0] freq_new;
+  logic [ 1:0] apply;
+  logic        apply_hold;
+  logic        ref_sel;
+  logic        ref_change;
+
+  rbx_cpll_nco u_nco0 (
+      .clk           (clk),
+      .rst_n         (channel_rst_n[0]),
+      .nco_req       (request[0]),
+      .nco_req_word  (word0),
+      .apply_hold    (apply_hold & ~ref_sel),
+      .cpll_phase    (phase[0]),
+      .cpll_freq     (freq[0]),
+      .cpll_freq_next(freq_next[0]),
+      .cpll_freq_new (freq_new[0]),
+      .cpll_apply    (apply[0])
+  );
+
+  rbx_cpll_nco u_nco1 (
+      .clk           (clk),
+      .rst_n         (channel_rst_n[1]),
+      .nco_req       (request[1]),
+      .nco_req_word  (word1),
+      .apply_hold    (apply_hold & ref_sel),
+      .cpll_phase    (phase[1]),
+      .cpll_freq     (freq[1]),
+      .cpll_freq_next(freq_next[1]),
+      .cpll_freq_new (freq_new[1]),
+      .cpll_apply    (apply[1])
+  );
+
+  // reference selection
+  logic        policy_ack;
+  logic [63:0] policy_stat;
+  logic        ref_evt;
+
+  rbx_refsel u_refsel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_shadow   (policy_shadow),
+      .cfg_committed(policy_committed),
+      .cfg_reload   (cfg_reload),
+      .cfg_pending  (policy_pending),
+      .cfg_ack      (policy_ack),
+      .stat_data    (policy_stat),
+      .lock0        (locked[0]),
+      .lock1        (locked[1]),
+      .ref_sel      (ref_sel),
+      .ref_change   (ref_change),
+      .evt_change   (ref_evt)
+  );
+
+  // reference multiplexers
+  wire [39:0] cpll_phase = ref_sel ? phase[1] : phase[0];
+  wire [39:0] cpll_freq = ref_sel ? freq[1] : freq[0];
+  wire [39:0] cpll_freq_next = ref_sel ? freq_next[1] : freq_next[0];
+  wire        cpll_freq_new = ref_sel ? freq_new[1] : freq_new[0];
+  wire        cpll_apply = ref_sel ? apply[1] : apply[0];
+  wire        cpll_run = ref_sel ? running[1] : running[0];
+  wire [ 1:0] reset_start = hold & ~held;
+  wire        ref_reset = ref_sel ? reset_start[1] : reset_start[0];
+
+  // turnaround NCO
+  logic         cfg_ack;
+  logic [127:0] stat_data;
+  logic [ 39:0] xnco_phase;
+  logic [ 11:0] xnco_rem;
+  logic [ 11:0] xnco_m;
+  logic [ 11:0] xnco_n;
+  logic         xnco_exact;
+
+  rbx_xnco u_xnco (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_shadow    (cfg_shadow),
+      .cfg_committed (cfg_committed),
+      .cfg_reload    (cfg_reload),
+      .cfg_pending   (cfg_pending),
+      .cfg_ack       (cfg_ack),
+      .stat_data     (stat_data),
+      .cpll_freq_next(cpll_freq_next),
+      .cpll_freq_new (cpll_freq_new),
+      .cpll_apply    (cpll_apply),
+      .cpll_freq     (cpll_freq),
+      .ref_run       (cpll_run),
+      .ref_change    (ref_change),
+      .ref_reset     (ref_reset),
+      .apply_hold    (apply_hold),
+      .xnco_phase    (xnco_phase),
+      .xnco_rem      (xnco_rem),
+      .xnco_m        (xnco_m),
+      .xnco_n        (xnco_n),
+      .xnco_exact    (xnco_exact)
+  );
+
+  // step relation against the active reference's NCO
+`ifndef TIMING_ONLY
+  rbx_xnco_props u_props (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cpll_phase (cpll_phase),
+      .cpll_apply (cpll_apply),
+      .xnco_phase (xnco_phase),
+      .xnco_rem   (xnco_rem),
+      .xnco_m     (xnco_m),
+      .xnco_n     (xnco_n),
+      .xnco_exact (xnco_exact),
+      .xnco_inc   ({stat_data[32*RBX_XNCO_S_Q_HI+:8], stat_data[32*RBX_XNCO_S_Q_LO+:32]}),
+      .xnco_frac  (stat_data[32*RBX_XNCO_S_REM+RBX_XNCO_REM_STEP_LSB+:12]),
+      .ratio_start(u_xnco.u_ratio.start),
+      .ratio_word (u_xnco.u_ratio.word),
+      .ratio_m    (u_xnco.u_ratio.m),
+      .ratio_n    (u_xnco.u_ratio.n),
+      .ratio_ready(u_xnco.u_ratio.ready),
+      .ratio_q    (u_xnco.u_ratio.q),
+      .ratio_r    (u_xnco.u_ratio.r)
+  );
+`endif
+
+  // switch events
+  wire ref_event = ref_change | ref_reset;
+  wire next_sel = ref_sel ^ ref_change;
+  wire changed = u_xnco.xnco_enter_coherent | u_xnco.xnco_leave_coherent;
+  wire taken = u_xnco.cfg_load;
+  wire coherent = u_xnco.xnco_coherent_q;
+  wire [1:0] outstanding = {u_nco1.nco_outstanding_q, u_nco0.nco_outstanding_q};
+
+  // clocks since each channel's last word, and since it last skipped a dump or was held
+  logic [1:0][7:0] word_age;
+  logic [1:0][7:0] steady;
+  logic [1:0]      clean;
+  logic [1:0][7:0] word_age_now;
+
+  assign word_age_now[0] = freq_new[0] ? 8'd0 : word_age[0];
+  assign word_age_now[1] = freq_new[1] ? 8'd0 : word_age[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_age[0] <= 8'd255;
+      word_age[1] <= 8'd255;
+      steady[0]   <= 8'd0;
+      steady[1]   <= 8'd0;
+      clean       <= 2'b11;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (hold[i]) word_age[i] <= 8'd255;
+        else word_age[i] <= (word_age_now[i] == 8'd255) ? 8'd255 : word_age_now[i] + 8'd1;
+        if (hold[i] || (dump[i] && !want[i])) steady[i] <= 8'd0;
+        else if (steady[i] != 8'd255) steady[i] <= steady[i] + 8'd1;
+        if (hold[i]) clean[i] <= 1'b1;
+        else if (dump[i] && !want[i]) clean[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Words of the active reference since the last switch. An apply with none is the apply of a word
+  // made before the switch.
+  logic fresh;
+  logic switched;
+  logic loaded;
+  logic waiting;
+  wire  stale_apply = cpll_apply && !fresh;
+  wire  switch_start = waiting && (cpll_freq_new || (!cpll_run && !cpll_apply));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh    <= 1'b1;
+      switched <= 1'b0;
+      loaded   <= 1'b0;
+      waiting  <= 1'b0;
+    end else begin
+      fresh    <= !ref_event && (fresh || cpll_freq_new);
+      switched <= switched || ref_event;
+      loaded   <= (loaded || (switched && xnco_exact)) && !changed && !ref_event && !stale_apply;
+      waiting  <= ref_event || (waiting && !switch_start);
+    end
+  end
+
+  // Run of the new reference with its words every 64 clocks (T12). It is armed in the decision
+  // clock if the new reference has asked for a word at every dump since before its last word, which
+  // is at most 63 clocks old, or since its start if it has made none and started at least a clock
+  // earlier. It is given up on anything that the row does not cover.
+  logic       armed_word;
+  logic [7:0] since;
+  logic       word_seen;
+  logic [7:0] since_word;
+  logic       new_ok;
+
+  always @(*) begin
+    new_ok = !ref_event && coherent && (cpll_run || cpll_freq_new) && !(dump[ref_sel] && !want[ref_sel]);
+    if (taken && !(waiting && cpll_freq_new)) new_ok = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_word <= 1'b0;
+      since      <= 8'd0;
+      word_seen  <= 1'b0;
+      since_word <= 8'd0;
+    end else begin
+      if (ref_event) begin
+        armed_word <= ref_change && !hold[next_sel] && !(dump[next_sel] && !want[next_sel]) &&
+            ((word_age_now[next_sel] <= 8'd63 && steady[next_sel] >= 8'd65) ||
+             (word_age_now[next_sel] == 8'd255 && clean[next_sel] && steady[next_sel] != 8'd0));
+        since      <= 8'd1;
+        word_seen  <= 1'b0;
+      end else begin
+        armed_word <= armed_word && (word_seen ? (!taken && coherent && !ref_event) : new_ok);
+        if (since != 8'd255) since <= since + 8'd1;
+        if (waiting && cpll_freq_new) begin
+          word_seen  <= 1'b1;
+          since_word <= 8'd1;
+        end else if (since_word != 8'd255) begin
+          since_word <= since_word + 8'd1;
+        end
+      end
+    end
+  end
+
+  // Switch to a reference that makes no words and has none waiting for its apply (T14, T16).
+  logic armed_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_idle <= 1'b0;
+    end else if (ref_event) begin
+      armed_idle <= 1'b1;
+    end else if (since == 8'd1) begin
+      armed_idle <= armed_idle && !cpll_run && !cpll_freq_new && !outstanding[ref_sel] && coherent &&
+          !(taken && !switch_start);
+    end else begin
+      armed_idle <= armed_idle && coherent && !taken;
+    end
+  end
+
+  // Invariants of the unit, proved at every step. The solver takes each one as given in the later
+  // steps, which keeps it from working the remainder arithmetic out again from the reset.
+  wire [39:0] down_inc = u_xnco.xnco_inc_q;
+  wire [11:0] down_frac = u_xnco.xnco_frac_q;
+
+  always @(*) begin
+    if (rst_n && !first) begin
+`ifndef TIMING_ONLY
+      assert (u_props.start_word == u_xnco.u_ratio.model_word_q);
+      assert (u_props.start_m == u_xnco.u_ratio.model_m_q);
+      assert (u_props.start_n == u_xnco.u_ratio.model_n_q);
+`endif
+      assert (!u_xnco.u_ratio.model_ready_q || u_xnco.u_ratio.model_r_q < u_xnco.u_ratio.model_n_q);
+      assert (!(u_xnco.u_ratio.model_run_q && u_xnco.u_ratio.model_ready_q));
+
+      assert (down_frac < xnco_n);
+      assert (u_xnco.xnco_threshold_q == xnco_n - down_frac);
+      assert (u_xnco.xnco_acc_over_q == (xnco_rem >= xnco_n));
+      assert (u_xnco.xnco_carry_q == (!u_xnco.xnco_acc_over_q && xnco_rem >= u_xnco.xnco_threshold_q));
+      assert (u_xnco.xnco_switch_q || ref_reset || u_xnco.xnco_up_word_q == cpll_freq);
+      assert (!u_xnco.xnco_exact_q || coherent);
+`ifndef TIMING_ONLY
+      assert (!xnco_exact || (down_inc == u_props.hand_q && down_frac == u_props.hand_r &&
+                                       u_xnco.xnco_up_word_q == u_props.hand_word));
+`endif
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // From the first load after a switch, exact until a commit of M, N or the mode, the next
+      // switch, or an apply of a word made before the switch. A channel reset of the reference
+      // masks EXACT already in its first clock.
+      assert (!loaded || xnco_exact || ref_reset);
+
+      // A commit waits for the switch's run (T13, T14). The reload after the core reset cannot wait.
+      assert (!(cfg_ack && (ref_event || (waiting && !switch_start))));
+
+      // T12: EXACT low until the first word's apply, and set from the clock after it
+      assert (!(armed_word && since != 8'd0) || !xnco_exact || (word_seen && since_word > 8'(LATENCY)));
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY + 1)) || xnco_exact || ref_reset);
+      assert (!(armed_word && !word_seen) || since <= 8'(PERIOD));
+      assert (!(armed_word && since == 8'(PERIOD + LATENCY + 1)) || xnco_exact || ref_reset);
+
+      // T14: the word in use loaded by 25 clocks after the decision clock, sooner if the ratio
+      // contract is done sooner
+      assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
+    end
+  end
+
+endmodule
