@@ -339,6 +339,15 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue.
+   * - reference switch proofs
+     - The switch proofs are bounded and use 8-bit carrier words, M and N of 1 to 3, and a core reset only at the start.
+       The one in ``make formal`` runs 64 clocks, which does not reach the T12 bound of 113 clocks. The T12 bound is
+       checked in ``make formal-long`` by ``xnco_switch_bound`` (116 clocks) only for a decision in clock 2, before either
+       channel has made a word. ``xnco_switch_relation``, which adds the step relation and reaches every offset of the
+       switch to both channels' words, needs 182 clocks and has not been run to that depth (see the verification plan).
+       No induction covers the switch. The dump phases of the two channels are independent and the run signal is not tied
+       to the requests, which covers more than the block, and the ratio contract may be ready early, so the T14 load is
+       checked as coming by clock 25.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

@@ -1232,6 +1232,18 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - One such clock keeps N dP_dn + dR = M dP_up modulo 2^40 when N q + r = M F modulo 2^40, for every 40-bit q and F
        and 12-bit M and N.
      - complete, combinational. ``xnco_props`` checks the relation itself every clock.
+   * - ``xnco_switch``
+     - Two carrier NCOs with a dump every 64 clocks (d = 3), ``rbx_refsel`` with free locks and policy commits, and
+       ``rbx_xnco`` with the ratio unit's 24-clock contract, wired through the reference multiplexers of ``rbx_top``.
+       Channel resets, loop run and skipped dumps are free. No commit is taken in a decision clock or while the switch
+       waits for its division (T13, T14). When the new reference makes its words every 64 clocks, its first word made
+       in the switch clock or later comes within 64 clocks, EXACT stays low until that word's apply and is set in the
+       clock after it, so by clock 113 (T12). With no word made or waiting, EXACT is set by clock 26 (T14, T16). From
+       the first load after a switch EXACT stays set until a commit of M, N or the mode, the next switch, or an apply
+       of a word made before the switch.
+     - bounded, 64 clocks, with 8-bit words and M and N below 4. ``make formal-long`` runs the same harness to 116
+       clocks (``xnco_switch_bound``) and, with the step checker of ``xnco``, to 182 clocks
+       (``xnco_switch_relation``). The unit test ``xnco_switch`` simulates the same rows.
    * - ``divu``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
@@ -1313,6 +1325,43 @@ coefficient register in ``rbx_cpll`` are outside the harness. Without the range 
 step of about 2^27 for a wide set far above 4^8 times the tracking set, because the level search starts at level 7, and a
 step of about 77 up to a tracking set wider than the wide set. The register file refuses both at the COMMIT.
 
+Bounded proofs of the reference switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``xnco_switch`` harness (``fv_xnco_switch.sv``) builds the part of ``rbx_top`` that a switch touches: one
+``rbx_cpll_nco`` a channel, reset by the core reset or its channel reset, ``rbx_refsel`` with free locks that drop in a
+channel reset, the multiplexers of the carrier words, applies, run and channel-reset start by ``ref_sel``, and
+``rbx_xnco`` with the ratio contract of ``xnco_return`` (ready at most 24 clocks after the start). Each channel's loop
+dumps every 64 clocks at a phase that is free after the core reset and after each channel reset, and it may skip any
+dump. Its run signal is free and not tied to its requests, which covers more than the block does. The turnaround and
+policy commits come at any clock with any words, and a reload only where the ``commit`` proof allows one. The core reset
+comes only at the start, so a core reset during a switch is left to the simulations.
+
+The T12 check applies when the new reference makes its words every 64 clocks. We take that to hold in the decision
+clock when it has asked for a word at every dump for the last 65 clocks and made its last word at most 63 clocks
+before, or when it has asked at every dump since its start, made no word yet and started at least a clock before. Its
+next word then comes 1 to 64 clocks after the decision clock (j in the row), which the proof checks as well. The check
+is given up when the run stops, a dump is skipped, the unit leaves coherent mode, another switch comes, or a commit is
+taken after that word, because T5, T6 and T8 then apply.
+
+The depth follows from the rows. With a word behind it, the earliest decision clock is clock 66 after the reset,
+because of the 65 clocks of requests. The word comes by 64 clocks later, its apply 48 clocks after that, and EXACT is
+checked in the next clock, clock 113 after the decision clock, which is clock 179. So ``xnco_switch_relation`` runs
+182 clocks, two more than the 180 steps that this needs. Because both dump phases are free, a decision in clock 66
+can fall at every offset to the new reference's words and to the old reference's words and applies, up to 63 clocks
+after the old reference's word (a held apply later than that is not reached). ``xnco_switch_bound`` at 116 clocks
+reaches the T12 check only for a decision in clock 2, before either channel has made a word, and the T14 check for a
+decision up to clock 89. ``xnco_switch`` at 64 clocks, in ``make formal``, covers the commit rule, the T14 and T16
+check for a decision up to clock 37, the first part of the T12 check for a word made up to clock 14, and the exact flag
+after any load in those 64 clocks.
+
+The words are cut to 8 bits and M and N to 1 to 3 so that the proofs finish. The timing does not depend on the words,
+and equal and unequal M and N are both reached. The relation itself is the step checker of ``xnco``
+(``rbx_xnco_props``) on the active reference's phase, and only ``xnco_switch_relation`` includes it. The ratio contract
+may be ready in fewer than 24 clocks, so the T14 load is checked as coming by clock 25, not in it. The 24 clocks of
+the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
+the other proofs took about 30 s a step by step 17 at full width.
+
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
@@ -1330,8 +1379,18 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
      - 9 s
    * - ``cpll_seq``
      - 32 s (7 s of CPU)
+   * - ``xnco_switch``
+     - 82 s (53 s of CPU)
    * - all ten proofs
      - 3 min 30 s (2 min 7 s of CPU), of which ``fifo`` took 120 s
+   * - all eleven proofs, with ``xnco_switch``
+     - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
+
+The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
+proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
+29 s (7 min 54 s of CPU), which is why it is not in ``make formal``. ``xnco_switch_relation`` had reached 51 of its 182
+clocks after 11 minutes, and each clock took longer than the last, so it was stopped and has not been run to its
+depth.
 
 Netlist checks
 --------------
