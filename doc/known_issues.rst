@@ -344,7 +344,8 @@ Weaknesses
        The one in ``make formal`` runs 64 clocks, which does not reach the T12 bound of 113 clocks. The T12 bound is
        checked in ``make formal-long`` by ``xnco_switch_bound`` (116 clocks) only for a decision in clock 2, before either
        channel has made a word. ``xnco_switch_relation``, which adds the step relation and reaches every offset of the
-       switch to both channels' words, needs 182 clocks and has not been run to that depth (see the verification plan).
+       switch to both channels' words, needs 182 clocks and has not been run to that depth (see the verification plan),
+       so a wrong word divided after a switch is caught only by the simulations.
        No induction covers the switch. The dump phases of the two channels are independent and the run signal is not tied
        to the requests, which covers more than the block, and the ratio contract may be ready early, so the T14 load is
        checked as coming by clock 25.

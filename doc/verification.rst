@@ -1362,6 +1362,12 @@ may be ready in fewer than 24 clocks, so the T14 load is checked as coming by cl
 the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
 the other proofs took about 30 s a step by step 17 at full width.
 
+Faults planted in a copy of ``rbx_xnco`` show what the short proof sees. Without the switch wait in the commit
+deferral, ``xnco_switch`` fails in clock 2 (a commit taken in the decision clock). Without the load block while the
+switch waits, it fails in clock 4 (EXACT set before the new reference's word is applied). With the word in use taken
+from the old reference, the relation harness still passes at 40 clocks, because every carrier word is zero until the
+first apply, so that fault is left to ``xnco_switch_relation`` at its full depth and to the unit test.
+
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
@@ -1388,9 +1394,10 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
-29 s (7 min 54 s of CPU), which is why it is not in ``make formal``. ``xnco_switch_relation`` had reached 51 of its 182
-clocks after 11 minutes, and each clock took longer than the last, so it was stopped and has not been run to its
-depth.
+29 s (7 min 54 s of CPU), which is why it is not in ``make formal``. ``xnco_switch_relation`` had reached 58 of its 182
+clocks after 17 minutes, and each clock took longer than the last, so it was stopped and has not been run to its
+depth. Below 50 clocks it cannot see a wrong word divided, because no word has been applied yet and every carrier
+word is still zero.
 
 Netlist checks
 --------------
