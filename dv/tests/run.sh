@@ -194,6 +194,16 @@ if grep -q '^BAD|' <<<"$tests"; then
 else
   bad=0
 fi
+# a name asked for that the list does not hold is a failure, not a silent skip
+if [ -z "${ALLOW_EMPTY:-}" ]; then
+  for name in "$@"; do
+    if ! sed -e 's/#.*//' "$list" | awk -v n="$name" '$1 == n { found = 1 } END { exit !found }'; then
+      echo "no test $name in $list"
+      [ -n "$results" ] && echo "FAIL   no test $name in $list" >>"$results"
+      bad=1
+    fi
+  done
+fi
 if [ -z "$tests" ] && [ -n "${ALLOW_EMPTY:-}" ]; then
   echo "no tests to run in $list"
   [ "$bad" = 0 ] || exit 1
