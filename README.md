@@ -63,10 +63,11 @@ the first load after it, and a reset bit per channel that lets an offered stream
 Every failing test, every missed or unmeasured target and every known weakness is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-## Release 1.0 and the changes since
+## Release 1.1
 
-Release 1.0 has three builds, and its ID register reads version 0x10. This tree keeps that version and adds the
-changes listed below it.
+Release 1.1 is this tree, and its ID register reads version 0x11 (0x52421110 in the regenerative build with one uplink
+channel, 0x52421120 with two). It has the three builds of release 1.0, each with one or two uplink channels through
+`CHANNELS`.
 
 | build | `BUILD` | units |
 |---|---|---|
@@ -74,7 +75,30 @@ changes listed below it.
 | transparent-ranging transponder | 1 | the same without the code DLL and code acquisition, and with the transparent turnaround path (interpolation, angle at 32 Msps, decimation, filter, gain, interpolation) in place of chip regeneration |
 | command receiver | 2 | down-converter, AGC, FFT acquisition, carrier loop, telecommand demodulator, measurement latch, registers, with no downlink |
 
-Since release 1.0:
+With `CHANNELS = 2` a build adds a second receive chain `rbx_rx` (down-converter to telecommand demodulator, three SRAM
+macros) on `adc1_data` and the `tc1_*` ports, channel 1's register pages at 0x1000, the reference selection
+`rbx_refsel` and the multiplexers that give the turnaround, ranging and transparent units the active reference. The
+two-channel regenerative build and the two-channel command receiver (`regen2` and `cmdrx2` in the make targets) are
+synthesized, laid out and run at gate level, and their figures are below. The two-channel transparent build is tested in
+simulation only (`dual_transp_switch`).
+
+| two-channel build | regenerative (`regen2`) | command receiver (`cmdrx2`) | measured by |
+|---|---|---|---|
+| cells synthesized, registers | 393,835, 55,006 | 316,247, 44,734 | `make synth-regen2`, `make synth-cmdrx2` |
+| cells after layout, SRAM macros | 516,840, 7 | 408,099, 6 | `make pnr-regen2`, `make pnr-cmdrx2` |
+| die | 3.91 mm square | 3.55 mm square | the same |
+| setup at the slow corner, hold at the fast corner (64 MHz) | +0.972 ns, +0.122 ns | +0.916 ns, +0.107 ns | the same |
+| recovery, removal after routing | +3.07 ns, +0.275 ns | +2.65 ns, +0.294 ns | the same |
+| router DRC, antenna violations | 0, 0 | 0, 0 | the same |
+| power at the slow and fast corners (flow's vectorless estimate) | 128 mW, 200 mW | 103 mW, 161 mW | the same |
+| synthesized and routed netlists equal to the RTL | EQUIV_REGEN2 | EQUIV_CMDRX2 | `make equiv-regen2`, `make equiv-cmdrx2`, each also with `EQUIV_NETLIST=routed` |
+| gate-level test on the synthesized netlist | `gate_dual_switch` passed: both channels lock, the reference moves to channel 1 when channel 0's antenna is blocked, EXACT back 102 clocks after the switch, downlink within 0.00065 cycle of 880/749 times the reference, 541,803 clocks equal to the RTL's, every control output known | `gate_dual_tc` passed: both channels lock and deliver 66 and 82 bits with no error, 549,183 clocks equal to the RTL's, every control output known | `make gate-sim-regen2`, `make gate-sim-cmdrx2` |
+
+Both layouts met every target in their first run, with the settings of release 1.0 (`syn/layout/regen2`,
+`syn/layout/cmdrx2`). The carrier phase error, the telecommand loss and the turnaround delay after an automatic switch
+on channel 1 are in the table of measured results.
+
+Changes since release 1.0:
 
 - A turnaround commit is never taken on an apply clock, and a commit that reruns the divider is never taken late in a
   held apply, whether the turnaround NCO is enabled or not. Every case of a commit against a word, an apply and a held
@@ -88,45 +112,45 @@ Since release 1.0:
 - The parameter `CHANNELS` adds a second uplink channel (section Second uplink channel of the specification): the
   receive chain `rbx_rx` per channel, channel 1's register pages, the reference selection `rbx_refsel`, the switch as
   rows T12 to T16 of the turnaround table, a channel reset bit per channel, both channels' carrier fields in the
-  measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count, so the regenerative
-  build with one channel reads 0x52421010. The dual builds are tested in simulation only: they have not been
-  synthesized, laid out, proved equivalent or run at gate level. On channel 1 the carrier phase error and the
-  telecommand loss were measured once at the top level, and the turnaround delay after a switch at three Doppler points.
+  measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count and ID.VERSION 0x11.
 
-The figures below name the tree they were measured on. The layout, the equivalence proofs of the synthesized and
-routed netlists and the gate-level tests ran on the release tree and have not been repeated since the RTL changed.
-Every target is met, except the turnaround delay at zero Doppler with an antenna path that is not a whole number of
-clocks, which the switch to channel 1 showed. Paths that fail before repair by their logic depth remain in the carrier loop, one in the
-telecommand lock detector, one in the regeneration's reciprocal and, since the angle moved to 32 Msps, in the
-transparent path's CORDICs and one of its halfbands. The layout met 64 MHz with the first three on the release tree.
-Every mutant is killed by a test or proved equivalent, and none is waived. These and every other open point are in
-[doc/known_issues.rst](doc/known_issues.rst).
+The figures below name the tree they were measured on: "release 1.0 tree" for those not repeated since, and "this
+tree" for release 1.1. The layouts, equivalence proofs and gate-level tests of the two-channel builds ran on this
+tree. Those of the one-channel builds ran on the release 1.0 tree, except the gate-level tests, which were run again on
+netlists of this tree (`make gate-sim`). Every target is met, except the mean turnaround delay of the regenerative
+build at zero Doppler with an arrival that is not a whole number of clocks, which the switch to channel 1 showed: the
+one-sample chip edge on the real downlink carrier moves the delay that a receiver sees by up to half a clock. Paths
+that fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector, one in
+the regeneration's reciprocal and, since the angle moved to 32 Msps, in the transparent path's CORDICs and one of its
+halfbands. The layouts met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is waived.
+One proof fails and is listed (a channel release during a finishing serial bit), and the relation across a reference
+switch is proved only in part. These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
 | target | required | measured | measured by |
 |---|---|---|---|
-| carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.066 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), on the release tree | `make bench-cpll` |
-| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release tree | `make test` (`cpll_pll_*`) |
-| the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release tree | `make bench-top-cpll` |
+| carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.066 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), on the release 1.0 tree | `make bench-cpll` |
+| the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release 1.0 tree | `make test` (`cpll_pll_*`) |
+| the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release 1.0 tree | `make bench-top-cpll` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | within 10% | ratio 0.995 over 4 s (estimate spread 0.45%); measured once, on this tree | `make bench-top-cpll CHANNEL=1` |
-| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
+| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release 1.0 tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release 1.0 tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; the commit rule, loads and exact flag of the switch rows T12 to T16 checked by a bounded proof over 64 clocks with 8-bit words (`xnco_switch`), longer bounds in `make formal-long`; on this tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`, `dual_hold_other`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`, `xnco_switch`), `make formal-long` |
-| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
+| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release 1.0 tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
 | the same after an automatic switch of the reference to channel 1, two-channel regenerative build, -200, 0 and +200 kHz at 2 Mchip/s, channel 1's antenna 3 ns further | within 2 ns of 150 clocks plus the 3 ns path | -0.08 ns at -200 kHz and -0.12 ns at +200 kHz; missed at 0 Hz, +3.92 ns (see the known issues); measured once, on this tree | `make test` (`dual_fade_switch_m200k`, `dual_fade_switch_0`, `dual_fade_switch_p200k`) |
 | mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.36 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
-| DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release tree | `make -C dv/bench/rdll full` |
-| the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
-| the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
-| telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.7e-4 at 7.29 dB by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.17 dB) over 100,000 bits, on the release tree | `make bench-tcd` (`tcd_bench_ber_full`) |
-| the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release tree | `make test` (`tcd_bench_ber`) |
-| the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release tree | `make bench-tcd-4bps` |
-| the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
+| DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release 1.0 tree | `make -C dv/bench/rdll full` |
+| the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release 1.0 tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
+| the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release 1.0 tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
+| telecommand Eb/N0 loss against ideal coherent BPSK at BER 1e-3, 32 kbit/s, all loops closed | at most 0.5 dB | BER 5.7e-4 at 7.29 dB by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.17 dB) over 100,000 bits, on the release 1.0 tree | `make bench-tcd` (`tcd_bench_ber_full`) |
+| the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release 1.0 tree | `make test` (`tcd_bench_ber`) |
+| the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release 1.0 tree | `make bench-tcd-4bps` |
+| the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on this tree | `make bench-top-tcd CHANNEL=1` |
-| line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
-| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
-| gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of the release tree | `make gate-sim` |
+| line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release 1.0 tree) | `make coverage` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
+| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of all five builds of this tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
 at a shorter length in `make test`. The carrier phase error and the telecommand loss are also measured at full length at the
@@ -136,10 +160,10 @@ their figures are in [doc/verification.rst](doc/verification.rst).
 ### Area
 
 Cells of each unit at the IHP SG13G2 slow corner, before the units were pipelined for 64 MHz (`make synth`) and on the
-release tree (`make layout-synth-regen` and `make layout-synth-transp`, which synthesize with the same settings). The
+release 1.0 tree (`make layout-synth-regen` and `make layout-synth-transp`, which synthesize with the same settings). The
 pipelining added registers in most units. The time-shared CORDIC, the narrower DLL loop multiplier, the shared
 rounding shifter of the carrier loop and the one loop multiplier shared by the Costas loop and the DTTL took some of
-that back. The command receiver has 157,111 cells on the release tree (158,255 before the telecommand loops shared
+that back. The command receiver has 157,111 cells on the release 1.0 tree (158,255 before the telecommand loops shared
 their multiplier).
 
 | unit | regenerative before | regenerative now | transparent before | transparent now |
