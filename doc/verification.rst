@@ -1750,8 +1750,10 @@ The two-channel tests also run on the RTL, in the simulator in ``make test-long`
 (``dv/gate/top_regen2_rtl_files.f`` and ``dv/gate/top_cmdrx2_rtl_files.f``) put ``rbx_top`` itself under the testbench
 and define ``RBX_GATE_RTL``, which leaves out the netlist comparison. Both passed there in 542,000 and 549,000 clocks.
 
-The first three rows below ran on the release tree and the two-channel rows on the present tree, with the netlists of
-``make layout-synth-regen2`` and ``make layout-synth-cmdrx2``.
+Every row below ran on this tree, the one-channel rows with the stricter verdict that fails on an unknown control
+output, and the one-channel rows also on the release 1.0 tree. The two-channel rows took the netlists of
+``make layout-synth-regen2`` and ``make layout-synth-cmdrx2``, and the one-channel rows those of ``make gate-sim``
+with ``BUILDS='regen transp cmdrx'``, which synthesizes them first.
 
 .. list-table::
    :header-rows: 1
@@ -1763,19 +1765,19 @@ The first three rows below ran on the release tree and the two-channel rows on t
      - Result (``make gate-sim-BUILD``)
    * - regenerative
      - ``gate_lock``
-     - ``build/layout/regen/synth/rbx_top.v`` (234,644 cells)
-     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch; 2
-       minutes
+     - ``build/layout/regen/synth/rbx_top.v`` (235,467 cells on this tree, 234,644 on the release 1.0 tree)
+     - passed on both trees: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no
+       mismatch; 1 minute on this tree
    * - transparent
      - ``gate_lock``
-     - ``build/layout/transp/synth/rbx_top.v`` (193,333 cells)
-     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch; 1
-       minute
+     - ``build/layout/transp/synth/rbx_top.v`` (222,985 cells on this tree, 193,333 on the release 1.0 tree)
+     - passed on both trees: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no
+       mismatch; 1 minute on this tree
    * - command receiver
      - ``gate_tc``
-     - ``build/layout/cmdrx/synth/rbx_top.v`` (157,111 cells)
-     - passed: carrier lock after 262,155 clocks, bit lock 153,904 clocks later, 64 bits checked with no error on
-       either interface, 545,199 clocks compared with no mismatch; 1 minute
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (159,332 cells on this tree, 157,111 on the release 1.0 tree)
+     - passed on both trees: carrier lock after 262,155 clocks, bit lock 153,904 clocks later, 64 bits checked with
+       no error on either interface, 545,199 clocks compared with no mismatch; 1 minute on this tree
    * - regenerative, two channels (``regen2``)
      - ``gate_dual_switch``
      - ``build/layout/regen2/synth/rbx_top.v`` (393,835 cells)
