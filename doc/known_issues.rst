@@ -16,7 +16,7 @@ Features not built yet
      - Reason
    * - Mutants of every unit
      - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
-       test on the release tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
+       test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
        with the top-level tests (``make mutants-full``) ran once over those 114 rows on the tree before the second
@@ -84,7 +84,7 @@ Failing tests
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10, M93 and M101 were proved on the release tree's RTL of the turnaround unit and the CORDIC.
+       at their users. M10, M93 and M101 were proved on the release 1.0 tree's RTL of the turnaround unit and the CORDIC.
        M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
@@ -116,12 +116,12 @@ Targets
        because a 95% bound at 1e-3 needs at least 6,400 bits there, which is 1.0e11 clocks, about a day in the simulator. At 4 bit/s the 1 ms Costas
        segments lose about 14 dB to squaring, so the Costas loop must be narrower than about 0.02 Hz and pulls in over about
        a minute. An estimate from the linearized Costas and DTTL jitter, measured over 6 s of signal at 7 dB on 2 kHz
-       and 64 kHz, gives a loss of 0.20 and 0.21 dB on the release tree (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
+       and 64 kHz, gives a loss of 0.20 and 0.21 dB on the release 1.0 tree (``make bench-tcd-4bps``). The 64-bit test at 4 bit/s
        (``tcd_lock_4``, 1.2e9 clocks, outside CI) runs to its end in ``make test-long`` in 8.5 to 11 CPU minutes of
        the simulator and delivers 64 bits on the stream and the serial output with no error.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
      - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
-       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release tree). Across one
+       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release 1.0 tree). Across one
        sample of arrival phase, in steps of whole clocks, the delay moves by 1.59 ns, which is 80% of the budget.
        Missed at zero Doppler whenever the arrival is not a whole number of clocks: after a switch to channel 1 whose
        antenna is 3 ns further it reads 3.92 ns beyond the nominal plus the path, and scratch runs on channel 0 erred
@@ -136,7 +136,7 @@ Targets
        1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler. The model's arrival-phase swing of 0.95 ns at
        100 kchip/s could account for it, but that was not confirmed at the top level.
    * - Carrier phase error within 10% of theory
-     - Met on the release tree: ratios of 0.991 to 1.066 on the full-length bench
+     - Met on the release 1.0 tree: ratios of 0.991 to 1.066 on the full-length bench
        (``make bench-cpll``), and 1.013 at the top level through the DDC and the AGC at 3 kHz and 20 dB over 4 s, with a
        spread of 0.45% (``make bench-top-cpll``). On channel 1 of the two-channel build it read 0.995, measured once on
        this tree (``make bench-top-cpll CHANNEL=1``). At 10 dB loop SNR the bench sits 6.3% and 6.6% above theory, as
@@ -145,7 +145,7 @@ Targets
        reaches the detector gain. The specification gives no setting for AMP_SHIFT.
    * - DLL code jitter within 15% of theory at 50 dBHz
      - Met on the DLL bench (``rdll_jitter_q``, ``rdll_jitter_h``, and the full length in ``make -C dv/bench/rdll
-       full``, ratios 1.018 to 1.028 on the release tree) and at the top level (``rng_jitter_top``).
+       full``, ratios 1.018 to 1.028 on the release 1.0 tree) and at the top level (``rng_jitter_top``).
        The bench figures hold for loop bandwidths near 2 kHz at 1/4-chip spacing; at 6.3 kHz the jitter is 19% above theory because the loop is no longer linear.
    * - No path that fails before repair by its logic depth
      - Not met. The DC removal, the AGC loop, the APB read path, the acquisition peak search, the code acquisition ratio
@@ -168,7 +168,7 @@ Targets
        4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
        The transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in every build on the release tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
+     - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
        setup slack +1.334 ns, +1.613 ns and +0.857 ns at the slow corner, worst hold slack +0.100 ns, +0.132 ns and
        +0.116 ns at the fast corner, no DRC or antenna violation left by the router. The DRC count is the router's own.
@@ -179,7 +179,7 @@ Tests that do not run in both engines in CI
 
 The tests below run in the simulator only in ``make test``, because each takes far longer than the test budget in Verilator.
 Their Verilator runs carry ``long=vlt`` in ``dv/tests/tests.list`` and run with ``make test-long``, where they passed on
-the release tree. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
+the release 1.0 tree. The Verilator runs of 26 more tests (inner sweep points, three measurements and five telecommand tests) left CI to keep
 it within its time on two cores. The verification plan lists them in its section on the CI time budget.
 
 .. list-table::
@@ -297,12 +297,12 @@ Weaknesses
        which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
        no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
        ranging tone of 0.25 rad comes out 0.5% low. With the four CORDICs and four halfbands the unit has 45,520 cells
-       (16,583 on the release tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
+       (16,583 on the release 1.0 tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
        19-bit samples, 3 bits wider than before, and their step paths fail before repair by up to 4.10 ns (61 to 70
        levels), the worst of the build. The decimating halfband's accumulator fails by 0.51 ns and the second
        interpolator's by 0.04 ns. The layout estimate of that synthesis still gives a worst slack of +0.112 ns. The
        transparent layout, its equivalence proofs and its gate-level test have not been run since, and their figures
-       are those of the release tree. Uplink indices that add up past pi wrap the demodulated phase.
+       are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
@@ -321,7 +321,7 @@ Weaknesses
        value limits (SETTLE, the K1 pair, RCLK) added 537 cells in a synthesis of the register file on its own
        (regenerative build, slow corner, 27,934 to 28,471 cells), and their decode flop is not among its 40 worst
        endpoints. In the transparent build, ``make synth-transp`` gives the register file 15,844 cells with them
-       (15,309 on the release tree). The other builds have not been synthesized with them.
+       (15,309 on the release 1.0 tree). The other builds have not been synthesized with them.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the

@@ -456,7 +456,7 @@ clone with an empty home folder, took 74 minutes (4,460 s) on two cores (``tasks
 checks, while the other six cores ran ``make test-long`` and the mutant proofs at a load average of 9 to 13. Its
 ``make test`` recorded 39.8 CPU minutes in 42 builds and 96.9 in 330 runs, about 68 minutes on two cores.
 
-Before that, a full ``.ci/run`` of the release tree's RTL and tests (before the top-level figure runs and the documents of the
+Before that, a full ``.ci/run`` of the release 1.0 tree's RTL and tests (before the top-level figure runs and the documents of the
 release were added), from a fresh clone with an empty home folder, took 70 minutes on two cores (``taskset -c 0,1``)
 and passed with 290 checks. The other six cores of the eight-core machine ran layouts, equivalence proofs and
 ``make test-long`` at the same time, at a load average of 8 to 17, so the figure is somewhat high. Its ``make test``
@@ -522,7 +522,7 @@ runs that stay out of CI are these.
      - The carrier phase error and the telecommand loss at full length at the top level, 2.6e8 and 2.2e8 clocks.
    * - ``make mutants-equiv``, ``make synth``
      - Equivalence proofs of the equivalent mutants (29 CPU minutes for the eight eqy scripts by eqy's own count, 12
-       of them for M81, 34 for the 32 miters from reset on the release tree's RTL, 12 of them for M42, and 6 more for
+       of them for M81, 34 for the 32 miters from reset on the release 1.0 tree's RTL, 12 of them for M42, and 6 more for
        M98 and M121), and synthesis of each build.
 
 The telecommand lock tests are built from ``dv/tb/top_tc_lock_files.f`` (``RBX_TC_LOCK_TESTS``). A seed fixes the
@@ -539,10 +539,10 @@ make target's settings. The 43 runs that carry ``long=`` in ``dv/tests/tests.lis
 4 builds, 240 in the runs), and so did the 15 tests of ``dv/tests/long.list`` (10.7 CPU minutes in one build, 111 in
 29 runs), among them ``xnco_random_long`` in both engines (10,001 commits each, no burst failed) and ``tcd_lock_4``.
 
-``tcd_lock_4`` ran to its end on the release tree and again in that run: bit lock after 6 symbols, then 64 bits on
+``tcd_lock_4`` ran to its end on the release 1.0 tree and again in that run: bit lock after 6 symbols, then 64 bits on
 the stream and on the serial output with no error, in 11 and 8.5 CPU minutes of the simulator.
 
-Before that, ``make test-long`` ran once on the release tree's RTL and tests: the Verilator runs of the 43 tests that carry
+Before that, ``make test-long`` ran once on the release 1.0 tree's RTL and tests: the Verilator runs of the 43 tests that carry
 ``long=vlt`` (227 CPU minutes, ``review_narrow_reacq`` alone 41) and both engines of the tests in
 ``dv/tests/long.list`` except ``tcd_lock_4``. All passed except the Verilator run of ``xnco_random_long``, where a
 shadow write in the clock after a late commit's take was refused. The test was at fault (design review row 45), and
@@ -639,7 +639,7 @@ run in ``make test`` with the other switch tests, and in Verilator only in ``mak
 Results
 ^^^^^^^
 
-Every run below was made on the release tree (its RTL before the ID register's version constant was set to 1.0, on which no figure depends) and passed, except the two transparent points that the
+Every run below was made on the release 1.0 tree (its RTL before the ID register's version constant was set to 1.0, on which no figure depends) and passed, except the two transparent points that the
 known issues list. Wall times are those of the eight-core machine at a load average of 15 to 23 from other work, with
 four of these runs at once. An earlier run of every target on the tree of commit b133306 gave the same figures to the
 digits shown, except for the telecommand loss (0.07 dB with a bound of 0.18 dB on the bench and 0.03 dB at the top
@@ -705,7 +705,7 @@ build, with the load of the other work on the two cores the runs were pinned to.
      - 2346.668 ns at -200 kHz and 2346.631 ns at +200 kHz (-0.08 and -0.12 ns), 2350.666 ns at 0 Hz (+3.92 ns,
        missed, see the known issues)
      - about 2 min
-   * - transparent turnaround delay, nominal 592.5 clocks, after the angle moved to 32 Msps (not the release tree)
+   * - transparent turnaround delay, nominal 592.5 clocks, after the angle moved to 32 Msps (not the release 1.0 tree)
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
        eight arrival phases at 2 Mchip/s and at 100 kchip/s
@@ -745,7 +745,7 @@ divider and the multiplier had five rows each.
 
 Every row was run against the test it names with ``make mutants MUTANTS=...``, first on the RTL before the last
 round of pipelining and then, with the rows of the carrier loop, telecommand demodulator, turnaround and
-down-converter files moved to their new lines, all 114 rows on the release tree's RTL: 88 killed, 8 equivalent and
+down-converter files moved to their new lines, all 114 rows on the release 1.0 tree's RTL: 88 killed, 8 equivalent and
 18 listed survivors, the same split as before. The 24 rows of M81 to M121 that survived their named test then ran against every unit test
 whose file list holds their file. 22 of them went through ``make mutants-full MUTANT_SCOPE=unit`` (19.5 minutes
 on three jobs, 31 CPU minutes), and M110 and M111 through a first full run, where ``agc_ddc`` killed both. That
@@ -1221,7 +1221,7 @@ every module that instantiates it instead. For M78 these are ``rbx_cpll`` (``rbx
 the false-lock detector as a port, so the wipe-off alone is not equivalent either), ``rbx_tcd_mix`` and
 ``rbx_dlmod`` (which holds both sin/cos instances of the downlink). The CPU times below are the script's own,
 with both engines counted, at a load average of 12 to 19 on the eight-core machine. The 32 miters took 34
-CPU minutes together on the release tree's RTL. M98 and M121 were run later on this RTL, at a load average near 10.
+CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later on this RTL, at a load average near 10.
 
 .. list-table::
    :header-rows: 1
@@ -1288,7 +1288,7 @@ CPU minutes together on the release tree's RTL. M98 and M121 were run later on t
      - 2 clocks
      - 182.2
 
-M10, M93 and M101 ran on the release tree's RTL, while the turnaround unit and the CORDIC were being changed
+M10, M93 and M101 ran on the release 1.0 tree's RTL, while the turnaround unit and the CORDIC were being changed
 elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
 the remainder is compared only while READY is high.
 M86 needs no relation of its own, because the valid pipe that it drives is removed as unread when the module is
@@ -1697,7 +1697,7 @@ every start state of the netlist behaves as some start state of the RTL (registe
 clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
 time-out of the one-hour budget or any other end fails.
 
-On the release tree the synthesized and the routed netlists of all three builds were proved. The synthesized ones
+On the release 1.0 tree the synthesized and the routed netlists of all three builds were proved. The synthesized ones
 (``make equiv-BUILD``) took 5, 4 and 3 minutes for the regenerative, transparent and command receiver builds.
 
 .. list-table::
