@@ -345,6 +345,55 @@ module fv_xnco_switch (
     end
   end
 
+`ifdef SWITCH_STEP
+  // Strengthening invariants of the step relation for the induction. Once a switch has started its
+  // run, the waiting word and the run in flight belong to the active reference, and while the switch
+  // waits EXACT stays low.
+  wire [1:0]      nco_new = {u_nco1.nco_new_q, u_nco0.nco_new_q};
+  wire [1:0][6:0] nco_count = {u_nco1.nco_count_q, u_nco0.nco_count_q};
+  wire            active_outstanding = outstanding[ref_sel];
+  wire [6:0]      active_count = nco_count[ref_sel];
+
+  wire [39:0] up_word = u_xnco.xnco_up_word_q;
+  wire [39:0] req_word = u_xnco.xnco_req_word_q;
+  wire        req_pending = u_xnco.xnco_req_pending_q;
+  wire        run_current = u_xnco.xnco_run_current_q;
+  wire        queued = u_xnco.xnco_queued_q;
+  wire        switch_wait = u_xnco.xnco_switch_q;
+  wire        model_busy = u_xnco.u_ratio.model_run_q | u_xnco.u_ratio.model_ready_q;
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // carrier NCOs
+      for (int i = 0; i < 2; i++) begin
+        assert (!outstanding[i] || nco_count[i] <= 7'd80);
+        assert (nco_new[i] == (outstanding[i] && nco_count[i] == 7'd0));
+        assert (!apply[i] || (outstanding[i] && nco_count[i] >= 7'd48));
+        assert (!(outstanding[i] && nco_count[i] == 7'd80) || apply[i]);
+      end
+
+      // waiting word
+      assert (ref_reset || !req_pending ||
+              (active_outstanding && active_count >= 7'd1 && u_xnco.xnco_wait_q == active_count &&
+               req_word == cpll_freq_next));
+
+      // ratio run
+      assert (switch_wait || !model_busy ||
+              u_props.start_word == ((req_pending && !run_current) ? req_word : up_word));
+      assert (switch_wait || !(model_busy && !run_current) || req_pending);
+      assert (switch_wait || queued == (req_pending && run_current));
+      assert (switch_wait || !(run_current || req_pending) || model_busy);
+      assert (switch_wait || !(coherent && model_busy) ||
+              (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
+
+      // loaded increments
+      assert (!u_xnco.xnco_exact_q || !switch_wait);
+      assert (!(u_xnco.xnco_exact_q && u_xnco.u_ratio.model_run_q && run_current));
+      assert (!(u_xnco.xnco_exact_q && u_xnco.u_ratio.model_ready_q && run_current) ||
+              (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
+    end
+  end
+`else
   always @(*) begin
     if (rst_n && !first) begin
       // From the first load after a switch, exact until a commit of M, N or the mode, the next
@@ -366,5 +415,6 @@ module fv_xnco_switch (
       assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
     end
   end
+`endif
 
 endmodule
