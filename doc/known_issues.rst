@@ -389,15 +389,16 @@ Weaknesses
        while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
        checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
    * - reference switch proofs
-     - The switch proofs are bounded and use 8-bit carrier words, M and N of 1 to 3, and a core reset only at the start.
-       The one in ``make formal`` runs 64 clocks, which does not reach the T12 bound of 113 clocks. The T12 bound is
-       checked in ``make formal-long`` by ``xnco_switch_bound`` (116 clocks) only for a decision in clock 2, before either
-       channel has made a word. ``xnco_switch_relation``, which adds the step relation and reaches every offset of the
-       switch to both channels' words, needs 182 clocks and has not been run to that depth (see the verification plan),
-       so a wrong word divided after a switch is caught only by the simulations.
-       No induction covers the switch. The dump phases of the two channels are independent and the run signal is not tied
-       to the requests, which covers more than the block, and the ratio contract may be ready early, so the T14 load is
-       checked as coming by clock 25.
+     - The timing of the switch is proved only bounded, with 8-bit carrier words, M and N of 1 to 3, and a core reset
+       only at the start. The proof in ``make formal`` runs 64 clocks, which does not reach the T12 bound of 113 clocks.
+       The T12 bound is checked in ``make formal-long`` by ``xnco_switch_bound`` (116 clocks) only for a decision in
+       clock 2, before either channel has made a word. ``xnco_switch_relation`` needs 182 clocks and has not been run to
+       that depth (see the verification plan). When EXACT comes back after a switch and how long it stays set are
+       therefore covered in full only by the simulations. The step relation across switches is proved by induction at
+       full width (``xnco_switch_step``), with the ratio unit replaced by its contract as in the turnaround proof, so a
+       wrong word divided after a switch is caught there. The dump phases of the two channels are independent and the
+       run signal is not tied to the requests, which covers more than the block, and the ratio contract may be ready
+       early, so the T14 load is checked as coming by clock 25.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

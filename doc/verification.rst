@@ -1466,6 +1466,13 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - bounded, 64 clocks, with 8-bit words and M and N below 4. ``make formal-long`` runs the same harness to 116
        clocks (``xnco_switch_bound``) and, with the step checker of ``xnco``, to 182 clocks
        (``xnco_switch_relation``). The unit test ``xnco_switch`` simulates the same rows.
+   * - ``xnco_switch_step``
+     - The ``xnco_switch`` harness with full 40-bit words, any M and N and the ratio contract at any latency. In every
+       clock where ``xnco_exact`` was set before and after, across any number of switches and channel resets, the step
+       relation of ``xnco`` holds against the active reference's carrier NCO: the downlink phase moved by q plus the
+       remainder carry, the remainder by r less N on a carry, and the active reference's phase by its applied word F,
+       where q and r are the contract's result for F and the M and N in use.
+     - complete proof by induction over one clock. The timing rows are left to ``xnco_switch``.
    * - ``divu``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
@@ -1633,9 +1640,9 @@ after any load in those 64 clocks.
 
 The words are cut to 8 bits and M and N to 1 to 3 so that the proofs finish. The timing does not depend on the words,
 and equal and unequal M and N are both reached. The relation itself is the step checker of ``xnco``
-(``rbx_xnco_props``) on the active reference's phase, and only ``xnco_switch_relation`` includes it. The ratio contract
-may be ready in fewer than 24 clocks, so the T14 load is checked as coming by clock 25, not in it. The 24 clocks of
-the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
+(``rbx_xnco_props``) on the active reference's phase, and of the bounded runs only ``xnco_switch_relation`` includes
+it. The ratio contract may be ready in fewer than 24 clocks, so the T14 load is checked as coming by clock 25, not in
+it. The 24 clocks of the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
 the other proofs took about 30 s a step by step 17 at full width.
 
 Faults planted in a copy of ``rbx_xnco`` show what the short proof sees. Without the switch wait in the commit
@@ -1643,6 +1650,25 @@ deferral, ``xnco_switch`` fails in clock 2 (a commit taken in the decision clock
 switch waits, it fails in clock 4 (EXACT set before the new reference's word is applied). With the word in use taken
 from the old reference, the relation harness still passes at 40 clocks, because every carrier word is zero until the
 first apply, so that fault is left to ``xnco_switch_relation`` at its full depth and to the unit test.
+
+The relation itself is proved by induction in ``xnco_switch_step``. It runs the step checker of ``xnco`` on the active
+reference's phase in the same harness, with full-width words, M and N of any value and the ratio contract ready after
+any number of clocks. It closes at depth 1, as ``xnco`` does. Summed with
+``xnco_algebra``, it gives N dP_dn + dR = M dP_up modulo 2^40 of the new reference's NCO over every run of exact clocks
+after a switch, from the first load of q and r on. It says nothing about when EXACT is set again or how long it
+stays set (T12, T14, T16 and the commit rule), which are left to the bounded runs above.
+
+The strengthening invariants are those of ``xnco`` with the active reference's NCO in place of the one NCO, plus three
+for the switch. A word waiting in ``rbx_xnco`` is the active reference's issued word, of the same age, except in the
+first clock of that reference's channel reset. The run in flight is tied to the waiting word or the word in use only
+once the switch has started its run (``xnco_switch_q`` low), and EXACT is low while the switch waits. Both channels'
+NCOs keep the issue and apply invariants of ``xnco``.
+
+Four faults planted in copies of ``rbx_xnco`` each make the induction step fail within 5 s: the word in use taken from
+the old reference (the switch's run divides a word other than the one in use), no load block while the switch waits,
+the old reference's waiting word kept over a switch, and EXACT kept over a switch. Each breaks one of the invariants
+above in a step from a state that meets them all. Such a step is not a trace from the reset, so this shows that the
+proof does not pass these faults, not how they would show at the outputs.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
@@ -1674,6 +1700,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
    * - all eleven proofs, with ``xnco_switch``
      - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
+   * - ``xnco_switch_step``
+     - 5 s (4.5 s of CPU), three runs alone with the command of ``make formal`` on two cores at a load average of 9
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
