@@ -393,6 +393,52 @@ module fv_xnco_switch (
               (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
     end
   end
+
+`ifdef XNCO_RETURN
+  // Return of EXACT by induction. The switch's start restarts rerun_age as a rerunning commit does,
+  // because it too can start a run for the word in use.
+  wire       rerun = u_xnco.xnco_enter_coherent | (u_xnco.xnco_request_switch & u_xnco.xnco_ratio_start);
+  wire       ratio_run = u_xnco.u_ratio.model_run_q;
+  wire       ratio_ready = u_xnco.u_ratio.model_ready_q;
+  wire [4:0] ratio_age = u_xnco.u_ratio.model_age_q;
+  logic [5:0] rerun_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rerun_age <= 6'd63;
+    else if (rerun) rerun_age <= 6'd0;
+    else if (rerun_age != 6'd63) rerun_age <= rerun_age + 6'd1;
+  end
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // claims
+      assert (!loaded || xnco_exact || ref_reset);
+      assert (!(cfg_ack && (ref_event || (waiting && !switch_start))));
+
+      // switch wait
+      assert (!waiting || switch_wait);
+      assert (!loaded || !switch_wait);
+      assert (!(switch_wait && req_pending));
+      assert (!(fresh && active_outstanding && active_count >= 7'd1 && !ref_reset) || req_pending);
+      assert (rst_last || !(outstanding != 2'b00 || req_pending || model_busy || run_current));
+
+      // ratio runs, as in xnco_return
+      assert (switch_wait || !(cpll_apply && coherent && req_pending) || (ratio_ready && !run_current));
+      assert (switch_wait || !(run_current && ratio_run) || {1'b0, ratio_age} == rerun_age);
+      assert (switch_wait || ref_reset || !queued ||
+              ({1'b0, active_count} <= {1'b0, rerun_age} && rerun_age <= 6'd23 &&
+               (ratio_run ? {1'b0, ratio_age} == rerun_age : ratio_ready)));
+      assert (!ratio_run || ratio_age <= 5'd22);
+      assert (switch_wait || !req_pending || ratio_run || ratio_ready);
+      assert (switch_wait || ref_reset || !(req_pending && ratio_run && !run_current) ||
+              active_count <= {2'b00, ratio_age} + 7'd24 || {1'b0, ratio_age} == rerun_age);
+      assert (switch_wait || ref_reset || !(req_pending && ratio_run && !cpll_apply) ||
+              active_count <= {2'b00, ratio_age} + 7'd56);
+      assert (switch_wait || ref_reset || !(req_pending && !cpll_apply && active_count >= 7'd48) ||
+              rerun_age <= 6'd23);
+    end
+  end
+`endif
 `else
   always @(*) begin
     if (rst_n && !first) begin
