@@ -390,15 +390,16 @@ Weaknesses
        checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
    * - reference switch proofs
      - The timing of the switch is proved only bounded, with 8-bit carrier words, M and N of 1 to 3, and a core reset
-       only at the start. The proof in ``make formal`` runs 64 clocks, which does not reach the T12 bound of 113 clocks.
-       The T12 bound is checked in ``make formal-long`` by ``xnco_switch_bound`` (116 clocks) only for a decision in
-       clock 2, before either channel has made a word. ``xnco_switch_relation`` needs 182 clocks and has not been run to
-       that depth (see the verification plan). When EXACT comes back after a switch and how long it stays set are
-       therefore covered in full only by the simulations. The step relation across switches is proved by induction at
-       full width (``xnco_switch_step``), with the ratio unit replaced by its contract as in the turnaround proof, so a
-       wrong word divided after a switch is caught there. The dump phases of the two channels are independent and the
-       run signal is not tied to the requests, which covers more than the block, and the ratio contract may be ready
-       early, so the T14 load is checked as coming by clock 25.
+       only at the start. The bounded proof in ``make formal`` (``xnco_switch``) runs 64 clocks, which does not reach
+       the T12 bound of 113 clocks. The T12 bound is checked in ``make formal-long`` by ``xnco_switch_bound`` (116
+       clocks) only for a decision in clock 2, before either channel has made a word. ``xnco_switch_relation`` needs
+       182 clocks and has not been run to that depth (see the verification plan), so when EXACT comes back after a
+       switch is covered in full only by the simulations. The step relation across switches (``xnco_switch_step``), and
+       that EXACT stays set from the first load after a switch and that commits wait for the switch's run
+       (``xnco_switch_return``), are proved by induction at full width, with the ratio unit replaced by its contract as
+       in the turnaround proof. The dump phases of the two channels are independent and the run signal is not tied to
+       the requests, which covers more than the block, and the ratio contract may be ready early, so the T14 load is
+       checked as coming by clock 25.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

@@ -1473,6 +1473,11 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        remainder carry, the remainder by r less N on a carry, and the active reference's phase by its applied word F,
        where q and r are the contract's result for F and the M and N in use.
      - complete proof by induction over one clock. The timing rows are left to ``xnco_switch``.
+   * - ``xnco_switch_return``
+     - ``xnco_switch_step`` with the ratio contract ready at most 24 clocks after its start. From the first load after a
+       switch EXACT stays set until a commit of M, N or the mode, the next switch, or an apply of a word made before
+       the switch, and no commit is taken in a decision clock or while the switch waits for its division (T13, T14).
+     - complete proof by induction over one clock. When EXACT is set again is left to ``xnco_switch``.
    * - ``divu``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
@@ -1655,8 +1660,10 @@ The relation itself is proved by induction in ``xnco_switch_step``. It runs the 
 reference's phase in the same harness, with full-width words, M and N of any value and the ratio contract ready after
 any number of clocks. It closes at depth 1, as ``xnco`` does. Summed with
 ``xnco_algebra``, it gives N dP_dn + dR = M dP_up modulo 2^40 of the new reference's NCO over every run of exact clocks
-after a switch, from the first load of q and r on. It says nothing about when EXACT is set again or how long it
-stays set (T12, T14, T16 and the commit rule), which are left to the bounded runs above.
+after a switch, from the first load of q and r on. ``xnco_switch_return`` adds the 24-clock latency of the ratio unit
+and proves in the same way two more claims of the bounded runs: EXACT stays set from the first load after a switch
+until a commit of M, N or the mode, the next switch, or an apply of a word made before the switch, and the commit rule
+of T13 and T14. When EXACT is set again after a switch (T12, T14, T16) is still proved only by the bounded runs above.
 
 The strengthening invariants are those of ``xnco`` with the active reference's NCO in place of the one NCO, plus three
 for the switch. A word waiting in ``rbx_xnco`` is the active reference's issued word, of the same age, except in the
@@ -1664,10 +1671,16 @@ first clock of that reference's channel reset. The run in flight is tied to the 
 once the switch has started its run (``xnco_switch_q`` low), and EXACT is low while the switch waits. Both channels'
 NCOs keep the issue and apply invariants of ``xnco``.
 
-Four faults planted in copies of ``rbx_xnco`` each make the induction step fail within 5 s: the word in use taken from
-the old reference (the switch's run divides a word other than the one in use), no load block while the switch waits,
-the old reference's waiting word kept over a switch, and EXACT kept over a switch. Each breaks one of the invariants
-above in a step from a state that meets them all. Such a step is not a trace from the reset, so this shows that the
+``xnco_switch_return`` adds the invariants of ``xnco_return`` on the same terms, and a few more. No word waits in
+``rbx_xnco`` while the switch waits, and an issued word of the active reference has its own waiting word once it came
+after the last switch. The switch's start counts as a rerun for the age of the run in flight, because it too can start
+a run for the word in use.
+
+Four faults planted in copies of ``rbx_xnco`` each make the induction step of both proofs fail within 5 s: the word
+in use taken from the old reference (the switch's run divides a word other than the one in use), no load block while
+the switch waits, the old reference's waiting word kept over a switch, and EXACT kept over a switch. Two more fail
+``xnco_switch_return``: no apply hold while a run is not ready, and no switch wait in the commit deferral (the commit
+rule itself fails). Each breaks one of the invariants above in a step from a state that meets them all. Such a step is not a trace from the reset, so this shows that the
 proof does not pass these faults, not how they would show at the outputs.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
@@ -1700,8 +1713,9 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
    * - all eleven proofs, with ``xnco_switch``
      - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
-   * - ``xnco_switch_step``
-     - 5 s (4.5 s of CPU), three runs alone with the command of ``make formal`` on two cores at a load average of 9
+   * - ``xnco_switch_step``, ``xnco_switch_return``
+     - 5 to 7 s and 5 to 7 s (4.6 to 7.2 s of CPU each), three runs each alone with the command of ``make formal`` on
+       two cores at a load average of 9 to 10
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
