@@ -436,6 +436,17 @@ module fv_xnco_switch (
               active_count <= {2'b00, ratio_age} + 7'd56);
       assert (switch_wait || ref_reset || !(req_pending && !cpll_apply && active_count >= 7'd48) ||
               rerun_age <= 6'd23);
+
+      // T14 and T16, from the switch's start with no word to the load
+      assert (!(switched && since == 8'd1) || (switch_wait && waiting));
+      assert (!switched || since != 8'd0);
+      assert (switched || !(armed_idle || armed_word || waiting));
+      assert (!(armed_idle && since >= 8'd2 && since <= 8'(NO_WORD_LOAD + 1)) ||
+              (!switch_wait && (u_xnco.xnco_exact_q ||
+               (run_current && (ratio_run ? {3'b000, ratio_age} == since - 8'd2 : ratio_ready)))));
+      assert (!(armed_idle && since >= 8'd2 && since <= 8'(NO_WORD_LOAD + 1) && active_outstanding && !ref_reset) ||
+              {1'b0, active_count} <= since - 8'd2);
+      assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
     end
   end
 `endif
