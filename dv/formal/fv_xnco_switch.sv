@@ -352,6 +352,7 @@ module fv_xnco_switch (
   wire [1:0]      nco_new = {u_nco1.nco_new_q, u_nco0.nco_new_q};
   wire [1:0][6:0] nco_count = {u_nco1.nco_count_q, u_nco0.nco_count_q};
   wire            active_outstanding = outstanding[ref_sel];
+  wire [1:0]      queue_valid = {u_nco1.nco_queue_valid_q, u_nco0.nco_queue_valid_q};
   wire [6:0]      active_count = nco_count[ref_sel];
 
   wire [39:0] up_word = u_xnco.xnco_up_word_q;
@@ -447,6 +448,54 @@ module fv_xnco_switch (
       assert (!(armed_idle && since >= 8'd2 && since <= 8'(NO_WORD_LOAD + 1) && active_outstanding && !ref_reset) ||
               {1'b0, active_count} <= since - 8'd2);
       assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
+
+      // T12
+      assert (!(armed_word && since != 8'd0) || !xnco_exact || (word_seen && since_word > 8'(LATENCY)));
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY + 1)) || xnco_exact || ref_reset);
+      assert (!(armed_word && !word_seen) || since <= 8'(PERIOD));
+      assert (!(armed_word && since == 8'(PERIOD + LATENCY + 1)) || xnco_exact || ref_reset);
+
+      // Words of each channel. Once no dump has been skipped since a channel's last word, the next
+      // dump falls at most 62 clocks after that word, and a channel that no apply hold has reached
+      // since the last switch makes its words exactly 64 clocks apart.
+      for (int i = 0; i < 2; i++) begin
+        assert (hold[i] || !(word_age_now[i] <= 8'd126) || {1'b0, nco_count[i]} == word_age_now[i]);
+        assert (hold[i] || !(word_age_now[i] >= 8'd127) || (nco_count[i] >= 7'd63 && !outstanding[i]));
+        assert (hold[i] || !(word_age_now[i] <= 8'd126 && steady[i] > word_age_now[i]) || queue_valid[i] ||
+                {1'b0, nco_count[i]} + 8'd63 - {2'b00, dump_count[i]} <= 8'd62);
+        assert (!(since >= 8'd2 && (i != ref_sel || !req_pending)) ||
+                !(outstanding[i] && !apply[i] && nco_count[i] >= 7'd48));
+        assert (!(since >= 8'd3 && (i != ref_sel || !req_pending)) ||
+                !(outstanding[i] && nco_count[i] >= 7'd49));
+        assert (!((i != ref_sel || (armed_word && !word_seen)) && since >= 8'd4 && !hold[i] &&
+                  steady[i] > word_age_now[i] && word_age_now[i] != 8'd255) || word_age_now[i] <= 8'd63);
+        assert (hold[i] || !(steady[i] > word_age_now[i] && word_age_now[i] != 8'd255) ||
+                word_age_now[i] <= 8'd90);
+        assert (hold[i] || !clean[i] || word_age_now[i] == 8'd255 ||
+                (word_age_now[i] <= 8'd90 && steady[i] > word_age_now[i]));
+        assert (hold[i] || !(clean[i] && word_age_now[i] == 8'd255) ||
+                (steady[i] <= 8'd64 && (queue_valid[i] || {2'b00, dump_count[i]} >= steady[i])));
+      end
+
+      // first word of the new reference
+      assert (!(armed_word && !word_seen && since != 8'd0 && !ref_reset) ||
+              (waiting && switch_wait && !u_xnco.xnco_exact_q &&
+               (cpll_freq_new ||
+                (word_age_now[ref_sel] >= since && {1'b0, word_age_now[ref_sel]} <= {1'b0, since} + 9'd63 &&
+                 steady[ref_sel] > word_age_now[ref_sel]) ||
+                (word_age_now[ref_sel] == 8'd255 && clean[ref_sel] && steady[ref_sel] > since))));
+
+      // its apply and load
+      assert (!(armed_word && word_seen) || since == 8'd255 ||
+              ({1'b0, since} >= {1'b0, since_word} + 9'd1 && {1'b0, since} <= {1'b0, since_word} + 9'(PERIOD)));
+      assert (!(armed_word && word_seen && since_word <= 8'(LATENCY) && !ref_reset) ||
+              (!u_xnco.xnco_exact_q && !switch_wait && !waiting && req_pending && active_outstanding &&
+               {1'b0, active_count} == since_word && !run_current &&
+               (ratio_run ? {3'b000, ratio_age} == since_word - 8'd1 : ratio_ready)));
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY) && !ref_reset) || cpll_apply);
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY + 1)) || u_xnco.xnco_exact_q);
+      assert (!(armed_word && word_seen && since_word > 8'(LATENCY + 1)) || loaded);
+      assert (!(armed_word && word_seen) || (fresh && switched));
     end
   end
 `endif

@@ -1,4 +1,4 @@
-# Turnaround step relation, return of EXACT, the commit rule and the T14 load across reference switches, by induction over one clock, with the ratio contract ready within 24 clocks and full-width words
+# Turnaround step relation, return of EXACT, the commit rule and the T12, T14 and T16 timing across reference switches, by induction over one clock, with the ratio contract ready within 24 clocks and full-width words
 [options]
 mode prove
 depth 1
