@@ -389,17 +389,14 @@ Weaknesses
        while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
        checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
    * - reference switch proofs
-     - The timing of the switch is proved only bounded, with 8-bit carrier words, M and N of 1 to 3, and a core reset
-       only at the start. The bounded proof in ``make formal`` (``xnco_switch``) runs 64 clocks, which does not reach
-       the T12 bound of 113 clocks. The T12 bound is checked in ``make formal-long`` by ``xnco_switch_bound`` (116
-       clocks) only for a decision in clock 2, before either channel has made a word. ``xnco_switch_relation`` needs
-       182 clocks and has not been run to that depth (see the verification plan), so when EXACT comes back after a
-       switch is covered in full only by the simulations. The step relation across switches (``xnco_switch_step``), and
-       that EXACT stays set from the first load after a switch and that commits wait for the switch's run
-       (``xnco_switch_return``), are proved by induction at full width, with the ratio unit replaced by its contract as
-       in the turnaround proof. The dump phases of the two channels are independent and the run signal is not tied to
-       the requests, which covers more than the block, and the ratio contract may be ready early, so the T14 load is
-       checked as coming by clock 25.
+     - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved
+       by induction at full width (``xnco_switch_step``, ``xnco_switch_return``). The proofs replace the ratio unit by
+       its contract, as the turnaround proof does, and take a core reset only at the start, so a core reset during a
+       switch is left to the simulations. The dump phases of the two channels are independent and the run signal is not
+       tied to the requests, which covers more than the block, and the ratio contract may be ready early, so the T14
+       load is checked as coming by clock 25, not in it. The T12 check applies only when the new reference has asked
+       for a word at every dump for 65 clocks, as the verification plan defines it. The bounded runs of the same
+       harness use 8-bit words and M and N of 1 to 3, and ``xnco_switch_relation`` has not been run to its 182 clocks.
    * - turnaround proof
      - The proof replaces the ratio unit by its contract. Its divider and multiplier are proved at reduced widths only
        (11 by 4 and 8 by 5 bits), which keep their structure (3 quotient bits a clock from side-by-side compares with a

@@ -1472,12 +1472,14 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        relation of ``xnco`` holds against the active reference's carrier NCO: the downlink phase moved by q plus the
        remainder carry, the remainder by r less N on a carry, and the active reference's phase by its applied word F,
        where q and r are the contract's result for F and the M and N in use.
-     - complete proof by induction over one clock. The timing rows are left to ``xnco_switch``.
+     - complete proof by induction over one clock.
    * - ``xnco_switch_return``
-     - ``xnco_switch_step`` with the ratio contract ready at most 24 clocks after its start. From the first load after a
-       switch EXACT stays set until a commit of M, N or the mode, the next switch, or an apply of a word made before
-       the switch, and no commit is taken in a decision clock or while the switch waits for its division (T13, T14).
-     - complete proof by induction over one clock. When EXACT is set again is left to ``xnco_switch``.
+     - ``xnco_switch_step`` with the ratio contract ready at most 24 clocks after its start, and every claim of
+       ``xnco_switch``: the commit rule (T13, T14), the T12 timing (first word within 64 clocks, EXACT low until its
+       apply and set in the clock after it), EXACT set by clock 26 with no word made or waiting (T14, T16), and EXACT
+       held from the first load after a switch until a commit of M, N or the mode, the next switch, or an apply of a
+       word made before the switch.
+     - complete proof by induction over one clock, at full width.
    * - ``divu``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
@@ -1613,8 +1615,8 @@ which cuts that bit. An example (clocks counted from the core reset):
 In the block C needs a new bit lock after the release, so a second channel reset while C waits for its clock is needed
 to see it. If the bit rate was changed while the channel was held, C then finishes on the old rate's phases.
 
-Bounded proofs of the reference switch
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Proofs of the reference switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The ``xnco_switch`` harness (``fv_xnco_switch.sv``) builds the part of ``rbx_top`` that a switch touches: one
 ``rbx_cpll_nco`` a channel, reset by the core reset or its channel reset, ``rbx_refsel`` with free locks that drop in a
@@ -1658,12 +1660,12 @@ first apply, so that fault is left to ``xnco_switch_relation`` at its full depth
 
 The relation itself is proved by induction in ``xnco_switch_step``. It runs the step checker of ``xnco`` on the active
 reference's phase in the same harness, with full-width words, M and N of any value and the ratio contract ready after
-any number of clocks. It closes at depth 1, as ``xnco`` does. Summed with
-``xnco_algebra``, it gives N dP_dn + dR = M dP_up modulo 2^40 of the new reference's NCO over every run of exact clocks
-after a switch, from the first load of q and r on. ``xnco_switch_return`` adds the 24-clock latency of the ratio unit
-and proves in the same way two more claims of the bounded runs: EXACT stays set from the first load after a switch
-until a commit of M, N or the mode, the next switch, or an apply of a word made before the switch, and the commit rule
-of T13 and T14. When EXACT is set again after a switch (T12, T14, T16) is still proved only by the bounded runs above.
+any number of clocks. It closes at depth 1, as ``xnco`` does. Summed with ``xnco_algebra``, it gives N dP_dn + dR = M
+dP_up modulo 2^40 of the new reference's NCO over every run of exact clocks after a switch, from the first load of q and
+r on. ``xnco_switch_return`` adds the 24-clock latency of the ratio unit and proves every other claim of the bounded
+runs in the same way, also at full width and for any M and N: the commit rule of T13 and T14, the T12 timing, the T14
+and T16 load, and EXACT held from the first load after a switch. The bounded runs are kept because they give traces from
+the reset, but they no longer bound what is proved.
 
 The strengthening invariants are those of ``xnco`` with the active reference's NCO in place of the one NCO, plus three
 for the switch. A word waiting in ``rbx_xnco`` is the active reference's issued word, of the same age, except in the
@@ -1674,14 +1676,22 @@ NCOs keep the issue and apply invariants of ``xnco``.
 ``xnco_switch_return`` adds the invariants of ``xnco_return`` on the same terms, and a few more. No word waits in
 ``rbx_xnco`` while the switch waits, and an issued word of the active reference has its own waiting word once it came
 after the last switch. The switch's start counts as a rerun for the age of the run in flight, because it too can start
-a run for the word in use.
+a run for the word in use. For T14 the run started by the switch is tied to the clocks since the decision. For T12 the
+invariants describe each channel's words: its count equals the clocks since its last word, the dump after a word falls
+at most 62 clocks after it while no dump is skipped, and a channel that no apply hold has reached since the last
+switch issues its words exactly 64 clocks apart. An apply hold reaches only the active reference, and a channel that
+was held before a switch applies its word at most two clocks after it, so its next word is at most 64 clocks after
+the decision, as T12 says. From the first word of the new reference the proof follows its count to the apply at clock
+48 and the load in the same clock.
 
-Four faults planted in copies of ``rbx_xnco`` each make the induction step of both proofs fail within 5 s: the word
-in use taken from the old reference (the switch's run divides a word other than the one in use), no load block while
-the switch waits, the old reference's waiting word kept over a switch, and EXACT kept over a switch. Two more fail
-``xnco_switch_return``: no apply hold while a run is not ready, and no switch wait in the commit deferral (the commit
-rule itself fails). Each breaks one of the invariants above in a step from a state that meets them all. Such a step is not a trace from the reset, so this shows that the
-proof does not pass these faults, not how they would show at the outputs.
+Four faults planted in copies of ``rbx_xnco`` each make the induction step of both proofs fail within 5 s: the word in
+use taken from the old reference (the switch's run divides a word other than the one in use), no load block while the
+switch waits (in ``xnco_switch_return`` the T12 check itself fails), the old reference's waiting word kept over a
+switch, and EXACT kept over a switch. Three more fail ``xnco_switch_return``: no apply hold while a run is not ready, no
+switch start for a reference without words (the T14 invariant fails), and no switch wait in the commit deferral (the
+commit rule itself fails). Each breaks one of the invariants above in a step from a state that meets them all. Such a
+step is not a trace from the reset, so this shows that the proof does not pass these faults, not how they would show at
+the outputs.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
@@ -1714,8 +1724,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - all eleven proofs, with ``xnco_switch``
      - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
    * - ``xnco_switch_step``, ``xnco_switch_return``
-     - 5 to 7 s and 5 to 7 s (4.6 to 7.2 s of CPU each), three runs each alone with the command of ``make formal`` on
-       two cores at a load average of 9 to 10
+     - 5 to 7 s and 9 s (5 to 7 s and 9 s of CPU), three runs each alone with the command of ``make formal`` on two
+       cores at a load average of 9 to 10
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
