@@ -523,4 +523,16 @@ module fv_xnco_switch (
   end
 `endif
 
+`ifdef SWITCH_COVER
+  // reachability of the induction's claims
+  always @(*) begin
+    if (rst_n && !first) begin
+      cover (armed_idle && since == 8'(NO_WORD_LOAD + 1) && xnco_exact);
+      cover (armed_word && word_seen && since_word == 8'(LATENCY + 1) && xnco_exact);
+      cover (armed_word && word_seen && since_word == 8'(LATENCY + 2) && u_props.both_exact && cpll_freq != 40'd0 &&
+             xnco_m != xnco_n);
+    end
+  end
+`endif
+
 endmodule
