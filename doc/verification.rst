@@ -1693,6 +1693,12 @@ commit rule itself fails). Each breaks one of the invariants above in a step fro
 step is not a trace from the reset, so this shows that the proof does not pass these faults, not how they would show at
 the outputs.
 
+The induction says nothing about whether its checks are ever reached. ``xnco_switch_cover`` in ``make formal-long``
+therefore covers them from the reset with 8-bit words and M and N below 4: the T14 load (EXACT set at clock 26 after
+the decision, reached at step 27), the T12 load (EXACT set in the clock after the apply, step 52), and an exact step
+after that load on a nonzero carrier word with M and N unequal (step 53). The run took 11 min 8 s (10 min 33 s of
+CPU), five minutes of it after the last cover was reached.
+
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
@@ -1726,6 +1732,9 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - ``xnco_switch_step``, ``xnco_switch_return``
      - 5 to 7 s and 9 s (5 to 7 s and 9 s of CPU), three runs each alone with the command of ``make formal`` on two
        cores at a load average of 9 to 10
+   * - all 16 proofs, with ``xnco_switch_step`` and ``xnco_switch_return``
+     - 3 min 58 s (3 min 38 s of CPU) on two cores at a load average of 9 to 10, with cover runs of our own on the same
+       cores. ``tcd_out_release`` fails as listed.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
