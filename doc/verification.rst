@@ -1466,6 +1466,20 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - bounded, 64 clocks, with 8-bit words and M and N below 4. ``make formal-long`` runs the same harness to 116
        clocks (``xnco_switch_bound``) and, with the step checker of ``xnco``, to 182 clocks
        (``xnco_switch_relation``). The unit test ``xnco_switch`` simulates the same rows.
+   * - ``xnco_switch_step``
+     - The ``xnco_switch`` harness with full 40-bit words, any M and N and the ratio contract at any latency. In every
+       clock where ``xnco_exact`` was set before and after, across any number of switches and channel resets, the step
+       relation of ``xnco`` holds against the active reference's carrier NCO: the downlink phase moved by q plus the
+       remainder carry, the remainder by r less N on a carry, and the active reference's phase by its applied word F,
+       where q and r are the contract's result for F and the M and N in use.
+     - complete proof by induction over one clock.
+   * - ``xnco_switch_return``
+     - ``xnco_switch_step`` with the ratio contract ready at most 24 clocks after its start, and every claim of
+       ``xnco_switch``: the commit rule (T13, T14), the T12 timing (first word within 64 clocks, EXACT low until its
+       apply and set in the clock after it), EXACT set by clock 26 with no word made or waiting (T14, T16), and EXACT
+       held from the first load after a switch until a commit of M, N or the mode, the next switch, or an apply of a
+       word made before the switch.
+     - complete proof by induction over one clock, at full width.
    * - ``divu``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
@@ -1601,8 +1615,8 @@ which cuts that bit. An example (clocks counted from the core reset):
 In the block C needs a new bit lock after the release, so a second channel reset while C waits for its clock is needed
 to see it. If the bit rate was changed while the channel was held, C then finishes on the old rate's phases.
 
-Bounded proofs of the reference switch
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Proofs of the reference switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The ``xnco_switch`` harness (``fv_xnco_switch.sv``) builds the part of ``rbx_top`` that a switch touches: one
 ``rbx_cpll_nco`` a channel, reset by the core reset or its channel reset, ``rbx_refsel`` with free locks that drop in a
@@ -1633,9 +1647,9 @@ after any load in those 64 clocks.
 
 The words are cut to 8 bits and M and N to 1 to 3 so that the proofs finish. The timing does not depend on the words,
 and equal and unequal M and N are both reached. The relation itself is the step checker of ``xnco``
-(``rbx_xnco_props``) on the active reference's phase, and only ``xnco_switch_relation`` includes it. The ratio contract
-may be ready in fewer than 24 clocks, so the T14 load is checked as coming by clock 25, not in it. The 24 clocks of
-the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
+(``rbx_xnco_props``) on the active reference's phase, and of the bounded runs only ``xnco_switch_relation`` includes
+it. The ratio contract may be ready in fewer than 24 clocks, so the T14 load is checked as coming by clock 25, not in
+it. The 24 clocks of the real unit are checked by ``xnco_props``. The solver runs bit-level BMC (``abc bmc3``), because the SMT solvers of
 the other proofs took about 30 s a step by step 17 at full width.
 
 Faults planted in a copy of ``rbx_xnco`` show what the short proof sees. Without the switch wait in the commit
@@ -1643,6 +1657,47 @@ deferral, ``xnco_switch`` fails in clock 2 (a commit taken in the decision clock
 switch waits, it fails in clock 4 (EXACT set before the new reference's word is applied). With the word in use taken
 from the old reference, the relation harness still passes at 40 clocks, because every carrier word is zero until the
 first apply, so that fault is left to ``xnco_switch_relation`` at its full depth and to the unit test.
+
+The relation itself is proved by induction in ``xnco_switch_step``. It runs the step checker of ``xnco`` on the active
+reference's phase in the same harness, with full-width words, M and N of any value and the ratio contract ready after
+any number of clocks. It closes at depth 1, as ``xnco`` does. Summed with ``xnco_algebra``, it gives N dP_dn + dR = M
+dP_up modulo 2^40 of the new reference's NCO over every run of exact clocks after a switch, from the first load of q and
+r on. ``xnco_switch_return`` adds the 24-clock latency of the ratio unit and proves every other claim of the bounded
+runs in the same way, also at full width and for any M and N: the commit rule of T13 and T14, the T12 timing, the T14
+and T16 load, and EXACT held from the first load after a switch. The bounded runs are kept because they give traces from
+the reset, but they no longer bound what is proved.
+
+The strengthening invariants are those of ``xnco`` with the active reference's NCO in place of the one NCO, plus three
+for the switch. A word waiting in ``rbx_xnco`` is the active reference's issued word, of the same age, except in the
+first clock of that reference's channel reset. The run in flight is tied to the waiting word or the word in use only
+once the switch has started its run (``xnco_switch_q`` low), and EXACT is low while the switch waits. Both channels'
+NCOs keep the issue and apply invariants of ``xnco``.
+
+``xnco_switch_return`` adds the invariants of ``xnco_return`` on the same terms, and a few more. No word waits in
+``rbx_xnco`` while the switch waits, and an issued word of the active reference has its own waiting word once it came
+after the last switch. The switch's start counts as a rerun for the age of the run in flight, because it too can start
+a run for the word in use. For T14 the run started by the switch is tied to the clocks since the decision. For T12 the
+invariants describe each channel's words: its count equals the clocks since its last word, the dump after a word falls
+at most 62 clocks after it while no dump is skipped, and a channel that no apply hold has reached since the last
+switch issues its words exactly 64 clocks apart. An apply hold reaches only the active reference, and a channel that
+was held before a switch applies its word at most two clocks after it, so its next word is at most 64 clocks after
+the decision, as T12 says. From the first word of the new reference the proof follows its count to the apply at clock
+48 and the load in the same clock.
+
+Four faults planted in copies of ``rbx_xnco`` each make the induction step of both proofs fail within 5 s: the word in
+use taken from the old reference (the switch's run divides a word other than the one in use), no load block while the
+switch waits (in ``xnco_switch_return`` the T12 check itself fails), the old reference's waiting word kept over a
+switch, and EXACT kept over a switch. Three more fail ``xnco_switch_return``: no apply hold while a run is not ready, no
+switch start for a reference without words (the T14 invariant fails), and no switch wait in the commit deferral (the
+commit rule itself fails). Each breaks one of the invariants above in a step from a state that meets them all. Such a
+step is not a trace from the reset, so this shows that the proof does not pass these faults, not how they would show at
+the outputs.
+
+The induction says nothing about whether its checks are ever reached. ``xnco_switch_cover`` in ``make formal-long``
+therefore covers them from the reset with 8-bit words and M and N below 4: the T14 load (EXACT set at clock 26 after
+the decision, reached at step 27), the T12 load (EXACT set in the clock after the apply, step 52), and an exact step
+after that load on a nonzero carrier word with M and N unequal (step 53). The run took 11 min 8 s (10 min 33 s of
+CPU), five minutes of it after the last cover was reached.
 
 Wall times of one ``make formal`` run, which runs the proofs one after another, on the eight-core machine at a load
 average of 25 to 35 from other jobs and a simulation run of our own alongside:
@@ -1674,6 +1729,12 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
 
    * - all eleven proofs, with ``xnco_switch``
      - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
+   * - ``xnco_switch_step``, ``xnco_switch_return``
+     - 5 to 7 s and 9 s (5 to 7 s and 9 s of CPU), three runs each alone with the command of ``make formal`` on two
+       cores at a load average of 9 to 10
+   * - all 16 proofs, with ``xnco_switch_step`` and ``xnco_switch_return``
+     - 3 min 58 s (3 min 38 s of CPU) on two cores at a load average of 9 to 10, with cover runs of our own on the same
+       cores. ``tcd_out_release`` fails as listed.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min

@@ -345,6 +345,161 @@ module fv_xnco_switch (
     end
   end
 
+`ifdef SWITCH_STEP
+  // Strengthening invariants of the step relation for the induction. Once a switch has started its
+  // run, the waiting word and the run in flight belong to the active reference, and while the switch
+  // waits EXACT stays low.
+  wire [1:0]      nco_new = {u_nco1.nco_new_q, u_nco0.nco_new_q};
+  wire [1:0][6:0] nco_count = {u_nco1.nco_count_q, u_nco0.nco_count_q};
+  wire            active_outstanding = outstanding[ref_sel];
+  wire [1:0]      queue_valid = {u_nco1.nco_queue_valid_q, u_nco0.nco_queue_valid_q};
+  wire [6:0]      active_count = nco_count[ref_sel];
+
+  wire [39:0] up_word = u_xnco.xnco_up_word_q;
+  wire [39:0] req_word = u_xnco.xnco_req_word_q;
+  wire        req_pending = u_xnco.xnco_req_pending_q;
+  wire        run_current = u_xnco.xnco_run_current_q;
+  wire        queued = u_xnco.xnco_queued_q;
+  wire        switch_wait = u_xnco.xnco_switch_q;
+  wire        model_busy = u_xnco.u_ratio.model_run_q | u_xnco.u_ratio.model_ready_q;
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // carrier NCOs
+      for (int i = 0; i < 2; i++) begin
+        assert (!outstanding[i] || nco_count[i] <= 7'd80);
+        assert (nco_new[i] == (outstanding[i] && nco_count[i] == 7'd0));
+        assert (!apply[i] || (outstanding[i] && nco_count[i] >= 7'd48));
+        assert (!(outstanding[i] && nco_count[i] == 7'd80) || apply[i]);
+      end
+
+      // waiting word
+      assert (ref_reset || !req_pending ||
+              (active_outstanding && active_count >= 7'd1 && u_xnco.xnco_wait_q == active_count &&
+               req_word == cpll_freq_next));
+
+      // ratio run
+      assert (switch_wait || !model_busy ||
+              u_props.start_word == ((req_pending && !run_current) ? req_word : up_word));
+      assert (switch_wait || !(model_busy && !run_current) || req_pending);
+      assert (switch_wait || queued == (req_pending && run_current));
+      assert (switch_wait || !(run_current || req_pending) || model_busy);
+      assert (switch_wait || !(coherent && model_busy) ||
+              (u_props.start_m == xnco_m && u_props.start_n == xnco_n));
+
+      // loaded increments
+      assert (!u_xnco.xnco_exact_q || !switch_wait);
+      assert (!(u_xnco.xnco_exact_q && u_xnco.u_ratio.model_run_q && run_current));
+      assert (!(u_xnco.xnco_exact_q && u_xnco.u_ratio.model_ready_q && run_current) ||
+              (down_inc == u_xnco.u_ratio.model_q_q && down_frac == u_xnco.u_ratio.model_r_q));
+    end
+  end
+
+`ifdef XNCO_RETURN
+  // Return of EXACT by induction. The switch's start restarts rerun_age as a rerunning commit does,
+  // because it too can start a run for the word in use.
+  wire       rerun = u_xnco.xnco_enter_coherent | (u_xnco.xnco_request_switch & u_xnco.xnco_ratio_start);
+  wire       ratio_run = u_xnco.u_ratio.model_run_q;
+  wire       ratio_ready = u_xnco.u_ratio.model_ready_q;
+  wire [4:0] ratio_age = u_xnco.u_ratio.model_age_q;
+  logic [5:0] rerun_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rerun_age <= 6'd63;
+    else if (rerun) rerun_age <= 6'd0;
+    else if (rerun_age != 6'd63) rerun_age <= rerun_age + 6'd1;
+  end
+
+  always @(*) begin
+    if (rst_n && !first) begin
+      // claims
+      assert (!loaded || xnco_exact || ref_reset);
+      assert (!(cfg_ack && (ref_event || (waiting && !switch_start))));
+
+      // switch wait
+      assert (!waiting || switch_wait);
+      assert (!loaded || !switch_wait);
+      assert (!(switch_wait && req_pending));
+      assert (!(fresh && active_outstanding && active_count >= 7'd1 && !ref_reset) || req_pending);
+      assert (rst_last || !(outstanding != 2'b00 || req_pending || model_busy || run_current));
+
+      // ratio runs, as in xnco_return
+      assert (switch_wait || !(cpll_apply && coherent && req_pending) || (ratio_ready && !run_current));
+      assert (switch_wait || !(run_current && ratio_run) || {1'b0, ratio_age} == rerun_age);
+      assert (switch_wait || ref_reset || !queued ||
+              ({1'b0, active_count} <= {1'b0, rerun_age} && rerun_age <= 6'd23 &&
+               (ratio_run ? {1'b0, ratio_age} == rerun_age : ratio_ready)));
+      assert (!ratio_run || ratio_age <= 5'd22);
+      assert (switch_wait || !req_pending || ratio_run || ratio_ready);
+      assert (switch_wait || ref_reset || !(req_pending && ratio_run && !run_current) ||
+              active_count <= {2'b00, ratio_age} + 7'd24 || {1'b0, ratio_age} == rerun_age);
+      assert (switch_wait || ref_reset || !(req_pending && ratio_run && !cpll_apply) ||
+              active_count <= {2'b00, ratio_age} + 7'd56);
+      assert (switch_wait || ref_reset || !(req_pending && !cpll_apply && active_count >= 7'd48) ||
+              rerun_age <= 6'd23);
+
+      // T14 and T16, from the switch's start with no word to the load
+      assert (!(switched && since == 8'd1) || (switch_wait && waiting));
+      assert (!switched || since != 8'd0);
+      assert (switched || !(armed_idle || armed_word || waiting));
+      assert (!(armed_idle && since >= 8'd2 && since <= 8'(NO_WORD_LOAD + 1)) ||
+              (!switch_wait && (u_xnco.xnco_exact_q ||
+               (run_current && (ratio_run ? {3'b000, ratio_age} == since - 8'd2 : ratio_ready)))));
+      assert (!(armed_idle && since >= 8'd2 && since <= 8'(NO_WORD_LOAD + 1) && active_outstanding && !ref_reset) ||
+              {1'b0, active_count} <= since - 8'd2);
+      assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
+
+      // T12
+      assert (!(armed_word && since != 8'd0) || !xnco_exact || (word_seen && since_word > 8'(LATENCY)));
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY + 1)) || xnco_exact || ref_reset);
+      assert (!(armed_word && !word_seen) || since <= 8'(PERIOD));
+      assert (!(armed_word && since == 8'(PERIOD + LATENCY + 1)) || xnco_exact || ref_reset);
+
+      // Words of each channel. Once no dump has been skipped since a channel's last word, the next
+      // dump falls at most 62 clocks after that word, and a channel that no apply hold has reached
+      // since the last switch makes its words exactly 64 clocks apart.
+      for (int i = 0; i < 2; i++) begin
+        assert (hold[i] || !(word_age_now[i] <= 8'd126) || {1'b0, nco_count[i]} == word_age_now[i]);
+        assert (hold[i] || !(word_age_now[i] >= 8'd127) || (nco_count[i] >= 7'd63 && !outstanding[i]));
+        assert (hold[i] || !(word_age_now[i] <= 8'd126 && steady[i] > word_age_now[i]) || queue_valid[i] ||
+                {1'b0, nco_count[i]} + 8'd63 - {2'b00, dump_count[i]} <= 8'd62);
+        assert (!(since >= 8'd2 && (i != ref_sel || !req_pending)) ||
+                !(outstanding[i] && !apply[i] && nco_count[i] >= 7'd48));
+        assert (!(since >= 8'd3 && (i != ref_sel || !req_pending)) ||
+                !(outstanding[i] && nco_count[i] >= 7'd49));
+        assert (!((i != ref_sel || (armed_word && !word_seen)) && since >= 8'd4 && !hold[i] &&
+                  steady[i] > word_age_now[i] && word_age_now[i] != 8'd255) || word_age_now[i] <= 8'd63);
+        assert (hold[i] || !(steady[i] > word_age_now[i] && word_age_now[i] != 8'd255) ||
+                word_age_now[i] <= 8'd90);
+        assert (hold[i] || !clean[i] || word_age_now[i] == 8'd255 ||
+                (word_age_now[i] <= 8'd90 && steady[i] > word_age_now[i]));
+        assert (hold[i] || !(clean[i] && word_age_now[i] == 8'd255) ||
+                (steady[i] <= 8'd64 && (queue_valid[i] || {2'b00, dump_count[i]} >= steady[i])));
+      end
+
+      // first word of the new reference
+      assert (!(armed_word && !word_seen && since != 8'd0 && !ref_reset) ||
+              (waiting && switch_wait && !u_xnco.xnco_exact_q &&
+               (cpll_freq_new ||
+                (word_age_now[ref_sel] >= since && {1'b0, word_age_now[ref_sel]} <= {1'b0, since} + 9'd63 &&
+                 steady[ref_sel] > word_age_now[ref_sel]) ||
+                (word_age_now[ref_sel] == 8'd255 && clean[ref_sel] && steady[ref_sel] > since))));
+
+      // its apply and load
+      assert (!(armed_word && word_seen) || since == 8'd255 ||
+              ({1'b0, since} >= {1'b0, since_word} + 9'd1 && {1'b0, since} <= {1'b0, since_word} + 9'(PERIOD)));
+      assert (!(armed_word && word_seen && since_word <= 8'(LATENCY) && !ref_reset) ||
+              (!u_xnco.xnco_exact_q && !switch_wait && !waiting && req_pending && active_outstanding &&
+               {1'b0, active_count} == since_word && !run_current &&
+               (ratio_run ? {3'b000, ratio_age} == since_word - 8'd1 : ratio_ready)));
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY) && !ref_reset) || cpll_apply);
+      assert (!(armed_word && word_seen && since_word == 8'(LATENCY + 1)) || u_xnco.xnco_exact_q);
+      assert (!(armed_word && word_seen && since_word > 8'(LATENCY + 1)) || loaded);
+      assert (!(armed_word && word_seen) || (fresh && switched));
+    end
+  end
+`endif
+`else
   always @(*) begin
     if (rst_n && !first) begin
       // From the first load after a switch, exact until a commit of M, N or the mode, the next
@@ -366,5 +521,18 @@ module fv_xnco_switch (
       assert (!(armed_idle && since == 8'(NO_WORD_LOAD + 1)) || xnco_exact || ref_reset);
     end
   end
+`endif
+
+`ifdef SWITCH_COVER
+  // reachability of the induction's claims
+  always @(*) begin
+    if (rst_n && !first) begin
+      cover (armed_idle && since == 8'(NO_WORD_LOAD + 1) && xnco_exact);
+      cover (armed_word && word_seen && since_word == 8'(LATENCY + 1) && xnco_exact);
+      cover (armed_word && word_seen && since_word == 8'(LATENCY + 2) && u_props.both_exact && cpll_freq != 40'd0 &&
+             xnco_m != xnco_n);
+    end
+  end
+`endif
 
 endmodule
