@@ -442,7 +442,9 @@ fixed in this release and stand in the known issues.
      - ``xnco_switch`` (the turnaround unit with the selection logic, a switch at every clock offset 0 to 63 from each
        channel's word and apply at d = 3 and sampled offsets at d = 13, with and without a pending M and N commit, the
        relation checked from the first load after each switch), ``dual_switch_rows``, ``dual_fixed_switch``,
-       ``dual_fade_switch``. The bounded proof is not run yet.
+       ``dual_fade_switch``, the induction proofs ``xnco_switch_step`` (the relation against the new reference from the
+       first load, full width) and ``xnco_switch_return`` (rows T12 to T16), and the bounded ``xnco_switch`` (64
+       clocks). The bounded run over two update intervals (``xnco_switch_relation``, 182 clocks) did not finish.
    * - 51
      - Automatic policy with channel 0 preferred and antenna 0 blocked at start-up. Channel 1 locks first, but a rule
        that moves the reference only when the reference loses lock never fires, so the downlink follows an unlocked
