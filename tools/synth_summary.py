@@ -57,8 +57,11 @@ def parse_cells(path):
         elif kind == "module":
             current = modules.setdefault(
                 match.group(1),
-                {"cells": 0, "area": 0.0, "registers": 0, "macros": 0, "macro_area": 0.0},
+                {"cells": 0, "area": 0.0, "registers": 0, "macros": 0, "macro_area": 0.0,
+                 "submodules": {}},
             )
+        elif kind == "submodule" and current is not None:
+            current["submodules"][match.group(2)] = int(match.group(1))
         elif kind == "cell" and current is not None:
             count, area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
             if cell.startswith("RM_"):
@@ -214,7 +217,7 @@ def parse_instances(path, top):
             elif inside and line.startswith("endmodule"):
                 break
             elif inside:
-                match = re.match(r"^\s*(rbx_\w+)\s+(\S+)\s*\($", line)
+                match = re.match(r"^\s*(rbx_[\w$]+)\s+(\S+)\s*\($", line)
                 if match:
                     instances[match.group(2).lstrip("\\")] = match.group(1)
     if not inside:
@@ -270,14 +273,18 @@ def main():
                 f"{results['worst slack']} ns (total {results['total negative slack']} ns, "
                 f"{len(failing)} failing endpoints)")
     rows.append("")
-    rows.append(f"{'unit':<14}{'cells':>9}{'registers':>11}{'logic um2':>12}{'macros':>8}"
+    # A unit kept in several copies (one per uplink channel) has one row per module. Its cells are
+    # those of one copy, and its failing endpoints are those of every copy.
+    copies = modules.get(top, {}).get("submodules", {})
+    rows.append(f"{'unit':<14}{'copies':>7}{'cells':>9}{'registers':>11}{'logic um2':>12}{'macros':>8}"
                 f"{'macro um2':>12}{'failing':>9}{'worst ns':>10}")
-    rows[-1] += "   (failing and worst: before repair)"
+    rows[-1] += "   (cells to macro um2: one copy; failing and worst: before repair)"
     names = [name for name in modules if name != "design hierarchy"]
     for name in sorted(names, key=lambda n: (n == "rbx_top", n)):
         module = modules[name]
         count, low = by_unit.get(name, (0, None))
-        rows.append(f"{name:<14}{module['cells'] - module['macros']:>9}{module['registers']:>11}"
+        rows.append(f"{name:<14}{copies.get(name, 1):>7}{module['cells'] - module['macros']:>9}"
+                    f"{module['registers']:>11}"
                     f"{module['area'] - module['macro_area']:>12.0f}{module['macros']:>8}"
                     f"{module['macro_area']:>12.0f}{count:>9}"
                     f"{'' if low is None else f'{low:.3f}':>10}")
