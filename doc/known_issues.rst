@@ -141,7 +141,10 @@ Targets
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
        setup slack +1.334 ns, +1.613 ns and +0.857 ns at the slow corner, worst hold slack +0.100 ns, +0.132 ns and
        +0.116 ns at the fast corner, no DRC or antenna violation left by the router. The DRC count is the router's own.
-       The sign-off DRC deck and LVS of the kit have not been run on the GDS.
+       The sign-off DRC deck and LVS of the kit have not been run on the GDS. The builds with two uplink channels
+       meet it on this tree (``make pnr-regen2``, ``make pnr-cmdrx2``): setup +0.972 ns and +0.916 ns, hold
+       +0.122 ns and +0.107 ns, routed recovery +3.072 ns and +2.645 ns and removal +0.275 ns and +0.294 ns, no
+       DRC or antenna violation. The one-channel builds have not been laid out again on this tree.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
@@ -319,7 +322,8 @@ Weaknesses
    * - rbx_refsel, rbx_xnco (switch)
      - The decision is combinational from both channels' lock flags, and it reaches the turnaround NCO's switch
        input and, through the reference multiplexer, the lock that the ranging units see in the same clock.
-       Synthesis has not timed these paths yet. A switch to a channel that is held or whose carrier PLL is
+       In the routed dual builds these paths have at least +7.278 ns of setup slack in ``regen2`` and +3.469 ns
+       in ``cmdrx2`` (``make pnr-regen2``, ``make pnr-cmdrx2``), so they cost no margin yet. A switch to a channel that is held or whose carrier PLL is
        disabled (T14) divides that channel's word in use, which is zero for a held channel, so the downlink moves
        to its centre frequency (phase continuous) until that channel's loop runs again. After a core reset with a
        committed policy that names channel 1, the reload clock is a decision clock, so FLAGS.REF_CHANGE sets and
@@ -356,7 +360,8 @@ Weaknesses
    * - layout
      - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
        A denser floorplan has not been tried, so the die (9.1 mm2 in the regenerative build) is larger than the cells
-       need. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's
+       need. The dual builds kept the same settings, which gives a die of 15.3 mm2 for ``regen2`` and 12.6 mm2
+       for ``cmdrx2``. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's
        vectorless estimate. The static IR drop of the regenerative build's grid is 3.1 mV (0.25%).
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,

@@ -119,7 +119,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree. With two uplink channels, on this tree: regenerative +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); command receiver +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm) | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
 | synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of the release tree | `make gate-sim` |
 
