@@ -36,9 +36,11 @@ Features not built yet
        the verification plan). ``make mutants-full`` ran once with the top-level tests on the tree before the second
        uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
-     - Built and tested in simulation only. The dual builds have not been synthesized, laid out, proved equivalent
-       to their RTL or run at gate level, the carrier and telecommand targets have not been measured on channel 1,
-       and synthesis and the layout still have no way to set ``CHANNELS``. No proof covers the selection rule, the
+     - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,
+       ``cmdrx2``) are synthesized and laid out and meet 64 MHz (``make pnr-regen2``, ``make pnr-cmdrx2``), but
+       their netlists are not proved equal to the RTL (under Targets). The transparent build with two channels has
+       not been synthesized or laid out. The dual builds have not been run at gate level, and the carrier and
+       telecommand targets have not been measured on channel 1. No proof covers the selection rule, the
        turnaround relation across a switch or the stream output under a channel reset yet (the selection rule is
        checked in simulation by ``rbx_refsel_chk``). No mutant is drawn from rbx_refsel, from the switch logic in
        rbx_xnco or from the channel reset yet.
@@ -145,6 +147,12 @@ Targets
        meet it on this tree (``make pnr-regen2``, ``make pnr-cmdrx2``): setup +0.972 ns and +0.916 ns, hold
        +0.122 ns and +0.107 ns, routed recovery +3.072 ns and +2.645 ns and removal +0.275 ns and +0.294 ns, no
        DRC or antenna violation. The one-channel builds have not been laid out again on this tree.
+   * - Synthesized and routed netlists equal to the RTL
+     - Proved in every build on the release tree (``make equiv``). For the builds with two channels not met: no check
+       gave an answer within its one-hour budget (``make equiv-regen2``, ``make equiv-cmdrx2``, also with
+       ``EQUIV_NETLIST=routed``). The synthesized netlists ran out of it twice, the second time with 342,763 and 12
+       compare points undecided, the routed netlist of ``cmdrx2`` ran out of it without relating the registers, and
+       the routed check of ``regen2`` was stopped after 16 minutes.
 
 Tests that do not run in both engines in CI
 -------------------------------------------

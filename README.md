@@ -89,12 +89,16 @@ Since release 1.0:
   receive chain `rbx_rx` per channel, channel 1's register pages, the reference selection `rbx_refsel`, the switch as
   rows T12 to T16 of the turnaround table, a channel reset bit per channel, both channels' carrier fields in the
   measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count, so the regenerative
-  build with one channel reads 0x52421010. The dual builds are tested in simulation only: they have not been
-  synthesized, laid out, proved equivalent or run at gate level, and their targets are not measured on channel 1.
+  build with one channel reads 0x52421010. The regenerative and command-receiver builds with two channels
+  (`regen2`, `cmdrx2`) are synthesized and laid out on this tree and meet 64 MHz with no DRC (see the
+  [synthesis and layout notes](syn/README.rst)). Their netlists are not proved equal to the RTL, because no
+  equivalence check gave an answer within its one-hour budget. They have not been run at gate level, and their
+  targets are not measured on channel 1.
 
-The figures below name the tree they were measured on. The layout, the equivalence proofs of the synthesized and
-routed netlists and the gate-level tests ran on the release tree and have not been repeated since the RTL changed.
-Every target is met. Paths that fail before repair by their logic depth remain in the carrier loop, one in the
+The figures below name the tree they were measured on. The layouts of the one-channel builds, their equivalence
+proofs of the synthesized and routed netlists and the gate-level tests ran on the release tree and have not been
+repeated since the RTL changed. Every target of the one-channel builds is met, and the dual builds miss the
+equivalence proof. Paths that fail before repair by their logic depth remain in the carrier loop, one in the
 telecommand lock detector, one in the regeneration's reciprocal and, since the angle moved to 32 Msps, in the
 transparent path's CORDICs and one of its halfbands. The layout met 64 MHz with the first three on the release tree.
 Every mutant is killed by a test or proved equivalent, and none is waived. These and every other open point are in
@@ -120,7 +124,7 @@ Every mutant is killed by a test or proved equivalent, and none is waived. These
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release tree | `make bench-top-tcd` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release tree. With two uplink channels, on this tree: regenerative +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); command receiver +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm) | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
-| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget (`make equiv-regen2`, `make equiv-cmdrx2`) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of the release tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
