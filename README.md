@@ -79,7 +79,7 @@ With `CHANNELS = 2` a build adds a second receive chain `rbx_rx` (down-converter
 macros) on `adc1_data` and the `tc1_*` ports, channel 1's register pages at 0x1000, the reference selection
 `rbx_refsel` and the multiplexers that give the turnaround, ranging and transparent units the active reference. The
 two-channel regenerative build and the two-channel command receiver (`regen2` and `cmdrx2` in the make targets) are
-synthesized, laid out and run at gate level, and their figures are below. The two-channel transparent build is tested in
+synthesized, laid out and run at gate level, and their figures are below. Their netlists are not proved equal to the RTL. The two-channel transparent build is tested in
 simulation only (`dual_transp_switch`).
 
 | two-channel build | regenerative (`regen2`) | command receiver (`cmdrx2`) | measured by |
@@ -91,7 +91,7 @@ simulation only (`dual_transp_switch`).
 | recovery, removal after routing | +3.07 ns, +0.275 ns | +2.65 ns, +0.294 ns | the same |
 | router DRC, antenna violations | 0, 0 | 0, 0 | the same |
 | power at the slow and fast corners (flow's vectorless estimate) | 128 mW, 200 mW | 103 mW, 161 mW | the same |
-| synthesized and routed netlists equal to the RTL | EQUIV_REGEN2 | EQUIV_CMDRX2 | `make equiv-regen2`, `make equiv-cmdrx2`, each also with `EQUIV_NETLIST=routed` |
+| synthesized and routed netlists equal to the RTL | not proved: no answer within the one-hour budget (342,763 compare points of the synthesized netlist left undecided) | not proved: no answer within the one-hour budget (12 compare points of the synthesized netlist left undecided) | `make equiv-regen2`, `make equiv-cmdrx2`, each also with `EQUIV_NETLIST=routed` |
 | gate-level test on the synthesized netlist | `gate_dual_switch` passed: both channels lock, the reference moves to channel 1 when channel 0's antenna is blocked, EXACT back 102 clocks after the switch, downlink within 0.00065 cycle of 880/749 times the reference, 541,803 clocks equal to the RTL's, every control output known | `gate_dual_tc` passed: both channels lock and deliver 66 and 82 bits with no error, 549,183 clocks equal to the RTL's, every control output known | `make gate-sim-regen2`, `make gate-sim-cmdrx2` |
 
 Both layouts met every target in their first run, with the settings of release 1.0 (`syn/layout/regen2`,
@@ -115,8 +115,8 @@ Changes since release 1.0:
   measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count and ID.VERSION 0x11.
 
 The figures below name the tree they were measured on: "release 1.0 tree" for those not repeated since, and "this
-tree" for release 1.1. The layouts, equivalence proofs and gate-level tests of the two-channel builds ran on this
-tree. Those of the one-channel builds ran on the release 1.0 tree, except the gate-level tests, which were run again on
+tree" for release 1.1. The layouts and gate-level tests of the two-channel builds ran on this tree, and their equivalence checks gave no
+answer within the one-hour budget. Those of the one-channel builds ran on the release 1.0 tree, except the gate-level tests, which were run again on
 netlists of this tree (`make gate-sim`). Every target is met, except the mean turnaround delay of the regenerative
 build at zero Doppler with an arrival that is not a whole number of clocks, which the switch to channel 1 showed: the
 one-sample chip edge on the real downlink carrier moves the delay that a receiver sees by up to half a clock. Paths
@@ -148,7 +148,7 @@ One proof fails and is listed (a channel release during a finishing serial bit).
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on this tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release 1.0 tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
-| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget, on this tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of all five builds of this tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
