@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Write the eqcheck job for a netlist against its reference."""
+import os
 import sys
 
 
@@ -29,8 +30,8 @@ def main():
         "clock: ['clk']",
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
-        "budget_wall_s: 3600",
-        "threads: 2",
+        "budget_wall_s: %d" % int(os.environ.get("EQUIV_BUDGET", "3600")),
+        "threads: %d" % int(os.environ.get("EQUIV_THREADS", "2")),
     ]
     if stages:
         lines.append("hints: ['%s']" % stages)
