@@ -95,7 +95,8 @@ simulation only (`dual_transp_switch`).
 | gate-level test on the synthesized netlist | `gate_dual_switch` passed: both channels lock, the reference moves to channel 1 when channel 0's antenna is blocked, EXACT back 102 clocks after the switch, downlink within 0.00065 cycle of 880/749 times the reference, 541,803 clocks equal to the RTL's, every control output known | `gate_dual_tc` passed: both channels lock and deliver 66 and 82 bits with no error, 549,183 clocks equal to the RTL's, every control output known | `make gate-sim-regen2`, `make gate-sim-cmdrx2` |
 
 Both layouts met every target in their first run, with the settings of release 1.0 (`syn/layout/regen2`,
-`syn/layout/cmdrx2`). The carrier phase error, the telecommand loss and the turnaround delay after an automatic switch
+`syn/layout/cmdrx2`). Their netlists were synthesized from the RTL of this tree with ID.VERSION still at 0x10, the
+only difference in the RTL, which changes a few constant bits of the register file's ID word. The carrier phase error, the telecommand loss and the turnaround delay after an automatic switch
 on channel 1 are in the table of measured results.
 
 Changes since release 1.0:
