@@ -333,7 +333,10 @@ Weaknesses
        value limits (SETTLE, the K1 pair, RCLK) added 537 cells in a synthesis of the register file on its own
        (regenerative build, slow corner, 27,934 to 28,471 cells), and their decode flop is not among its 40 worst
        endpoints. In the transparent build, ``make synth-transp`` gives the register file 15,844 cells with them
-       (15,309 on the release 1.0 tree). The other builds have not been synthesized with them.
+       (15,309 on the release 1.0 tree). With channel 1's pages it has 35,238 cells in ``make synth-regen2``, and
+       its request-error flag from ``paddr[12]`` (the channel-1 page bit) fails before repair by fan-out, by 0.73
+       to 0.75 ns in both two-channel builds. The one-channel regenerative and command-receiver builds have not
+       been synthesized with the limits by ``make synth``.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the
