@@ -34,9 +34,14 @@ Features not built yet
        on two cores (see the verification plan), so the Verilator runs of ``tc_carrier_outage``,
        ``tc_lock_bits_32k_s1``, ``review_commit_disable``, ``review_false_lock_once``, ``transp_coh_switch``,
        ``transp_filter``, ``bw_commit_ramp``, ``cpll_ratio_max``, ``cpll_settle_min`` and ``lock_track_p200k``
-       (about 18 CPU minutes) moved to ``make test-long`` as well. Their simulator runs stay in CI. CI on two cores
-       has not been measured again after that move. ``make test-long`` ran on the tree with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see
-       the verification plan). ``make mutants-full`` ran once with the top-level tests on the tree before the second
+       (about 18 CPU minutes) moved to ``make test-long`` as well. Their simulator runs stay in CI. With that, CI
+       took 84.2 minutes on two cores on release 1.1 (see the verification plan). ``make test-long`` ran on the tree
+       with the changes since release 1.0 and passed, ``tcd_lock_4`` included (see the verification plan), and has
+       not been run on this tree, so the Verilator runs that moved out of CI since (the ten above, the register-file
+       tests, ``dual_hold_other`` excepted) and the simulator runs of ``gate_dual_switch`` and ``gate_dual_tc``
+       apart from their one pass each have not run there. ``make formal-long`` was run proof by proof only
+       (``xnco_switch_bound`` passed at 116 clocks, ``xnco_switch_cover`` reached its covers, and
+       ``xnco_switch_relation`` at 182 clocks did not finish and fails on its one-hour limit). ``make mutants-full`` ran once with the top-level tests on the tree before the second
        uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
      - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,

@@ -441,13 +441,22 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of the tree with the second uplink channel (every RTL and test change of it; the later commits
+A full ``.ci/run`` of release 1.1 (every RTL and test change of it except the two induction proofs of the reference
+switch, ``xnco_switch_step`` and ``xnco_switch_return``, which take about 15 CPU seconds, and the later documents),
+from a fresh clone with an empty home folder, took 84.2 minutes (5,049 s) on two cores (``taskset -c 0,1``) and
+passed with 345 checks, one known proof failure and four known tests or mutants, while the other cores ran
+equivalence checks and proofs at a load average of about 6. Coverage: 99.1% of lines, 98.6% of branches, 25 of 25
+cover points. Its ``make test`` recorded 52.1 CPU minutes in 44 builds and 102.4 in 355 runs, about 77 minutes on
+two cores. The same ``.ci/run`` of the release tree with every proof, on the whole eight-core machine while an
+equivalence check took four cores for its first 17 minutes, took CI2_WALL_RST.
+
+Before that, a full ``.ci/run`` of the tree with the second uplink channel (every RTL and test change of it; the later commits
 change documents only), from a fresh clone with an empty home folder, took 90.4 minutes (5,423 s) on two cores
 (``taskset -c 0,1``) and passed with 333 checks, while four to six of the other cores ran ``make mutants-full``.
 Coverage: 99.1% of lines, 98.6% of branches, 25 of 25 cover points. Its ``make test`` recorded 51.3 CPU minutes in 44
 builds and 117.9 in 361 runs, about 85 minutes on two cores. The run was over the 90-minute limit, so ten more
 top-level Verilator runs moved to ``make test-long`` after it (the known issues list them), which takes about 18 CPU
-minutes out of CI. CI has not been timed again since that move.
+minutes out of CI.
 
 Before that, a full ``.ci/run`` of the tree with the changes since release 1.0 (every RTL and test change of the turnaround
 commits, the transparent path, the register limits, the receiver channel module and the mutant checks; the later
