@@ -41,7 +41,8 @@ Features not built yet
        tests, ``dual_hold_other`` excepted) and the simulator runs of ``gate_dual_switch`` and ``gate_dual_tc``
        apart from their one pass each have not run there. ``make formal-long`` was run proof by proof only
        (``xnco_switch_bound`` passed at 116 clocks, ``xnco_switch_cover`` reached its covers, and
-       ``xnco_switch_relation`` at 182 clocks did not finish and fails on its one-hour limit). ``make mutants-full`` ran once with the top-level tests on the tree before the second
+       ``xnco_switch_relation`` at 182 clocks reached clock 58 in 17 minutes and was stopped; it now has a one-hour
+       limit, at which it fails the target). ``make mutants-full`` ran once with the top-level tests on the tree before the second
        uplink channel, in about 15 CPU hours, and is not repeated on this tree.
    * - Second uplink channel
      - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,
