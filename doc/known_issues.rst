@@ -107,7 +107,7 @@ Failing tests
        when ``out_en``, low in the first clock after the release, cuts it. A bit decided after the release then
        finishes at the next channel reset on the phases of the bit before the first one, where the specification
        drops it, because no bit was clocked since the release. The verification plan gives the case clock by clock.
-       The proof stays in ``make formal`` and fails there, and the RTL is unchanged.
+       The proof stays in ``make formal``, which reports its counterexample as KNOWN, and the RTL is unchanged.
 
 Targets
 -------

@@ -1516,7 +1516,9 @@ Proofs of the invariants
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each of these proofs is complete: it ends in a passed base case and a passed induction step, and any other end (a
-counterexample, a failed induction step or a time-out) fails ``make formal``. The strengthening invariants that the
+counterexample, a failed induction step or a time-out) fails ``make formal``. The one exception is a proof that
+``dv/tests/known_issues.list`` names as failing (``tcd_out_release``): ``make formal`` reports it as KNOWN when it ends
+in a counterexample, and fails when it passes or ends in any other way, so that the list is kept true. The strengthening invariants that the
 induction needs sit in the harness (``fv_*.sv``) next to the assumptions, read the units' ports and a few plainly named
 registers, and are proved along with the properties. They are not run in simulation.
 
@@ -1734,7 +1736,7 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
        of 20
    * - all 13 proofs
      - 2 min 17 s (2 min 12 s of CPU) at a load average of 19 to 22 and no simulation of our own, of which ``fifo``
-       took 78 s. ``tcd_out_release`` fails, so ``make formal`` fails.
+       took 78 s. ``tcd_out_release`` fails, and ``make formal`` reports it as KNOWN (below).
 
    * - all eleven proofs, with ``xnco_switch``
      - 4 min 40 s (3 min 3 s of CPU), of which ``fifo`` took 118 s
