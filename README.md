@@ -190,7 +190,9 @@ in `dv/tests/tests.list` in the simulator and in Verilator from a random start s
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
 what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 84.2 minutes on two cores (`taskset -c 0,1`, 345 checks passed, none failed) and CI2_WALL on the whole eight-core machine. The two-core run was of the tree before the two induction proofs of the reference switch (`xnco_switch_step`, `xnco_switch_return`, about 15 CPU seconds) and the last documents. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
-`make pnr`, `make equiv`, `make gate-sim`, `make mutants-full` and the full-length benches. The tools, their versions and
+`make pnr`, `make equiv`, `make gate-sim`, `make mutants-full`, `make formal-long` and the full-length benches. The
+two-channel builds go by `regen2` and `cmdrx2` in the synthesis, layout, equivalence and gate-level targets (for
+example `make pnr-regen2`), and `CHANNEL=1` moves `make bench-top-cpll` and `make bench-top-tcd` to channel 1. The tools, their versions and
 which one runs each step are in [tools/README.rst](tools/README.rst).
 
 | folder | contents |
