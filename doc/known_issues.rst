@@ -190,7 +190,13 @@ Targets
        gave an answer within its one-hour budget (``make equiv-regen2``, ``make equiv-cmdrx2``, also with
        ``EQUIV_NETLIST=routed``). The synthesized netlists ran out of it twice, the second time with 342,763 and 12
        compare points undecided, the routed netlist of ``cmdrx2`` ran out of it without relating the registers, and
-       the routed check of ``regen2`` was stopped after 16 minutes.
+       the routed check of ``regen2`` was stopped after 16 minutes. A further attempt for ``cmdrx2`` on a lightly
+       loaded machine (``EQUIV_THREADS=4`` for the synthesized netlist, 2 for the routed one, one hour each) ended
+       the same way: 12 compare points of the synthesized netlist undecided (two internal nets of six bits), and no
+       relation between the registers for the routed one. The best figure is thus 12 undecided points of
+       ``cmdrx2``'s synthesized netlist. A check unit by unit, as the one-channel builds did not need, is the next
+       step. The gate-level tests compare every output bit of both netlists' synthesized form with the RTL, which
+       is no proof.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
