@@ -195,8 +195,8 @@ Targets
        the same way: 12 compare points of the synthesized netlist undecided (two internal nets of six bits), and no
        relation between the registers for the routed one. The best figure is thus 12 undecided points of
        ``cmdrx2``'s synthesized netlist. A check unit by unit, as the one-channel builds did not need, is the next
-       step. The gate-level tests compare every output bit of both netlists' synthesized form with the RTL, which
-       is no proof.
+       step. The gate-level tests compare every output bit of the synthesized netlists with the RTL's over one test each,
+       which is no proof.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
