@@ -448,7 +448,7 @@ passed with 345 checks, one known proof failure and four known tests or mutants,
 equivalence checks and proofs at a load average of about 6. Coverage: 99.1% of lines, 98.6% of branches, 25 of 25
 cover points. Its ``make test`` recorded 52.1 CPU minutes in 44 builds and 102.4 in 355 runs, about 77 minutes on
 two cores. The same ``.ci/run`` of the release with every proof, on the whole eight-core machine while an
-equivalence check took four cores for its first 17 minutes, took 30.8 minutes (1,849 s) and passed with 347 checks.
+equivalence check took four cores for its first 15 minutes, took 30.8 minutes (1,849 s) and passed with 347 checks.
 
 Before that, a full ``.ci/run`` of the tree with the second uplink channel (every RTL and test change of it; the later commits
 change documents only), from a fresh clone with an empty home folder, took 90.4 minutes (5,423 s) on two cores
