@@ -1,9 +1,9 @@
 // Ranging turnaround at 64 MHz: regenerated chips, or the transparent filter
 //
 // In the regenerative build the DLL's composite chip is sent on at the full clock rate with a
-// fixed delay of RBX_RGEN_LAT clocks. In a clock where a chip ends the output is the mean of the
-// old and new chips over that clock, weighted by the time since the edge (code phase over
-// frequency word, through a reciprocal refreshed continuously). The output is muted without code
+// fixed delay of RBX_RGEN_LAT clocks. Each chip transition is a band-limited step over
+// RBX_RGEN_EDGE_LEN clocks, read from a table and interpolated at the edge's position to 2^-12
+// clock (code phase times the reciprocal of the frequency word). The output is muted without code
 // lock. In the transparent build rbx_rgen_transp filters the phase of the wipe-off output instead.
 module rbx_rgen #(
     parameter integer BUILD = 0,
@@ -164,51 +164,146 @@ module rbx_rgen #(
       .p(rgen_frac_p)
   );
 
-  reg [2:0] rgen_chip_d;
+  // input delay lines, the last entry held in the clock before the output
+  localparam integer LEVEL_D = RBX_RGEN_LAT - 2;
+  reg [LEVEL_D-1:0] rgen_chip_d;
+  reg [LEVEL_D-1:0] rgen_end_d;
+  reg [LEVEL_D-1:0] rgen_lock_d;
   reg [2:0] rgen_prev_d;
-  reg [2:0] rgen_end_d;
-  reg [2:0] rgen_lock_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rgen_chip_d <= 3'd0;
+      rgen_chip_d <= {LEVEL_D{1'b0}};
+      rgen_end_d  <= {LEVEL_D{1'b0}};
+      rgen_lock_d <= {LEVEL_D{1'b0}};
       rgen_prev_d <= 3'd0;
-      rgen_end_d  <= 3'd0;
-      rgen_lock_d <= 3'd0;
     end else begin
-      rgen_chip_d <= {rgen_chip_d[1:0], rgen_chip_s1};
+      rgen_chip_d <= {rgen_chip_d[LEVEL_D-2:0], rgen_chip_s1};
+      rgen_end_d  <= {rgen_end_d[LEVEL_D-2:0], rgen_end_s1};
+      rgen_lock_d <= {rgen_lock_d[LEVEL_D-2:0], rgen_lock_s1};
       rgen_prev_d <= {rgen_prev_d[1:0], rgen_prev_s1};
-      rgen_end_d  <= {rgen_end_d[1:0], rgen_end_s1};
-      rgen_lock_d <= {rgen_lock_d[1:0], rgen_lock_s1};
     end
   end
 
-  // alpha in 2^-12, 2 * alpha - 1 times 2047 rounded half to even
+  // alpha, the time from the edge to the clock, in 2^-12 clock
   localparam integer FRAC_LSB = RBX_RGEN_RECIP_SHIFT - RBX_RGEN_PHASE_DROP - FW;
   wire [2*MUL_W-1:0] rgen_alpha_full = rgen_frac_p >> FRAC_LSB;
   wire [FW-1:0] rgen_alpha = (|rgen_alpha_full[2*MUL_W-1:FW]) ? {FW{1'b1}} : rgen_alpha_full[FW-1:0];
-  wire signed [FW+1:0] rgen_centered = $signed({1'b0, rgen_alpha, 1'b0}) - $signed(14'sd4096);
-  wire signed [FW+13:0] rgen_scaled = ($signed(
-      {{12{rgen_centered[FW+1]}}, rgen_centered}
-  ) <<< 11) - $signed(
-      {{12{rgen_centered[FW+1]}}, rgen_centered}
-  );
-  wire signed [FW+1:0] rgen_edge_trunc = rgen_scaled[FW+13:12];
-  wire [11:0] rgen_edge_rem = rgen_scaled[11:0];
-  wire rgen_edge_up = (rgen_edge_rem > 12'h800) || (rgen_edge_rem == 12'h800 && rgen_edge_trunc[0]);
-  // verilator lint_off UNUSEDSIGNAL
-  // the edge value lies in [-2047, 2046], so the top bits repeat the sign
-  wire signed [FW+1:0] rgen_edge = rgen_edge_trunc + {{(FW + 1) {1'b0}}, rgen_edge_up};
-  // verilator lint_on UNUSEDSIGNAL
 
-  // stage 5: output
+  // edge window: one step a clock through the table, starting LEN/2 clocks ahead of the edge
+  localparam integer STEP_W = RBX_RGEN_EDGE_STEP_W;
+  localparam integer PHASE_W = RBX_RGEN_EDGE_PHASE_W;
+  localparam integer LOW_W = FW - PHASE_W;
+  localparam integer VALUE_W = RBX_RGEN_EDGE_VALUE_W;
+  localparam integer SLOPE_W = RBX_RGEN_EDGE_SLOPE_W;
+  localparam integer ROUND_W = RBX_RGEN_EDGE_GUARD + LOW_W;
+  localparam integer SUM_W = VALUE_W + LOW_W + 1;
+  localparam integer STEP_LAST = RBX_RGEN_EDGE_LEN - 1;
+
   wire rgen_chip_4 = rgen_chip_d[2];
   wire rgen_prev_4 = rgen_prev_d[2];
   wire rgen_end_4 = rgen_end_d[2];
-  wire rgen_lock_4 = rgen_lock_d[2];
+  wire rgen_edge_start = rgen_end_4 && (rgen_chip_4 != rgen_prev_4);
+  reg rgen_busy_q;
+  reg [STEP_W-1:0] rgen_step_q;
+  reg [PHASE_W-1:0] rgen_phase_q;
+  reg [LOW_W-1:0] rgen_low_q;
+  reg rgen_rise_q;
+
+  // A new edge inside a window restarts it. Chips of the specification last 32 clocks or more,
+  // so this only happens at code rates far above them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_busy_q  <= 1'b0;
+      rgen_step_q  <= {STEP_W{1'b0}};
+      rgen_phase_q <= {PHASE_W{1'b0}};
+      rgen_low_q   <= {LOW_W{1'b0}};
+      rgen_rise_q  <= 1'b0;
+    end else if (rgen_edge_start) begin
+      rgen_busy_q  <= 1'b1;
+      rgen_step_q  <= {STEP_W{1'b0}};
+      rgen_phase_q <= rgen_alpha[FW-1:LOW_W];
+      rgen_low_q   <= rgen_alpha[LOW_W-1:0];
+      rgen_rise_q  <= rgen_chip_4;
+    end else if (rgen_busy_q) begin
+      rgen_busy_q <= (rgen_step_q != STEP_LAST[STEP_W-1:0]);
+      rgen_step_q <= rgen_step_q + {{(STEP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // table point and slope
+  wire [VALUE_W+SLOPE_W-1:0] rgen_rom_data;
+
+  rbx_rgen_edge_rom u_edge_rom (
+      .index({rgen_step_q, rgen_phase_q}),
+      .data (rgen_rom_data)
+  );
+
+  reg [VALUE_W-1:0] rgen_value_s6;
+  reg [VALUE_W-1:0] rgen_value_s7;
+  reg [1:0] rgen_busy_d;
+  reg [1:0] rgen_rise_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgen_value_s6 <= {VALUE_W{1'b0}};
+      rgen_value_s7 <= {VALUE_W{1'b0}};
+      rgen_busy_d   <= 2'd0;
+      rgen_rise_d   <= 2'd0;
+    end else begin
+      rgen_value_s6 <= rgen_rom_data[SLOPE_W+:VALUE_W];
+      rgen_value_s7 <= rgen_value_s6;
+      rgen_busy_d   <= {rgen_busy_d[0], rgen_busy_q};
+      rgen_rise_d   <= {rgen_rise_d[0], rgen_rise_q};
+    end
+  end
+
+  // slope times the low alpha bits, the table output going straight into the multiplier's input
+  // registers
+  wire signed [SLOPE_W+LOW_W:0] rgen_slope_p;
+
+  rbx_mul #(
+      .A_W(SLOPE_W),
+      .B_W(LOW_W + 1),
+      .STAGES(2)
+  ) u_slope_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b0),
+      // verilator lint_off PINCONNECTEMPTY
+      .out_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .a(rgen_rom_data[SLOPE_W-1:0]),
+      .b({1'b0, rgen_low_q}),
+      .p(rgen_slope_p)
+  );
+
+  // interpolated step, rounded half to even to the rng_data LSB
+  wire signed [SUM_W-1:0] rgen_sum = $signed(
+      {rgen_value_s7[VALUE_W-1], rgen_value_s7, {LOW_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - SLOPE_W - LOW_W - 1) {rgen_slope_p[SLOPE_W+LOW_W]}}, rgen_slope_p}
+  );
+  wire signed [SUM_W-ROUND_W-1:0] rgen_step_trunc = rgen_sum[SUM_W-1:ROUND_W];
+  wire [ROUND_W-1:0] rgen_step_rem = rgen_sum[ROUND_W-1:0];
+  localparam [ROUND_W-1:0] HALF = {1'b1, {(ROUND_W - 1) {1'b0}}};
+  wire rgen_step_up = (rgen_step_rem > HALF) || (rgen_step_rem == HALF && rgen_step_trunc[0]);
+  // verilator lint_off UNUSEDSIGNAL
+  // the step lies in [-2047, 2047], so the top bit repeats the sign
+  wire signed [SUM_W-ROUND_W-1:0] rgen_step = rgen_step_trunc + {{(SUM_W - ROUND_W - 1) {1'b0}}, rgen_step_up};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [11:0] rgen_shaped = rgen_rise_d[1] ? rgen_step[11:0] : -rgen_step[11:0];
+
+  // output. The gate follows code lock only outside an edge window, so an edge is either sent
+  // whole or muted whole.
+  wire rgen_chip_out = rgen_chip_d[LEVEL_D-1];
+  wire rgen_end_out = rgen_end_d[LEVEL_D-1];
+  wire rgen_lock_out = rgen_lock_d[LEVEL_D-1];
+  wire rgen_window = rgen_busy_d[1];
   reg [11:0] rgen_data_q;
   reg rgen_gate_q;
   reg [47:0] rgen_count_q;
+  wire rgen_gate_next = rgen_window ? rgen_gate_q : rgen_lock_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,14 +311,12 @@ module rbx_rgen #(
       rgen_gate_q  <= 1'b0;
       rgen_count_q <= 48'd0;
     end else begin
-      rgen_gate_q <= rgen_lock_4;
+      rgen_gate_q <= rgen_gate_next;
       if (!rgen_en) rgen_count_q <= 48'd0;
-      else if (rgen_end_4) rgen_count_q <= rgen_count_q + 48'd1;
-      if (!rgen_lock_4) rgen_data_q <= 12'd0;
-      else if (!rgen_end_4 || rgen_chip_4 == rgen_prev_4)
-        rgen_data_q <= rgen_chip_4 ? RBX_RGEN_FULL[11:0] : -RBX_RGEN_FULL[11:0];
-      else if (rgen_chip_4) rgen_data_q <= rgen_edge[11:0];
-      else rgen_data_q <= -rgen_edge[11:0];
+      else if (rgen_end_out) rgen_count_q <= rgen_count_q + 48'd1;
+      if (!rgen_gate_next) rgen_data_q <= 12'd0;
+      else if (rgen_window) rgen_data_q <= rgen_shaped;
+      else rgen_data_q <= rgen_chip_out ? RBX_RGEN_FULL[11:0] : -RBX_RGEN_FULL[11:0];
     end
   end
 

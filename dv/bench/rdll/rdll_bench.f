@@ -11,5 +11,6 @@ rtl/units/rbx_rdll.v
 rtl/units/rbx_rgen_fir_rom.v
 rtl/units/rbx_rgen_hb.v
 rtl/units/rbx_rgen_transp.v
+rtl/units/rbx_rgen_edge_rom.v
 rtl/units/rbx_rgen.v
 dv/bench/rdll/tb_rdll_bench.sv

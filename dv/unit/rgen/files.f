@@ -6,6 +6,7 @@ rtl/common/rbx_cordic.v
 rtl/units/rbx_rgen_fir_rom.v
 rtl/units/rbx_rgen_hb.v
 rtl/units/rbx_rgen_transp.v
+rtl/units/rbx_rgen_edge_rom.v
 rtl/units/rbx_rgen.v
 dv/chk/rbx_rgen_chk.sv
 dv/unit/rgen/tb_rgen.sv

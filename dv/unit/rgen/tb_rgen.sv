@@ -1,4 +1,4 @@
-// rbx_rgen: edge values, fixed delay, muting, commits and chip count against a model NCO (78 k clocks)
+// rbx_rgen: shaped edges, fixed delay, muting, commits and chip count against a model NCO (92 k clocks)
 module tb_rgen;
 
   // verilator lint_off UNUSEDPARAM
@@ -8,7 +8,7 @@ module tb_rgen;
   localparam integer NCFG = RBX_RGEN_NCFG;
   localparam integer NSTAT = RBX_RGEN_NSTAT;
   localparam integer LAT = RBX_RGEN_LAT;
-  localparam integer RUN = 90000;
+  localparam integer RUN = 110000;
   localparam integer WATCHDOG = RUN + 2000;
   // a new frequency word settles in the reciprocal after this many clocks
   localparam integer RECIP_SETTLE = 80;
@@ -34,7 +34,7 @@ module tb_rgen;
   wire [32*NSTAT-1:0] stat_data;
 
   // DLL stand-in: code NCO and a random chip sequence
-  reg [39:0] phase = '0;
+  reg [39:0] phase = 40'h12_3456_789a;
   reg [39:0] freq = '0;
   reg chip = 1'b0;
   reg chip_next = 1'b0;
@@ -89,22 +89,50 @@ module tb_rgen;
       .rng_data(rng_data)
   );
 
-  // expected output for each input clock, LAT clocks later
-  integer expect_q[$];
-  bit expect_gate_q[$];
+  // Reference: the step S(x) = 0.5 - 0.5 cos(pi (x + L/2) / L) at the exact edge time of the model
+  // NCO, one record a clock, and the output of sample m compared LAT clocks later. Within L/2 clocks
+  // of an edge the gate keeps its value, outside it follows code lock.
+  localparam integer RING = 64;
+  localparam integer HALF_LEN = RBX_RGEN_EDGE_LEN / 2;
+  // alpha truncation 0.2, table and interpolation 0.09, rounding 0.5 LSB
+  localparam real EDGE_TOL = 1.0;
+  localparam real SHIFT_TOL_PS = 20.0;
+  localparam real CLOCK_PS = 15625.0;
+  localparam real PI = 3.14159265358979;
+
+  bit rec_chip[RING];
+  bit rec_gate[RING];
+  bit rec_edge[RING];
+  bit rec_settled[RING];
+  real rec_alpha[RING];
+  integer rec_got[RING];
+  real rec_want[RING];
+  longint in_clock = 0;
+  longint first_clock = -1;
+  bit model_gate = 1'b0;
+  reg [39:0] wrap_freq = '0;
+  reg [39:0] freq_wrap_seen = '0;
+  integer freq_big_age = 0;
+
   integer checked = 0;
   integer edges = 0;
+  integer edge_samples = 0;
+  integer shifts = 0;
+  integer gate_holds = 0;
   integer failures = 0;
-  integer freq_age = 0;
-  reg [39:0] freq_prev = '0;
-  integer max_edge_err = 0;
+  real max_edge_err = 0.0;
+  real max_shift_ps = 0.0;
+  real sum_shift_ps = 0.0;
+  bit alpha_bins[32];
   reg prev_chip = 1'b0;
-  real alpha;
-  integer want;
-  integer got;
-  integer diff;
   bit enabled = 1'b0;
   longint count_base = 0;
+
+  function automatic real step_shape(input real x);
+    if (x <= -HALF_LEN) return 0.0;
+    if (x >= HALF_LEN) return 1.0;
+    return 0.5 - 0.5 * $cos(PI * (x + HALF_LEN) / RBX_RGEN_EDGE_LEN);
+  endfunction
 
   always @(posedge clk) begin
     // model NCO runs with the DLL's register timing
@@ -116,46 +144,95 @@ module tb_rgen;
         chip <= chip_next;
         chip_next <= $urandom_range(1, 0);
         dll_count <= dll_count + 1;
+        wrap_freq <= freq;
       end
     end
-    freq_prev <= freq;
-    freq_age  <= (freq != freq_prev) ? 0 : freq_age + 1;
+    // a large step leaves the reciprocal behind for a while, loop-like steps do not
+    freq_wrap_seen <= freq;
+    if (freq > freq_wrap_seen + 40'd100000 || freq + 40'd100000 < freq_wrap_seen) freq_big_age <= 0;
+    else freq_big_age <= freq_big_age + 1;
   end
 
-  // reference: mean chip over the clock that ends at each input clock
   always @(posedge clk) begin
+    automatic int slot;
+    automatic longint m;
+    automatic longint edge_at;
+    automatic bit in_window;
+    automatic bit settled;
+    automatic real want;
+    automatic real err;
+    automatic integer got;
+    automatic real shift;
     if (rst_n) begin
-      if (!lock || !enabled) want = 0;
-      else if (chip_end && chip != prev_chip) begin
-        alpha = $itor(phase) / $itor(freq);
-        want  = $rtoi($floor((chip ? 1.0 : -1.0) * (2.0 * alpha - 1.0) * 2047.0 + 0.5));
-      end else want = chip ? 2047 : -2047;
-      expect_q.push_back(
-          (chip_end && chip != prev_chip && freq_age > RECIP_SETTLE) ? want :
-                         (chip_end && chip != prev_chip) ? 99999 : want);
-      expect_gate_q.push_back(lock && enabled);
+      if (first_clock < 0) first_clock = in_clock;
+      slot = int'(in_clock % RING);
+      rec_chip[slot] = chip;
+      rec_gate[slot] = lock && enabled && cfg_committed[RBX_RGEN_CTRL_EN];
+      rec_edge[slot] = enabled && cfg_committed[RBX_RGEN_CTRL_EN] && chip_end && chip != prev_chip;
+      rec_alpha[slot] = $itor(phase) / $itor(wrap_freq);
+      rec_settled[slot] = freq_big_age > RECIP_SETTLE;
       prev_chip <= chip;
-      if (expect_q.size() > LAT) begin
-        want = expect_q.pop_front();
-        got  = $signed(rng_data);
-        if (rng_enable !== expect_gate_q.pop_front()) begin
-          failures++;
-          if (failures < 10) $display("%0d: rng_enable %b out of step", tick, rng_enable);
-        end
-        if (want != 99999) begin
-          diff = got - want;
-          if (diff < 0) diff = -diff;
-          if (got != 2047 && got != -2047 && got != 0) begin
-            edges++;
-            if (diff > max_edge_err) max_edge_err = diff;
+
+      m = in_clock - LAT;
+      if (m - HALF_LEN + 1 >= first_clock) begin
+        in_window = 1'b0;
+        edge_at = 0;
+        for (longint j = m - HALF_LEN + 1; j <= m + HALF_LEN; j++) begin
+          if (rec_edge[int'(j%RING)]) begin
+            in_window = 1'b1;
+            edge_at   = j;
           end
-          if (diff > 1) begin
+        end
+        if (in_window) begin
+          if (model_gate != rec_gate[int'(m%RING)]) gate_holds++;
+        end else model_gate = rec_gate[int'(m%RING)];
+        settled = !in_window || rec_settled[int'(edge_at%RING)];
+        if (!model_gate) want = 0.0;
+        else if (in_window)
+          want = (rec_chip[int'(edge_at%RING)] ? 1.0 : -1.0) * RBX_RGEN_FULL *
+              (2.0 * step_shape($itor(m - edge_at) + rec_alpha[int'(edge_at%RING)]) - 1.0);
+        else want = rec_chip[int'(m%RING)] ? RBX_RGEN_FULL : -RBX_RGEN_FULL;
+
+        got = $signed(rng_data);
+        rec_got[int'(m%RING)] = got;
+        rec_want[int'(m%RING)] = want;
+        if (rng_enable !== model_gate) begin
+          failures++;
+          if (failures < 10) $display("%0d: rng_enable %b, expected %b", tick, rng_enable, model_gate);
+        end
+        if (settled) begin
+          err = $itor(got) - want;
+          if (err < 0.0) err = -err;
+          if (in_window && model_gate) begin
+            edge_samples++;
+            if (err > max_edge_err) max_edge_err = err;
+          end
+          if (err > EDGE_TOL) begin
             failures++;
-            if (failures < 10) $display("%0d: rng_data %0d, expected %0d", tick, got, want);
+            if (failures < 10) $display("%0d: rng_data %0d, expected %f", tick, got, want);
           end
           checked++;
         end
+
+        // whole edge sent: its area against the model's is the edge shift
+        if (in_window && model_gate && settled && m == edge_at + HALF_LEN - 1) begin
+          shift = 0.0;
+          for (longint j = edge_at - HALF_LEN; j <= m; j++)
+            shift += $itor(rec_got[int'(j%RING)]) - rec_want[int'(j%RING)];
+          shift = shift / (2.0 * RBX_RGEN_FULL) * CLOCK_PS * (rec_chip[int'(edge_at%RING)] ? 1.0 : -1.0);
+          shifts++;
+          sum_shift_ps += shift;
+          if (shift < 0.0) shift = -shift;
+          if (shift > max_shift_ps) max_shift_ps = shift;
+          alpha_bins[int'(rec_alpha[int'(edge_at%RING)]*32.0)%32] = 1'b1;
+          if (shift > SHIFT_TOL_PS) begin
+            failures++;
+            if (failures < 10) $display("%0d: edge moved by %f ps", tick, shift);
+          end
+          edges++;
+        end
       end
+      in_clock++;
     end
   end
 
@@ -217,6 +294,18 @@ module tb_rgen;
     repeat (12000) @(posedge clk);
     set_freq(123456.7);
     repeat (12000) @(posedge clk);
+    set_freq(2.0e6);
+    repeat (3000) @(posedge clk);
+
+    // code lock coming and going at random clocks, many of them inside an edge
+    set_freq(1.9876e6);
+    repeat (1000) @(posedge clk);
+    for (int k = 0; k < 300; k++) begin
+      lock <= !lock;
+      repeat ($urandom_range(60, 3)) @(posedge clk);
+    end
+    lock <= 1'b1;
+    repeat (1000) @(posedge clk);
 
     // loss of lock mutes within the delay, and the chip count keeps running
     lock <= 1'b0;
@@ -250,15 +339,22 @@ module tb_rgen;
       failures++;
     end
     lock <= 1'b0;
-    repeat (LAT + 2) @(posedge clk);
+    repeat (LAT + RBX_RGEN_EDGE_LEN + 2) @(posedge clk);
     if (rng_data !== 12'd0 || rng_enable || rgen_chip_count != 48'd0) begin
       $display("output not quiet after EN was cleared");
       failures++;
     end
-    $display("checked %0d samples, %0d edge samples, largest edge error %0d LSB, delay %0d clocks",
-             checked, edges, max_edge_err, LAT);
-    if (edges < 500) begin
-      $display("too few edges checked");
+    $display("checked %0d samples, %0d edge samples, largest edge error %f LSB, delay %0d clocks",
+             checked, edge_samples, max_edge_err, LAT);
+    $display("%0d whole edges, shift %f ps mean, %f ps peak, %0d gate changes held in an edge",
+             shifts, sum_shift_ps / shifts, max_shift_ps, gate_holds);
+    if (shifts < 1000 || gate_holds < 20) begin
+      $display("too few edges or gate changes inside edges checked");
+      failures++;
+    end
+    foreach (alpha_bins[k])
+    if (!alpha_bins[k]) begin
+      $display("no edge with alpha in [%0d, %0d) / 32", k, k + 1);
       failures++;
     end
     if (failures == 0) begin
