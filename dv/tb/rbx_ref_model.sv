@@ -87,9 +87,9 @@ module rbx_ref_model #(
 
   // Lag of the snapshot's code and carrier fields behind the uplink at the ADC, in clocks counted
   // from the edge that takes the ADC sample. The code lag is the regenerative turnaround less
-  // regeneration (its fixed latency and the half clock of its edge box) and the modulator.
+  // regeneration (its fixed latency, to which the shaped edge is centred) and the modulator.
   function automatic real meas_code_delay_clocks(input real nominal_clocks);
-    return nominal_clocks - RBX_RGEN_LAT - 0.5 - RBX_DLMOD_LAT;
+    return nominal_clocks - RBX_RGEN_LAT - RBX_DLMOD_LAT;
   endfunction
 
   function automatic real meas_carrier_delay_clocks();
