@@ -1498,11 +1498,12 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        ``divu_random`` and ``mul_random`` check other widths.
    * - ``rgen``
      - The code NCO and generator (``rbx_rdll_gen``) with ``rbx_rgen`` in the regenerative build, all inputs free. While
-       the output is gated on in two clocks, the chip count steps by exactly the carry out of the code NCO's phase plus
-       frequency word six clocks earlier (the chip-end strobe follows the carry by a clock, and the turnaround takes five).
-       A gated output holds plus or minus 2047 for the chip five clocks back except at a chip change, and a muted one
-       holds zero.
-     - complete proof by k-induction over 8 clocks. ``rgen_props`` runs the same checker.
+       enabled, with code lock in the two clocks of a chip end, the chip count steps by exactly the carry out of the
+       code NCO's phase plus frequency word 13 clocks earlier (the chip-end strobe follows the carry by a clock, and the
+       turnaround takes 12). A gated output holds plus or minus 2047 for the chip 12 clocks back outside the 8-clock
+       window of a chip change, stays within plus or minus 2047 inside one, and a muted one holds zero. The gate
+       follows code lock and EN of 12 clocks back outside a window and holds its value inside one.
+     - complete proof by k-induction over 20 clocks. ``rgen_props`` runs the same checker.
    * - ``cpll_seq``
      - ``rbx_cpll_seq`` with free events, false-lock decisions and boundaries. The set in use (wide set, or level k
        with its dump length) changes only in the clock after a dump boundary or while disabled, and each change in lock
@@ -1553,10 +1554,12 @@ proof also covers the queue of a word that arrives during a run for the word in 
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
 phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the
-carry out of phase plus frequency word, and not from the chip-end strobe. Summed over any run of gated clocks, the
-regenerated count grows by exactly the number of NCO overflows six clocks earlier, so no chip is gained or lost. The one
+carry out of phase plus frequency word, and not from the chip-end strobe. Summed over any run of locked clocks, the
+regenerated count grows by exactly the number of NCO overflows 13 clocks earlier, so no chip is gained or lost. The one
 assumption is that code lock is set only while the code NCO runs, as the DLL's tracking state implies. The proof leaves
-out the value at a chip change (the edge interpolation, which ``rgen`` checks) and the transparent build.
+out the values inside an edge beyond their full-scale bound (the shaped step, which ``rgen`` checks) and the transparent
+build. The script maps the edge table to logic after ``prep``, because induction would otherwise start the table's
+memory in any state.
 
 *Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
 acquisition results and enable. The false-lock decision is free too, with no tie to the detection, so it covers every

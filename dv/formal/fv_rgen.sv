@@ -97,7 +97,8 @@ module fv_rgen (
 
   rbx_rgen_props #(
       .LAT (RBX_RGEN_LAT),
-      .FULL(RBX_RGEN_FULL)
+      .FULL(RBX_RGEN_FULL),
+      .LEN (RBX_RGEN_EDGE_LEN)
   ) u_props (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -105,6 +106,7 @@ module fv_rgen (
       .rdll_code_freq (gen_freq),
       .rdll_chip      (chip),
       .rdll_chip_end  (chip_end),
+      .rdll_code_lock (code_lock),
       .rgen_enabled   (stat_data[32*RBX_RGEN_S_STATE+RBX_RGEN_STATE_EN]),
       .rng_data       (rng_data),
       .rng_enable     (rng_enable),
