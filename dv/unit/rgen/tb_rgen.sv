@@ -1,4 +1,4 @@
-// rbx_rgen: shaped edges, fixed delay, muting, commits and chip count against a model NCO (92 k clocks)
+// rbx_rgen: shaped edges, fixed delay, muting, commits and chip count against a model NCO (95 k clocks)
 module tb_rgen;
 
   // verilator lint_off UNUSEDPARAM
@@ -8,7 +8,7 @@ module tb_rgen;
   localparam integer NCFG = RBX_RGEN_NCFG;
   localparam integer NSTAT = RBX_RGEN_NSTAT;
   localparam integer LAT = RBX_RGEN_LAT;
-  localparam integer RUN = 110000;
+  localparam integer RUN = 113000;
   localparam integer WATCHDOG = RUN + 2000;
   // a new frequency word settles in the reciprocal after this many clocks
   localparam integer RECIP_SETTLE = 80;
@@ -176,7 +176,7 @@ module tb_rgen;
       m = in_clock - LAT;
       if (m - HALF_LEN + 1 >= first_clock) begin
         in_window = 1'b0;
-        edge_at = 0;
+        edge_at   = 0;
         for (longint j = m - HALF_LEN + 1; j <= m + HALF_LEN; j++) begin
           if (rec_edge[int'(j%RING)]) begin
             in_window = 1'b1;
@@ -189,8 +189,9 @@ module tb_rgen;
         settled = !in_window || rec_settled[int'(edge_at%RING)];
         if (!model_gate) want = 0.0;
         else if (in_window)
-          want = (rec_chip[int'(edge_at%RING)] ? 1.0 : -1.0) * RBX_RGEN_FULL *
-              (2.0 * step_shape($itor(m - edge_at) + rec_alpha[int'(edge_at%RING)]) - 1.0);
+          want = (rec_chip[int'(edge_at%RING)] ? 1.0 : -1.0) * RBX_RGEN_FULL * (2.0 * step_shape(
+            $itor(m - edge_at) + rec_alpha[int'(edge_at%RING)]
+          ) - 1.0);
         else want = rec_chip[int'(m%RING)] ? RBX_RGEN_FULL : -RBX_RGEN_FULL;
 
         got = $signed(rng_data);
@@ -198,7 +199,8 @@ module tb_rgen;
         rec_want[int'(m%RING)] = want;
         if (rng_enable !== model_gate) begin
           failures++;
-          if (failures < 10) $display("%0d: rng_enable %b, expected %b", tick, rng_enable, model_gate);
+          if (failures < 10)
+            $display("%0d: rng_enable %b, expected %b", tick, rng_enable, model_gate);
         end
         if (settled) begin
           err = $itor(got) - want;
@@ -218,7 +220,7 @@ module tb_rgen;
         if (in_window && model_gate && settled && m == edge_at + HALF_LEN - 1) begin
           shift = 0.0;
           for (longint j = edge_at - HALF_LEN; j <= m; j++)
-            shift += $itor(rec_got[int'(j%RING)]) - rec_want[int'(j%RING)];
+          shift += $itor(rec_got[int'(j%RING)]) - rec_want[int'(j%RING)];
           shift = shift / (2.0 * RBX_RGEN_FULL) * CLOCK_PS * (rec_chip[int'(edge_at%RING)] ? 1.0 : -1.0);
           shifts++;
           sum_shift_ps += shift;
@@ -296,6 +298,9 @@ module tb_rgen;
     repeat (12000) @(posedge clk);
     set_freq(2.0e6);
     repeat (3000) @(posedge clk);
+    // chips just over one window long, so that windows follow each other without a gap
+    set_freq(7.99e6);
+    repeat (3000) @(posedge clk);
 
     // code lock coming and going at random clocks, many of them inside an edge
     set_freq(1.9876e6);
@@ -346,8 +351,9 @@ module tb_rgen;
     end
     $display("checked %0d samples, %0d edge samples, largest edge error %f LSB, delay %0d clocks",
              checked, edge_samples, max_edge_err, LAT);
-    $display("%0d whole edges, shift %f ps mean, %f ps peak, %0d gate changes held in an edge",
-             shifts, sum_shift_ps / shifts, max_shift_ps, gate_holds);
+    $display(
+        "%0d whole edges, shift %f ps mean, %f ps peak, %0d samples of an edge with the gate held",
+        shifts, sum_shift_ps / shifts, max_shift_ps, gate_holds);
     if (shifts < 1000 || gate_holds < 20) begin
       $display("too few edges or gate changes inside edges checked");
       failures++;
