@@ -10,8 +10,9 @@ module tb_rgen;
   localparam integer LAT = RBX_RGEN_LAT;
   localparam integer RUN = 113000;
   localparam integer WATCHDOG = RUN + 2000;
-  // a new frequency word settles in the reciprocal after this many clocks
-  localparam integer RECIP_SETTLE = 80;
+  // A new frequency word settles in the reciprocal after the division in flight and one more, 58
+  // clocks each, and the input and result registers.
+  localparam integer RECIP_SETTLE = 125;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
