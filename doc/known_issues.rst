@@ -171,8 +171,9 @@ Targets
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
        rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
        detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
-       41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
-       tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
+       41-bit trial subtraction, still fails by 0.31 ns (56 levels) in ``make synth-regen`` with the shaped chip
+       edge, whose own logic has no failing path. A carry select on its upper half was tried and failed by the same
+       margin, and a divisor cut to 38 bits failed by 0.45 ns. The layout meets timing with them (below), so they cost repair buffers, not
        the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
        4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
        The transparent build has not been laid out with them.

@@ -315,9 +315,14 @@ do not appear. Constant tables appear where their quantization reaches a signal.
      - The mean shortens every edge by the same 1.9 ps, a fixed part of the turnaround delay that
        cannot move with Doppler.
    * - rgen
-     - edge value rng, (2 alpha - 1) x 2047
+     - edge table entry, (2 S - 1) x 2047 x 8
+     - convergent, in the generator
+     - 1/16 LSB
+     -
+   * - rgen
+     - shaped edge rng, interpolated entry to the rng_data LSB (drop 10)
      - convergent
-     - 0.5 LSB
+     - 0.5 LSB, and 0.04 LSB of linear interpolation
      -
 
 Accumulators and integrators
@@ -679,9 +684,9 @@ Even the worst case, in which all of the error would fall into one spur, meets 7
 measurements show the real margin. The error spreads over many spurs, and the largest sits near
 105 dBc, set by the 14-bit DAC quantization.
 
-The ranging edge value from rbx_rgen is rounded to 0.5 LSB of 2047, which at a ranging index of
-1.5 rad is up to 3.0 DAC LSB on an edge clock. This error depends only on where the edge falls
-within its clock. At a chip rate commensurate with the clock it repeats with the code and lands on
+The shaped ranging edge from rbx_rgen is rounded to 0.5 LSB of 2047 on each of its 8 clocks,
+which at a ranging index of 1.5 rad is up to 3.0 DAC LSB on each of them. This error depends only
+on where the edge falls within its clock. At a chip rate commensurate with the clock it repeats with the code and lands on
 the code's own spectral lines, and otherwise it spreads as noise, so it is not counted as a spur.
 
 The DAC rounding does not scale with the AMPLITUDE register. The worst-case bound of the

@@ -744,12 +744,14 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 147 rows. The first 114, at least five for every unit and shared module, were drawn before the second
-uplink channel, and M125 to M157 cover that channel (see below). M35 to M78 were drawn for the measurement
+The table has 151 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+uplink channel, M125 to M157 cover that channel and M158 to M163 the shaped chip edge of regeneration (see
+below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
-count is negative and it does not build. M122 to M124 were drawn later, because the measurement latch, the
+count is negative and it does not build, and M97 when the shaped chip edge replaced the line it changed.
+M122 to M124 were drawn later, because the measurement latch, the
 divider and the multiplier had five rows each.
 
 Every row was run against the test it names with ``make mutants MUTANTS=...``, first on the RTL before the last
@@ -930,9 +932,9 @@ second uplink channel, the rows now split as in this table.
      - 0
      - 0
    * - rgen
-     - 6
-     - 5
-     - 1
+     - 10
+     - 7
+     - 3
      - 0
    * - rx
      - 6
@@ -960,9 +962,9 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 147
-     - 125
-     - 22
+     - 151
+     - 127
+     - 24
      - 0
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
@@ -1061,6 +1063,14 @@ named differently, and were brought up to date. The table below gives every row 
      - rgen
      - Filter valid held high while the unit is disabled. The comb stages it enables take zero samples into zero
        state.
+     - equivalent (miter)
+   * - M160
+     - rgen
+     - Reset value of the edge sign pipe, overwritten before the first edge window can reach the output.
+     - equivalent (miter)
+   * - M162
+     - rgen
+     - Wider sign extension of the slope product, cut back to the width of the sum.
      - equivalent (miter)
    * - M101
      - cordic
@@ -1188,6 +1198,42 @@ jobs (15 CPU seconds), and the whole CI part, now 101 rows, took 2.0 minutes on 
 with 98 killed and the three equivalent rows reported as KNOWN. The rows of ``rbx_top`` stay out of CI, because
 only top-level tests kill them. All 33 new rows also ran against their named tests alone (``make mutants`` with
 the 33 ids, three jobs, 3.0 minutes and 5.6 CPU minutes), and each was killed.
+
+Shaped chip edge
+^^^^^^^^^^^^^^^^
+
+The band-limited chip edge replaced the single-sample edge arithmetic of ``rbx_rgen``. M27 and M99 moved with their
+lines (``dv/mutants/relocate.py``), and M97, whose line is gone, left the table. The draw
+``rgen:rbx_rgen.v:188-321``, the edge window, the table interpolation and the output of the new logic, gave M158 to
+M162. M159 swapped the operands of the alpha saturation into text that does not build, so it left the table too,
+and a second draw of the same lines with MUTANT_MIN=7 gave M163. The table was committed before any row ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Change
+     - Result
+   * - M158
+     - Sign of the shaped edge taken one clock late
+     - killed by ``rgen`` at 7.99 Mchip/s, where the next window starts in the clock after the last one
+   * - M160
+     - Edge sign pipe reset to ones
+     - equivalent (miter, SETTLE 3)
+   * - M161
+     - Edge window never advances
+     - killed by ``rgen``
+   * - M162
+     - Wider sign extension of the slope product
+     - equivalent (miter, SETTLE 0)
+   * - M163
+     - Chip count set to ones while disabled
+     - killed by ``rgen``
+
+``make mutants MUTANTS='M27 M99 M158 M160 M161 M162 M163'`` killed M27 (``rgen``), M99 (``rgen_transp``), M158,
+M161 and M163, and ``dv/mutants/equiv/run.sh`` proved M160 and M162 equivalent from reset in 20.1 and 22.2 CPU
+seconds. The killed rows joined ``dv/mutants/ci.list``, each a run of ``rgen`` of a few seconds.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^

@@ -2,31 +2,66 @@ Chip regeneration numerics
 ==========================
 
 In the regenerative build rbx_rgen sends the DLL's composite chip on at 64 MHz as rng_data, with
-+2047 for a +1 chip and -2047 for a -1 chip. The DLL's outputs reach rng_data after a fixed delay of
-RBX_RGEN_LAT = 5 clocks, whatever the chip rate or Doppler, so the turnaround delay holds still.
-Without code lock (or with EN clear) rng_data is zero and rng_enable is low.
++2047 for a +1 chip and -2047 for a -1 chip, and turns every chip transition into a band-limited
+step over 8 clocks. The DLL's outputs reach rng_data after a fixed delay of RBX_RGEN_LAT = 12
+clocks, whatever the chip rate or Doppler, so the turnaround delay holds still. Without code lock
+(or with EN clear) rng_data is zero and rng_enable is low.
 
 Edge clocks
 -----------
 
-In a clock where a chip ends, the output is the mean of the old and the new chip over the clock
-interval that ends at that clock. The NCO phase just after the wrap, divided by the frequency word
-that produced the wrap, is the time since the edge in clocks,
+The downlink is a real signal at fs/4, so the DAC output also carries the mirror image of the PM
+spectrum. Whatever a chip edge has near fs/2 folds onto the carrier, and with a sharp edge this
+moves the edge that a receiver measures by up to half a clock, depending on where the edge falls
+within its clock. We therefore shape every transition as the raised-cosine step
 
 .. code-block:: text
 
-   alpha = phase / F                    (0 <= alpha < 1)
-   rng   = round(new x (2 alpha - 1) x 2047)
+   S(x) = 0.5 - 0.5 cos(pi (x + L/2) / L)      for -L/2 <= x <= L/2, L = 8
 
-so an edge a quarter of a clock before the sampling clock gives rng = -1024 for a rising chip.
-The mean over the interval keeps the edge time, and the box it applies is the same for every sample,
-so it only adds half a clock to the fixed delay. Without edges in the clock the output is the chip
-value.
+with x in clocks from the edge instant. Its slope is a Hann pulse of 8 clocks, which has a null at
+fs/2 and is about 42 dB down at fs/2 plus or minus 4 MHz. The step is centred on the edge instant,
+so it adds no delay of its own beyond the clocks that the output must wait for it.
+
+The NCO phase just after the wrap, divided by the frequency word that produced the wrap, is the
+time alpha from the edge to the clock in which the DLL reports the chip end (clock t). The edge
+instant is t - alpha, and the step reaches from sample t - 4 to sample t + 3,
+
+.. code-block:: text
+
+   rng(t - 4 + k) = new x 2047 x (2 S(k - 4 + alpha) - 1)      k = 0 .. 7
+
+For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2037, -1805,
+-1299, -594, 201, 965, 1582 and 1959 for k = 0 to 7. Every other sample is the chip value. A chip
+that keeps its value has no edge. Windows cannot overlap while a chip lasts 8 clocks or more, and at
+the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
+inside a window restarts the window, which only codes faster than 8 Mchip/s can cause.
 
 The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
 restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
 clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
 until the reciprocal catches up.
+
+The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
+``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 8
+clocks (256 entries of 15 bits), each with the 9-bit slope to the next point. The window step k and
+the top 5 bits of alpha pick the entry, and the low 7 bits interpolate along the slope,
+
+.. code-block:: text
+
+   rng = round((value x 2^7 + slope x low) / 2^10)
+
+in which the product is exact and the one rounding is half to even. The generator takes L, the
+shape, the points per clock and the guard bits as arguments, prints the error figures below and
+refuses to write a table that the constants of ``rbx_rgen_regs.vh`` do not match.
+
+An area error of e LSB clocks moves a step of height 4094 LSB by e / 4094 clock, which is how the
+figures below turn sample errors into edge shifts. Linear interpolation between 32 points a clock
+leaves at most 0.5 (pi / 8)^2 / (8 x 32^2) = 9.4e-6 of the step height (0.04 LSB), and the entries
+are rounded to 1/16 LSB. Together they stay within 0.09 LSB a sample and move no edge by more than
+0.8 ps at any of the 4096 fractions. The rounding to the 12 bits of rng_data then adds up to 0.5
+LSB a sample, which moves an edge by at most 11.4 ps (3.1 ps rms over the fractions). That part is
+set by the width of rng_data: 64 points a clock or a fourth guard bit leave it at 11.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -48,13 +83,28 @@ until the reciprocal catches up.
      - truncation
      - below 3.8 ps, mean 1.9 ps fixed
      - 0 to 4095
-   * - rng = (2 alpha - 1) x 2047 / 4096
+   * - table entry (2 S - 1) x 2047 x 8
+     - half even, in the generator
+     - 1/16 LSB
+     - -16376 to 16376
+   * - interpolation between 32 points a clock
+     - linear
+     - 0.04 LSB, 0.09 LSB with the entries, 0.8 ps on an edge
+     - slope 0 to 201
+   * - rng = (value x 2^7 + slope x low) / 2^10
      - half even
-     - 0.5 LSB
-     - -2047 to 2046
+     - 0.5 LSB, 11.4 ps on an edge
+     - -2047 to 2047
 
 The truncations shorten alpha by half an LSB on average, which is a fixed 1.9 ps shift of every
 edge and cannot move with Doppler.
+
+The gate (rng_enable) follows code lock and EN only at samples outside an edge window. Inside a
+window it keeps its value, so an edge is either sent whole or muted whole, and a change of lock
+that falls inside one takes effect at the first sample after it, at most 8 clocks late. The
+regenerated signal therefore never stops or starts part way through a step. EN also stops edges
+from entering the pipeline, so an edge whose chip end comes after EN was cleared is not shaped,
+and the samples before it keep the old chip until the gate closes.
 
 Pipeline
 --------
@@ -70,21 +120,52 @@ Pipeline
      - inputs registered, previous chip kept, phase and reciprocal in the multiplier's input
        registers
    * - t + 2 to t + 4
-     - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1)
-   * - t + 5
-     - rng_data, rng_enable and the chip count registered
+     - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1), alpha
+   * - t + 5 to t + 12
+     - edge window, step k in clock t + 5 + k with the table index registered
+   * - t + 6 + k
+     - table point registered, slope and low bits of alpha in the slope multiplier's input
+       registers
+   * - t + 7 + k
+     - slope product (rbx_mul, two stages)
+   * - t + 8 + k
+     - rng_data of sample t - 4 + k
+   * - n + 12
+     - for any sample n, rng_data, rng_enable and the chip count registered
 
-The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count minus the
-DLL's chip count from 5 clocks earlier stays constant in code lock. The bound checker
-rbx_rgen_chk asserts that.
+The chip, the chip end and the gate of each sample are delayed alongside to meet the window at the
+output. The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count
+minus the DLL's chip count from 12 clocks earlier stays constant in code lock. The bound checker
+rbx_rgen_chk asserts that on every clock in lock.
+
+The earlier design sent one interpolated sample per edge, the mean of the two chips over the clock
+that ends at the sample, which put its output half a clock behind its 5 pipeline clocks. The
+shaped step is centred on its sample, so the unit's share of the turnaround grows from 5.5 to
+12 clocks.
 
 Measured
 --------
 
-tb_rgen drives the unit from a model NCO at 1.99, 1.23 and 0.12 Mchip/s with loop-like frequency
-steps and compares every output with the formula above, 5 clocks later. Over 77000 samples with
-about 830 edge clocks the largest edge error was 1 LSB, the delay was 5 clocks throughout, muting
-followed code lock within the same delay, and the chip-count checker never fired.
+tb_rgen drives the unit from a model NCO at 1.9876, 1.2345, 0.1235, 2.0 and 7.99 Mchip/s, with
+loop-like frequency steps at the first rate, and compares every output sample with the step above
+evaluated in real arithmetic at the exact edge time of the model NCO, 12 clocks later. At 7.99
+Mchip/s each window starts in the clock after the last one ends. The gate is modelled by the rule
+above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
+change are left out, because the reciprocal needs the division in flight and one more to catch up.
+In the simulator, over 94,150 checked samples, with 9,312 samples inside 1,164 whole edges that
+cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.71 LSB against a bound
+of 1 LSB (alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.2 ps on
+average, which is the alpha truncation, and by 12.2 ps at most, against a limit of 20 ps in the
+test. On 163 samples inside an edge the lock differed from the gate, which held to the end of the
+edge. Verilator draws other chips and gives 1,201 edges, 0.71 LSB and 13.9 ps. The delay was 12
+clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
+
+At the top level the turnaround delay read 156.527 clocks at zero Doppler and 156.495 clocks at
++200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
+156.5 clocks.
+
+In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
+of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.
 
 Transparent build
 -----------------
