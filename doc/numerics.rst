@@ -686,8 +686,8 @@ measurements show the real margin. The error spreads over many spurs, and the la
 
 The shaped ranging edge from rbx_rgen is rounded to 0.5 LSB of 2047 on each of its 8 clocks,
 which at a ranging index of 1.5 rad is up to 3.0 DAC LSB on each of them. This error depends only
-on where the edge falls within its clock. At a chip rate commensurate with the clock it repeats with the code and lands on
-the code's own spectral lines, and otherwise it spreads as noise, so it is not counted as a spur.
+on where the edge falls within its clock. At a chip rate commensurate with the clock it repeats
+with the code and lands on the code's own spectral lines, and otherwise it spreads as noise, so it is not counted as a spur.
 
 The DAC rounding does not scale with the AMPLITUDE register. The worst-case bound of the
 unmodulated carrier falls by 6 dB for every halving of the amplitude and reaches 75 dBc at an
