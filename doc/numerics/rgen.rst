@@ -17,7 +17,7 @@ within its clock. We therefore shape every transition as the raised-cosine step
 
 .. code-block:: text
 
-   S(x) = 0.5 - 0.5 cos(pi (x + L/2) / L)      for -L/2 <= x <= L/2, L = 8
+   S(x) = 1/2 + x/L + sin(2 pi x / L) / (2 pi)      for -L/2 <= x <= L/2, L = 8
 
 with x in clocks from the edge instant. Its slope is a Hann pulse of 8 clocks, which has a null at
 fs/2 and is about 42 dB down at fs/2 plus or minus 4 MHz. The step is centred on the edge instant,
@@ -31,8 +31,8 @@ instant is t - alpha, and the step reaches from sample t - 4 to sample t + 3,
 
    rng(t - 4 + k) = new x 2047 x (2 S(k - 4 + alpha) - 1)      k = 0 .. 7
 
-For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2037, -1805,
--1299, -594, 201, 965, 1582 and 1959 for k = 0 to 7. Every other sample is the chip value. A chip
+For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2046, -1949,
+-1535, -746, 255, 1181, 1790 and 2025 for k = 0 to 7. Every other sample is the chip value. A chip
 that keeps its value has no edge. Windows cannot overlap while a chip lasts 8 clocks or more, and at
 the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
 inside a window restarts the window, which only codes faster than 8 Mchip/s can cause.
@@ -44,7 +44,7 @@ until the reciprocal catches up.
 
 The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
 ``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 8
-clocks (256 entries of 15 bits), each with the 9-bit slope to the next point. The window step k and
+clocks (256 entries of 15 bits), each with the 10-bit slope to the next point. The window step k and
 the top 5 bits of alpha pick the entry, and the low 7 bits interpolate along the slope,
 
 .. code-block:: text
@@ -59,9 +59,9 @@ An area error of e LSB clocks moves a step of height 4094 LSB by e / 4094 clock,
 figures below turn sample errors into edge shifts. Linear interpolation between 32 points a clock
 leaves at most 0.5 (pi / 8)^2 / (8 x 32^2) = 9.4e-6 of the step height (0.04 LSB), and the entries
 are rounded to 1/16 LSB. Together they stay within 0.09 LSB a sample and move no edge by more than
-0.8 ps at any of the 4096 fractions. The rounding to the 12 bits of rng_data then adds up to 0.5
-LSB a sample, which moves an edge by at most 11.4 ps (3.1 ps rms over the fractions). That part is
-set by the width of rng_data: 64 points a clock or a fourth guard bit leave it at 11.4 ps.
+1.0 ps at any of the 4096 fractions. The rounding to the 12 bits of rng_data then adds up to 0.5
+LSB a sample, which moves an edge by at most 10.0 ps (3.2 ps rms over the fractions). That part is
+set by the width of rng_data: 64 points a clock or a fourth guard bit leave it near 10 ps.
 
 .. list-table::
    :header-rows: 1
@@ -89,11 +89,11 @@ set by the width of rng_data: 64 points a clock or a fourth guard bit leave it a
      - -16376 to 16376
    * - interpolation between 32 points a clock
      - linear
-     - 0.04 LSB, 0.09 LSB with the entries, 0.8 ps on an edge
-     - slope 0 to 201
+     - 0.09 LSB with the entries, 1.0 ps on an edge
+     - slope 0 to 256
    * - rng = (value x 2^7 + slope x low) / 2^10
      - half even
-     - 0.5 LSB, 11.4 ps on an edge
+     - 0.5 LSB, 10.0 ps on an edge
      - -2047 to 2047
 
 The truncations shorten alpha by half an LSB on average, which is a fixed 1.9 ps shift of every
@@ -153,14 +153,14 @@ Mchip/s each window starts in the clock after the last one ends. The gate is mod
 above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
 change are left out, because the reciprocal needs the division in flight and one more to catch up.
 In the simulator, over 94,150 checked samples, with 9,312 samples inside 1,164 whole edges that
-cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.71 LSB against a bound
-of 1 LSB (alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.2 ps on
-average, which is the alpha truncation, and by 12.2 ps at most, against a limit of 20 ps in the
+cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.76 LSB against a bound
+of 1 LSB (alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.1 ps on
+average, which is the alpha truncation, and by 11.7 ps at most, against a limit of 20 ps in the
 test. On 163 samples inside an edge the lock differed from the gate, which held to the end of the
-edge. Verilator draws other chips and gives 1,201 edges, 0.71 LSB and 13.9 ps. The delay was 12
+edge. Verilator draws other chips and gives 1,201 edges, 0.76 LSB and 11.7 ps. The delay was 12
 clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
 
-At the top level the turnaround delay read 156.527 clocks at zero Doppler and 156.495 clocks at
+With the first table, a half-cosine step, the top level read 156.527 clocks at zero Doppler and 156.495 clocks at
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
 156.5 clocks.
 

@@ -13,12 +13,21 @@ CLOCK_PS = 1e6 / 64.0
 
 
 def step_raised_cosine(x, length):
-    """Step from 0 to 1 over length clocks, x in clocks from the edge instant."""
+    """Integral of a raised-cosine pulse over length clocks, x in clocks from the edge instant.
+
+    Its spectrum has a null at fs/2 and falls fast around it, which keeps the image of the edge
+    off the real fs/4 downlink carrier."""
+    x = np.clip(x, -length / 2.0, length / 2.0)
+    return 0.5 + x / length + np.sin(2.0 * np.pi * x / length) / (2.0 * np.pi)
+
+
+def step_half_cosine(x, length):
+    """Half a cosine period over length clocks. Its slope is a half sine, only 36 dB down at fs/2."""
     x = np.clip(x, -length / 2.0, length / 2.0)
     return 0.5 - 0.5 * np.cos(np.pi * (x + length / 2.0) / length)
 
 
-SHAPES = {"raised_cosine": step_raised_cosine}
+SHAPES = {"raised_cosine": step_raised_cosine, "half_cosine": step_half_cosine}
 
 
 class Edge:

@@ -29,7 +29,7 @@ localparam integer RBX_RGEN_EDGE_STEP_W = 3;
 localparam integer RBX_RGEN_EDGE_PHASE_W = 5;
 localparam integer RBX_RGEN_EDGE_GUARD = 3;
 localparam integer RBX_RGEN_EDGE_VALUE_W = 15;
-localparam integer RBX_RGEN_EDGE_SLOPE_W = 9;
+localparam integer RBX_RGEN_EDGE_SLOPE_W = 10;
 
 // status words
 localparam integer RBX_RGEN_S_STATE = 0;

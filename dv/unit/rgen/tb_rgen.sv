@@ -90,7 +90,7 @@ module tb_rgen;
       .rng_data(rng_data)
   );
 
-  // Reference: the step S(x) = 0.5 - 0.5 cos(pi (x + L/2) / L) at the exact edge time of the model
+  // Reference: the step S(x) = 1/2 + x/L + sin(2 pi x / L) / (2 pi) at the exact edge time of the model
   // NCO, one record a clock, and the output of sample m compared LAT clocks later. Within L/2 clocks
   // of an edge the gate keeps its value, outside it follows code lock.
   localparam integer RING = 64;
@@ -132,7 +132,7 @@ module tb_rgen;
   function automatic real step_shape(input real x);
     if (x <= -HALF_LEN) return 0.0;
     if (x >= HALF_LEN) return 1.0;
-    return 0.5 - 0.5 * $cos(PI * (x + HALF_LEN) / RBX_RGEN_EDGE_LEN);
+    return 0.5 + x / RBX_RGEN_EDGE_LEN + $sin(2.0 * PI * x / RBX_RGEN_EDGE_LEN) / (2.0 * PI);
   endfunction
 
   always @(posedge clk) begin
