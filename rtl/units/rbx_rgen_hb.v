@@ -149,23 +149,42 @@ module rbx_rgen_hb #(
   };
   wire signed [ACC_W-1:0] hb_acc_start = (INTERP != 0) ? {ACC_W{1'b0}} : hb_center_ext;
   wire hb_first = hb_prod_slot == {SLOT_W{1'b0}};
-  reg signed [ACC_W-1:0] hb_acc_q;
+
+  // The sum is kept in two halves. The carry out of the low half enters the high half one clock
+  // later, and the last one is added as the sum is taken, so no carry runs the full width.
+  localparam integer ACC_LO_W = ACC_W / 2;
+  localparam integer ACC_HI_W = ACC_W - ACC_LO_W;
+
+  reg [ACC_LO_W-1:0] hb_acc_lo_q;
+  reg [ACC_HI_W-1:0] hb_acc_hi_q;
+  reg hb_carry_q;
   reg signed [ACC_W-1:0] hb_acc_center_q;
   reg hb_acc_done_q;
+  wire [ACC_W-1:0] hb_acc_base = hb_first ? hb_acc_start : {hb_acc_hi_q, hb_acc_lo_q};
+  wire [ACC_LO_W:0] hb_sum_lo = {1'b0, hb_prod_ext[ACC_LO_W-1:0]} +
+      {1'b0, hb_acc_base[ACC_LO_W-1:0]};
+  wire [ACC_HI_W-1:0] hb_sum_hi = hb_prod_ext[ACC_W-1:ACC_LO_W] + hb_acc_base[ACC_W-1:ACC_LO_W] +
+      {{(ACC_HI_W - 1) {1'b0}}, hb_carry_q & !hb_first};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_acc_q <= {ACC_W{1'b0}};
+      hb_acc_lo_q <= {ACC_LO_W{1'b0}};
+      hb_acc_hi_q <= {ACC_HI_W{1'b0}};
+      hb_carry_q <= 1'b0;
       hb_acc_center_q <= {ACC_W{1'b0}};
       hb_acc_done_q <= 1'b0;
     end else if (!enable) begin
-      hb_acc_q <= {ACC_W{1'b0}};
+      hb_acc_lo_q <= {ACC_LO_W{1'b0}};
+      hb_acc_hi_q <= {ACC_HI_W{1'b0}};
+      hb_carry_q <= 1'b0;
       hb_acc_center_q <= {ACC_W{1'b0}};
       hb_acc_done_q <= 1'b0;
     end else begin
       hb_acc_done_q <= hb_prod_valid && hb_prod_slot == SLOT_LAST;
       if (hb_prod_valid) begin
-        hb_acc_q <= hb_prod_ext + (hb_first ? hb_acc_start : hb_acc_q);
+        hb_acc_lo_q <= hb_sum_lo[ACC_LO_W-1:0];
+        hb_acc_hi_q <= hb_sum_hi;
+        hb_carry_q  <= hb_sum_lo[ACC_LO_W];
         if (hb_first) hb_acc_center_q <= hb_center_ext;
       end
     end
@@ -193,7 +212,7 @@ module rbx_rgen_hb #(
       hb_wait_q <= (INTERP != 0) ? {hb_wait_q[HALF-2:0], hb_acc_done_q} : {HALF{1'b0}};
       hb_sum_valid_q <= hb_acc_done_q || hb_wait_q[HALF-1];
       if (hb_acc_done_q) begin
-        hb_sum_q  <= hb_acc_q;
+        hb_sum_q  <= {hb_acc_hi_q + {{(ACC_HI_W - 1) {1'b0}}, hb_carry_q}, hb_acc_lo_q};
         hb_next_q <= hb_acc_center_q;
       end else if (hb_wait_q[HALF-1]) begin
         hb_sum_q <= hb_next_q;

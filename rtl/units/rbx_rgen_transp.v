@@ -1,6 +1,6 @@
 // Transparent turnaround: phase of the wipe-off output, filtered, scaled and sent on at 64 MHz
 //
-// The wipe-off I/Q is interpolated by 4 in two halfbands, and four CORDICs in turn take the angle
+// The wipe-off I/Q is interpolated by 4 in two halfbands, and a pipelined CORDIC takes the angle
 // at 32 Msps, where a chip edge is no longer drawn toward the nearest 8 Msps sample. Two halfbands
 // bring the phase back to 8 Msps. A 47-tap symmetric FIR, run on three multipliers over the eight
 // clocks of a sample, limits it to the ranging band and undoes the droop of the sixth-order CIC
@@ -48,7 +48,6 @@ module rbx_rgen_transp (
   localparam integer UP1_W = RBX_RGEN_T_UP1_W;
   localparam integer UP2_W = RBX_RGEN_T_UP2_W;
   localparam integer DOWN1_W = RBX_RGEN_T_DOWN1_W;
-  localparam integer CORDICS = 4;
   localparam integer GATE_N = RBX_RGEN_T_LAT - 2;
   localparam integer SCALED_W = GAIN_PROD_W - RBX_RGEN_T_GAIN_SHIFT;
   localparam [31:0] CIC_LIMIT_VALUE = RBX_RGEN_FULL * (1 << RBX_RGEN_T_CIC_GUARD);
@@ -144,53 +143,25 @@ module rbx_rgen_transp (
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // Angles at 32 Msps. Each CORDIC takes every fourth vector, one every eight clocks, which is
-  // its full rate.
-  reg [CORDICS-1:0] tr_turn_q;
+  // angles at 32 Msps, one CORDIC stage a clock
+  wire tr_angle_done;
+  wire [PH_W-1:0] tr_angle;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tr_turn_q <= {{(CORDICS - 1) {1'b0}}, 1'b1};
-    end else if (!enable) begin
-      tr_turn_q <= {{(CORDICS - 1) {1'b0}}, 1'b1};
-    end else if (up2_valid) begin
-      tr_turn_q <= {tr_turn_q[CORDICS-2:0], tr_turn_q[CORDICS-1]};
-    end
-  end
+  rbx_cordic #(
+      .IN_W   (UP2_W),
+      .PHASE_W(PH_W),
+      .ITER   (RBX_RGEN_T_CORDIC_ITER)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (up2_valid),
+      .x        (up2_i),
+      .y        (up2_q),
+      .out_valid(tr_angle_done),
+      .phase    (tr_angle)
+  );
 
-  wire [CORDICS-1:0] tr_angle_each_valid;
-  wire [PH_W*CORDICS-1:0] tr_angle_each;
-
-  genvar a;
-  generate
-    for (a = 0; a < CORDICS; a = a + 1) begin : g_cordic
-      rbx_cordic #(
-          .IN_W   (UP2_W),
-          .PHASE_W(PH_W),
-          .ITER   (RBX_RGEN_T_CORDIC_ITER)
-      ) u_cordic (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (up2_valid & tr_turn_q[a]),
-          .x        (up2_i),
-          .y        (up2_q),
-          .out_valid(tr_angle_each_valid[a]),
-          .phase    (tr_angle_each[PH_W*a+:PH_W])
-      );
-    end
-  endgenerate
-
-  reg [PH_W-1:0] tr_angle;
-  integer n;
-
-  always @(*) begin
-    tr_angle = {PH_W{1'b0}};
-    for (n = 0; n < CORDICS; n = n + 1) begin
-      if (tr_angle_each_valid[n]) tr_angle = tr_angle_each[PH_W*n+:PH_W];
-    end
-  end
-
-  // An angle counts only if the unit was enabled for its whole time in a CORDIC. A vector still
+  // An angle counts only if the unit was enabled for its whole time in the CORDIC. A vector still
   // in flight across a short disable would otherwise shift the decimators by one sample.
   reg [CORDIC_LAT-1:0] tr_live_q;
 
@@ -202,7 +173,7 @@ module rbx_rgen_transp (
     end
   end
 
-  wire tr_angle_valid = (|tr_angle_each_valid) && (&tr_live_q);
+  wire tr_angle_valid = tr_angle_done && (&tr_live_q);
 
   // decimation by 4
   wire down1_valid;
