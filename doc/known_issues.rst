@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` had 147 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -23,6 +23,8 @@ Features not built yet
        uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other. M125 to M157, drawn from
        the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That makes
        125 killed and 22 proved equivalent (M48 only for the range-clock indices that the register file accepts).
+       When the CORDIC became a pipeline, M101 (equivalent) and M103 to M105 (killed) left the table with their
+       lines, which leaves 143 rows, 122 killed and 21 equivalent, and two rows on the CORDIC until the next draw.
        No row survives without a proof, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
@@ -89,11 +91,11 @@ Failing tests
        right (6.00 ns for a 6 ns path) when measured on the regenerated word before the modulator. The fix is a
        band-limited chip edge (for example a raised-cosine step over 4 to 8 clocks, ±0.24 to ±0.07 ns in a model),
        which adds 2 to 4 clocks to the nominal delay and changes the specification. It is not made in this release.
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10, M93 and M101 were proved on the release 1.0 tree's RTL of the turnaround unit and the CORDIC.
+       at their users. M10 and M93 were proved on the release 1.0 tree's RTL of the turnaround unit.
        M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its

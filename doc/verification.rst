@@ -285,7 +285,7 @@ Test plan
        build, both channels' carrier fields and the active reference on one latch clock
      - ``meas``, ``meas_channels``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
        ``meas_sw_transp``, ``meas_pps_cmdrx``, ``meas_sw_cmdrx``
-   * - transparent turnaround: CORDIC and its input spacing (``rbx_cordic_chk``), filter against its model, delay across
+   * - transparent turnaround: CORDIC latency (``rbx_cordic_chk``), filter against its model, delay across
        Doppler and chip rate, over long records at 100 kchip/s and across one sample of arrival phase, the delay at each
        step of the path, filter response and SFDR at the top level, coherent switch while ranging in both transponder
        builds
@@ -744,12 +744,14 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 147 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+The table has 143 rows. The first 114, at least five for every unit and shared module, were drawn before the second
 uplink channel, and M125 to M157 cover that channel (see below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
-count is negative and it does not build. M122 to M124 were drawn later, because the measurement latch, the
+count is negative and it does not build. M101, M103, M104 and M105 left it when the CORDIC's ring
+was replaced by a pipeline, because their lines are gone (``dv/mutants/relocate.py``), so the CORDIC now has
+two rows until the next draw. M122 to M124 were drawn later, because the measurement latch, the
 divider and the multiplier had five rows each.
 
 Every row was run against the test it names with ``make mutants MUTANTS=...``, first on the RTL before the last
@@ -870,9 +872,9 @@ second uplink channel, the rows now split as in this table.
      - 0
      - 0
    * - cordic
-     - 6
-     - 5
-     - 1
+     - 2
+     - 2
+     - 0
      - 0
    * - cpll
      - 10
@@ -960,14 +962,14 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 147
-     - 125
-     - 22
+     - 143
+     - 122
+     - 21
      - 0
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
-M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124, see below), and M48 by its eqy proof for the range-clock indices that the
+M62, M64, M70, M76, M78, M86, M93, M98, M121, M124, see below), and M48 by its eqy proof for the range-clock indices that the
 register file accepts. The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
@@ -1061,10 +1063,6 @@ named differently, and were brought up to date. The table below gives every row 
      - rgen
      - Filter valid held high while the unit is disabled. The comb stages it enables take zero samples into zero
        state.
-     - equivalent (miter)
-   * - M101
-     - cordic
-     - Step counter reset value of the first ring register, loaded with every vector.
      - equivalent (miter)
    * - M112
      - agc
@@ -1213,7 +1211,7 @@ equality is not inductive. A reset in the middle of a run returns the copies to 
 the two tasks together are an unbounded proof. The script turns undefined bits into free inputs of each copy and
 refuses a module with a latch. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45
 the decision operand is compared only from the second step of the multiply, where it is loaded, for M70 the
-divisor only while the divider is busy, and for M101 each ring register only while its ring slot is live.
+divisor only while the divider is busy.
 
 A datapath register without reset powers up with the same free value in both copies, which is assumed in the
 first clock. ABC would start it at zero instead and prove too little, so such a row runs Bitwuzla alone. A RAM
@@ -1284,10 +1282,6 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - ``rbx_xnco``
      - 2 clocks
      - 26.6
-   * - M101
-     - ``rbx_cordic``, default, as in the transparent regeneration
-     - 2 clocks
-     - 17.0
    * - M98
      - ``rbx_rgen_transp``, with the comb valid flags in the invariant
      - 2 clocks
@@ -1297,8 +1291,7 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - 2 clocks
      - 182.2
 
-M10, M93 and M101 ran on the release 1.0 tree's RTL, while the turnaround unit and the CORDIC were being changed
-elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
+M10 and M93 ran on the release 1.0 tree's RTL, while the turnaround unit was being changed elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
 the remainder is compared only while READY is high.
 M86 needs no relation of its own, because the valid pipe that it drives is removed as unread when the module is
 prepared, and the rest of the state is equal.
