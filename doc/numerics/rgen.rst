@@ -91,22 +91,24 @@ Transparent build
 
 In the transparent build the phase of the wipe-off output is filtered and scaled instead. The
 I/Q is first interpolated by 4 in two halfbands (31 taps at 16 Msps with a 2 MHz passband, then
-15 taps at 32 Msps), four CORDICs take the angle of every 32 Msps vector in turn, and two
+15 taps at 32 Msps), a pipelined CORDIC takes the angle of every 32 Msps vector, and two
 halfbands (15 taps at 32 Msps, then 31 taps at 16 Msps with a 3 MHz passband) decimate the phase
 back to 8 Msps. Each halfband is rbx_rgen_hb on one multiplier, which takes the pre-added pairs of
 the symmetric arm one slot a clock, so an arm of COUNT coefficients fits the COUNT clocks between
-two of its results. The centre tap is a half and needs no multiply. The coefficients are 18-bit
+two of its results. The centre tap is a half and needs no multiply. The 39- to 43-bit sum is kept
+in two halves, and the carry out of the low half enters the high half a clock later, the last one
+as the sum is taken for rounding, so no carry runs the full width in one clock. The coefficients are 18-bit
 words with 17 fraction bits, designed and quantized like the down-converter's halfbands with an
 exact gain of one at zero frequency.
-rbx_cordic takes the angle in 16 vectoring micro-rotations on 29-bit x and y (ten guard bits below
-the input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle for
-every vector of magnitude 256 or more. The CORDIC is time-shared: two registers pass each vector
-back and forth through one micro-rotation each way, one rotation a clock, so a vector spends 16
-clocks in the ring and two vectors 8 clocks apart share it. A vector takes the register that the
-other one is not about to enter. Its arithmetic and its latency are those of a fully unrolled
-CORDIC, and a vector in every 8 clocks is all the 8 Msps strobe needs (``rbx_cordic_chk`` asserts
-it). Each clock holds one variable shift and one add, where two rotations a clock would have put
-two of each in series. The FIR coefficients are 18-bit words with 17 fraction bits,
+rbx_cordic takes the angle in 16 vectoring micro-rotations on 32-bit x and y (ten guard bits below
+the 19-bit input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle
+for every vector of magnitude 256 or more. The CORDIC is unrolled, with a register after each
+micro-rotation, so a stage holds one add with a fixed shift and a vector can enter in every clock.
+The angle leaves 18 clocks after its vector, and ``rbx_cordic_chk`` asserts that every vector
+leaves as exactly one angle at that time. Four time-shared CORDICs did this job before, each a ring
+of two registers with a variable shift in front of its adders, and missed 64 MHz by up to 4.1 ns
+once the samples had grown to 19 bits. The pipeline gives the same angles in the same clocks, in about
+the same area. The FIR coefficients are 18-bit words with 17 fraction bits,
 generated and checked by ``dv/model/gen_rgen_transp.py``, which also writes the expected tone
 response of the unit test. Their absolute sum is 3.18, so the FIR output stays below 2^16.7
 phase LSB and no FIR word can overflow. The CIC works modulo 2^31 throughout, which is exact
@@ -167,7 +169,7 @@ cycle, as the angle does, so a phase near plus or minus pi wraps there as it wou
    * - t + 24, t + 26, t + 28, t + 30
      - second interpolator's 32 Msps outputs
    * - t + 42 to t + 48
-     - angles, one from each CORDIC, 18 clocks after its vector
+     - angles, each 18 clocks after its vector
    * - t + 54 and t + 58
      - first decimator, 10 clocks after the second angle of each pair
    * - t + 72
@@ -180,13 +182,14 @@ sample in clock t is centred on clock t + 448 (RBX_RGEN_T_DELAY). The FIR centre
 (184 clocks) back, the CIC centre 21 clocks on, and the halfbands add 142 clocks of group delay
 counted from that sample.
 
-tb_rgen_transp checks the angle of every vector that enters a CORDIC against atan2 within 1 LSB,
+tb_rgen_transp checks the angle of every vector that enters the CORDIC against atan2 within 1 LSB,
 every rng_data value against an integer model of the FIR, gain, saturation and CIC driven by the
 unit's 8 Msps phase, and the response to eight tones against the generator's model, which
 includes the halfbands. In the passband (62.5 kHz to 2 MHz, at 0.1 rad) the gains agree with the
 model within 0.11% and the measured delay is 447.996 to 448.008 clocks, and the tones at 3 and
 3.5 MHz (0.25 rad) come out 72.7 and 107.8 dB down. ``tb_cordic_random`` checks 55000 random and corner
-vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
+vectors, three quarters of them in the clock after the last and the rest after a gap of 1 to 9
+clocks, and the worst angle error is 1 LSB.
 
 Delay at the top level
 ----------------------

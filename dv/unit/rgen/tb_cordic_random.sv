@@ -1,10 +1,10 @@
-// rbx_cordic against atan2: random and corner vectors, latency and the rounded angle (0.5 M clocks)
+// rbx_cordic against atan2: random and corner vectors, latency and the rounded angle (0.14 M clocks)
 module tb_cordic_random;
 
   localparam int TRIALS = 60000;
   localparam int LAT = 18;
-  // the shared ring takes a vector at most every SPACING clocks
-  localparam int SPACING = 8;
+  // vectors in back-to-back clocks, and a quarter of them after a gap
+  localparam int SPACING = 1;
   localparam real LSB_PER_RAD = 65536.0 / 6.283185307179586;
 
   reg clk = 1'b0;
