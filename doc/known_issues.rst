@@ -175,9 +175,9 @@ Targets
        detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
        41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
        tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
-       4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
-       The transparent build has not been laid out with them.
+       the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release, were pipelined
+       and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under Weaknesses). The
+       transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
@@ -322,13 +322,12 @@ Weaknesses
        at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
        which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
        no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
-       ranging tone of 0.25 rad comes out 0.5% low. With the four CORDICs and four halfbands the unit has 45,520 cells
-       (16,583 on the release 1.0 tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
-       19-bit samples, 3 bits wider than before, and their step paths fail before repair by up to 4.10 ns (61 to 70
-       levels), the worst of the build. The decimating halfband's accumulator fails by 0.51 ns and the second
-       interpolator's by 0.04 ns. The layout estimate of that synthesis still gives a worst slack of +0.112 ns. The
-       transparent layout, its equivalence proofs and its gate-level test have not been run since, and their figures
-       are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
+       ranging tone of 0.25 rad comes out 0.5% low. With the pipelined CORDIC and four halfbands the unit has 44,193
+       cells (16,583 on the release 1.0 tree, 45,358 with four time-shared CORDICs) and the transparent build 222,060
+       (``make synth-transp``), and no path of the unit fails before repair. The time-shared CORDICs on 19-bit samples
+       had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. The transparent
+       layout, its equivalence proofs and its gate-level test have not been run since the angle moved to 32 Msps, and
+       their figures are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has

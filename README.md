@@ -40,8 +40,8 @@ CHANNELS=2:  adc_data  ─► rbx_rx 0 ─► tc_*   ─┐ wipe-off, F, apply, 
   the relation holds from that apply on.
 - Regenerative PN ranging: a carrier-aided second-order code DLL with band-limited replica edges, folding acquisition of up to six
   components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock.
-- Transparent ranging: interpolation of the wipe-off output by 4, phase demodulation at 32 Msps by four time-shared
-  CORDICs, halfband decimation back to 8 Msps, a linear-phase turnaround filter, a gain and interpolation to 64 Msps
+- Transparent ranging: interpolation of the wipe-off output by 4, phase demodulation at 32 Msps by a pipelined
+  CORDIC, halfband decimation back to 8 Msps, a linear-phase turnaround filter, a gain and interpolation to 64 Msps
   with a fixed delay.
 - Telecommand demodulator: 3-stage CIC to 1 Msps, a carrier-aided Costas loop on the subcarrier, a DTTL, integrate-and-dump
   detection, bit lock that needs both subcarrier and symbol-timing lock, loops that hold while the carrier is unlocked, an
@@ -121,9 +121,8 @@ answer within the one-hour budget. Those of the one-channel builds ran on the re
 netlists of this tree (`make gate-sim`). Every target is met, except the mean turnaround delay of the regenerative
 build at zero Doppler with an arrival that is not a whole number of clocks, which the switch to channel 1 showed: the
 one-sample chip edge on the real downlink carrier moves the delay that a receiver sees by up to half a clock. Paths
-that fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector, one in
-the regeneration's reciprocal and, since the angle moved to 32 Msps, in the transparent path's CORDICs and one of its
-halfbands. The layouts met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is waived.
+that fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one
+in the regeneration's reciprocal. The layouts met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is waived.
 One proof fails and is listed (a channel release during a finishing serial bit). These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
