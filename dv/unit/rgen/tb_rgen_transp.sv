@@ -72,8 +72,8 @@ module tb_rgen_transp;
       .rgen_chip_count(rgen_chip_count)
   );
 
-  // The 8 Msps phase is the model's input. The CORDICs behind it are checked against atan2 of the
-  // interpolated vectors that they take.
+  // The 8 Msps phase is the model's input. The CORDIC behind it is checked against atan2 of the
+  // interpolated vectors that it takes.
   wire cordic_in_valid = dut.g_transp.u_transp.up2_valid;
   wire signed [18:0] cordic_in_i = dut.g_transp.u_transp.up2_i;
   wire signed [18:0] cordic_in_q = dut.g_transp.u_transp.up2_q;
