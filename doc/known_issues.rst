@@ -139,7 +139,7 @@ Targets
        by -5.8 to +7.7 ns (``dual_fade_switch_0`` under Failing tests gives the cause, the one-sample chip edge on
        the real downlink carrier). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
-       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
+       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
        records give -1.00 to -0.58 ns, the worst -1.00 ns at zero Doppler (standard error 0.06 ns), which leaves 1.0 ns of
        the target. The sweep at 100 kchip/s (``transp_arrival_sweep_100k``) reads -1.19 to -0.11 ns, with a standard

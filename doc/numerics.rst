@@ -779,7 +779,7 @@ each with the figure we measured and the target that measured it.
 
 At 100 kchip/s and zero Doppler the causes add up to about 1.1 ns at worst (0.65 ns of advance and
 half the model's swing), and from 500 kchip/s on to less than 0.3 ns. The measurements fit that.
-From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns
+From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns
 (``make transp-delay-full`` and ``make test``). At 100 kchip/s the 0.5 s records lie from -1.00 to
 -0.58 ns, the worst -1.00 ns at zero Doppler, where the arrival phase does not average out. At
 zero Doppler the points from 100 kchip/s to 1 Mchip/s sit 0.3 to 0.4 ns below those with Doppler,

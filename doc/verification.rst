@@ -718,7 +718,7 @@ build, with the load of the other work on the two cores the runs were pinned to.
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
        eight arrival phases at 2 Mchip/s and at 100 kchip/s
-     - -0.41 to +0.36 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
+     - -0.41 to +0.38 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
        error 0.06 ns); -0.05 to +0.05 ns over one sample of arrival phase at 2 Mchip/s and zero Doppler, -1.19 to
        -0.11 ns at 100 kchip/s (standard error near 2 ns a step)
      - about 40 CPU minutes, 20 min on two jobs at a load average near 30

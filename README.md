@@ -137,7 +137,7 @@ One proof fails and is listed (a channel release during a finishing serial bit).
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; the relation against the new reference from the first load after a reference switch, and the switch rows T12 to T16, proved by induction with the ratio unit as a contract (`xnco_switch_step`, `xnco_switch_return`), and a bounded proof over 64 clocks with 8-bit words (`xnco_switch`); on this tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`, `dual_hold_other`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`, `xnco_switch_step`, `xnco_switch_return`, `xnco_switch`) |
 | mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release 1.0 tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
 | the same after an automatic switch of the reference to channel 1, two-channel regenerative build, -200, 0 and +200 kHz at 2 Mchip/s, channel 1's antenna 3 ns further | within 2 ns of 150 clocks plus the 3 ns path | -0.08 ns at -200 kHz and -0.12 ns at +200 kHz; missed at 0 Hz, +3.92 ns (see the known issues); measured once, on this tree | `make test` (`dual_fade_switch_m200k`, `dual_fade_switch_0`, `dual_fade_switch_p200k`) |
-| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.36 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
+| mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.38 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release 1.0 tree | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release 1.0 tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
 | the same at the top level, range clock at 500 kchip/s | within 15% | ratio 1.046 in the simulator and in Verilator (6.4 M clocks, interval 4.2%), on the release 1.0 tree | `make test` (`rng_jitter_top`), and its Verilator run in `make test-long` |
