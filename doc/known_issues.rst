@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` had 147 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -23,6 +23,8 @@ Features not built yet
        uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other. M125 to M157, drawn from
        the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That makes
        125 killed and 22 proved equivalent (M48 only for the range-clock indices that the register file accepts).
+       When the CORDIC became a pipeline, M101 (equivalent) and M103 to M105 (killed) left the table with their
+       lines, which leaves 143 rows, 122 killed and 21 equivalent, and two rows on the CORDIC until the next draw.
        No row survives without a proof, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
@@ -89,11 +91,11 @@ Failing tests
        right (6.00 ns for a 6 ns path) when measured on the regenerated word before the modulator. The fix is a
        band-limited chip edge (for example a raised-cosine step over 4 to 8 clocks, ±0.24 to ±0.07 ns in a model),
        which adds 2 to 4 clocks to the nominal delay and changes the specification. It is not made in this release.
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10, M93 and M101 were proved on the release 1.0 tree's RTL of the turnaround unit and the CORDIC.
+       at their users. M10 and M93 were proved on the release 1.0 tree's RTL of the turnaround unit.
        M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
@@ -137,7 +139,7 @@ Targets
        by -5.8 to +7.7 ns (``dual_fade_switch_0`` under Failing tests gives the cause, the one-sample chip edge on
        the real downlink carrier). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
-       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
+       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
        records give -1.00 to -0.58 ns, the worst -1.00 ns at zero Doppler (standard error 0.06 ns), which leaves 1.0 ns of
        the target. The sweep at 100 kchip/s (``transp_arrival_sweep_100k``) reads -1.19 to -0.11 ns, with a standard
@@ -174,9 +176,9 @@ Targets
        41-bit trial subtraction, still fails by 0.31 ns (56 levels) in ``make synth-regen`` with the shaped chip
        edge, whose own logic has no failing path. A carry select on its upper half was tried and failed by the same
        margin, and a divisor cut to 38 bits failed by 0.45 ns. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
-       4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
-       The transparent build has not been laid out with them.
+       the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release, were pipelined
+       and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under Weaknesses). The
+       transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
@@ -321,13 +323,12 @@ Weaknesses
        at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
        which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
        no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
-       ranging tone of 0.25 rad comes out 0.5% low. With the four CORDICs and four halfbands the unit has 45,520 cells
-       (16,583 on the release 1.0 tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
-       19-bit samples, 3 bits wider than before, and their step paths fail before repair by up to 4.10 ns (61 to 70
-       levels), the worst of the build. The decimating halfband's accumulator fails by 0.51 ns and the second
-       interpolator's by 0.04 ns. The layout estimate of that synthesis still gives a worst slack of +0.112 ns. The
-       transparent layout, its equivalence proofs and its gate-level test have not been run since, and their figures
-       are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
+       ranging tone of 0.25 rad comes out 0.5% low. With the pipelined CORDIC and four halfbands the unit has 44,193
+       cells (16,583 on the release 1.0 tree, 45,358 with four time-shared CORDICs) and the transparent build 222,060
+       (``make synth-transp``), and no path of the unit fails before repair. The time-shared CORDICs on 19-bit samples
+       had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. The transparent
+       layout, its equivalence proofs and its gate-level test have not been run since the angle moved to 32 Msps, and
+       their figures are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
