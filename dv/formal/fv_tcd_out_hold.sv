@@ -30,23 +30,6 @@ module fv_tcd_out_hold (
   // The demodulator decides a bit only while tc_clk is low, a few clocks after the symbol boundary.
   always @(*) assume (!(out_en && bit_lock && soft_valid && !hold && tc_clk));
 
-`ifndef RELEASE_MID_BIT
-  // A release while a bit still finishes leaves that bit counted as clocked, also when out_en
-  // then cuts it, so a bit decided before the next fall would finish at the next channel reset
-  // instead of being dropped. tcd_out_release keeps that case and fails, so we leave it out here.
-  logic unsettled;
-  wire release_mid_bit = u_props.run_last && u_props.hold_last && !hold &&
-                         u_props.stage_q != 2'd0 && u_props.finish_q;
-  wire still_unsettled = (unsettled || release_mid_bit) && !u_props.fall_seen;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) unsettled <= 1'b0;
-    else unsettled <= still_unsettled && !hold;
-  end
-
-  always @(*) assume (!(still_unsettled && out_en && bit_lock && soft_valid && !hold));
-`endif
-
   rbx_tcd_out #(
       .FIFO_DEPTH(4)
   ) u_out (
@@ -108,9 +91,11 @@ module fv_tcd_out_hold (
       assert (!(timed && !fell) || u_out.out_high_q == u_props.high_len);
       assert (!(armed || high || tail) || (u_props.finish_q == timed && u_props.bit_q == u_out.out_bit_q));
       assert (!u_props.hold_last || !u_props.clocked_q);
+      assert (u_out.out_carry_q == u_props.carry_q);
+      assert (!u_props.carry_q || (u_props.finish_q && !u_props.clocked_q));
       if (!u_props.run_last) begin
         assert (!armed && !high && !tail && !timed && !fell && stage_q == 2'd0);
-      end else if (u_props.hold_last) begin
+      end else if (u_props.hold_last || u_props.carry_q) begin
         assert ((stage_q == 2'd1) == (armed && !high));
         assert ((stage_q == 2'd2) == high);
         assert ((stage_q == 2'd3) == tail);
@@ -124,11 +109,9 @@ module fv_tcd_out_hold (
         assert (stage_q != 2'd0 || (!armed && !high));
         assert (u_props.clk_last == high || fell || just_rose || gated || !u_props.en_last);
       end
-`ifndef RELEASE_MID_BIT
-      if (u_props.run_last && !hold && !still_unsettled) begin
+      if (u_props.run_last && !hold && !u_props.carry_q) begin
         assert (u_props.clocked == (timed || fell));
       end
-`endif
     end
   end
 

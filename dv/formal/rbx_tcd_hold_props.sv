@@ -2,7 +2,8 @@
 //
 // The checker measures each bit's low phase (load to rise) and high phase in normal running. When
 // the channel is held, it predicts tc_clk and tc_bit clock by clock: a bit loaded after a bit was
-// clocked finishes on the last measured lengths, any other bit goes low at once.
+// clocked finishes on the last measured lengths, any other bit goes low at once. A finishing bit
+// goes on to its fall through a release, blocks new bits until then and does not count as clocked.
 module rbx_tcd_hold_props #(
     parameter integer LEN_W = 24
 ) (
@@ -36,7 +37,9 @@ module rbx_tcd_hold_props #(
     step = (&count) ? count : count + 1'b1;
   endfunction
 
-  wire take = out_en & bit_lock & soft_valid & ~hold;
+  // a finishing bit carried through a release
+  logic carry_q;
+  wire take = out_en & bit_lock & soft_valid & ~hold & ~carry_q;
 
   // the clock before
   logic       run_last;
@@ -83,18 +86,19 @@ module rbx_tcd_hold_props #(
 
   // In running clocks and the first held one the stage is read from tc_clk, later it is predicted.
   wire [1:0] seen_stage = tc_clk ? HIGH : (stage_q == WAIT) ? WAIT : IDLE;
-  wire [1:0] stage = held ? stage_q : seen_stage;
+  wire predict = held | carry_q;
+  wire [1:0] stage = predict ? stage_q : seen_stage;
   wire [LEN_W-1:0] high_age = step(high_run_q);
 
-  wire rise_run = run_last & ~hold_last & tc_clk & ~clk_last;
-  wire fall_run = run_last & ~hold_last & en_last & clk_last & ~tc_clk & (stage_q == HIGH);
+  wire rise_run = run_last & ~hold_last & ~carry_q & tc_clk & ~clk_last;
+  wire fall_run = run_last & ~hold_last & ~carry_q & en_last & clk_last & ~tc_clk & (stage_q == HIGH);
   wire fall_seen = run_last & clk_last & ~tc_clk & (hold_last | en_last);
-  wire clocked = clocked_q | fall_seen;
+  wire clocked = clocked_q | (fall_seen & ~carry_q);
 
   logic [1:0] stage_next;
 
   always @(*) begin
-    if (!hold) begin
+    if (!hold && !carry_q) begin
       stage_next = take ? WAIT : !out_en ? IDLE : stage;
     end else if (!finish_q) begin
       stage_next = IDLE;
@@ -110,6 +114,7 @@ module rbx_tcd_hold_props #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q    <= IDLE;
+      carry_q    <= 1'b0;
       bit_q      <= 1'b0;
       finish_q   <= 1'b0;
       clocked_q  <= 1'b0;
@@ -120,6 +125,7 @@ module rbx_tcd_hold_props #(
       high_len   <= '0;
     end else begin
       stage_q    <= stage_next;
+      carry_q    <= (hold | carry_q) & finish_q & (stage_next != IDLE);
       clocked_q  <= clocked & ~hold;
       wait_q     <= take ? {{(LEN_W - 1) {1'b0}}, 1'b1} : step(wait_q);
       wait_last  <= wait_q;
@@ -145,11 +151,11 @@ module rbx_tcd_hold_props #(
   assign decide_ok = !(take && tc_clk);
   assign offer_ok  = !(run_last && valid_last && !ready_last) || (tc_tvalid && tc_tdata == data_last);
   assign quiet_ok  = !(run_last && held) || !tc_tvalid || (valid_last && !ready_last);
-  assign rise_ok   = !(run_last && tc_clk && !clk_last) || hold_last || (stage_q == WAIT);
+  assign rise_ok   = !(run_last && tc_clk && !clk_last) || hold_last || carry_q || (stage_q == WAIT);
   assign drop_ok   = !(hold_start && (stage_q == WAIT || stage_q == HIGH) && !finish_q) || (!tc_clk && !tc_bit);
   assign start_ok  = !(hold_start && finish_q && stage != IDLE) || (tc_bit == bit_q);
-  assign clk_ok    = !held || (tc_clk == (stage_q == HIGH));
-  assign bit_ok    = !held || (tc_bit == (stage_q != IDLE && bit_q));
+  assign clk_ok    = !predict || (tc_clk == (stage_q == HIGH));
+  assign bit_ok    = !predict || (tc_bit == (stage_q != IDLE && bit_q));
 
 `ifdef FORMAL
   always @(*) begin

@@ -1,4 +1,4 @@
-# The tcd_out_hold proof with a release while a serial bit still finishes, bounded at 12 clocks
+# Bounded run from reset of the tcd_out_hold harness over 12 clocks, long enough for a hold, a release while a bit still finishes and a second hold
 [options]
 mode bmc
 depth 12
@@ -7,7 +7,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D RELEASE_MID_BIT --top fv_tcd_out_hold rbx_fifo.v rbx_tcd_out.v rbx_tcd_hold_props.sv fv_tcd_out_hold.sv
+read_slang -D FORMAL --top fv_tcd_out_hold rbx_fifo.v rbx_tcd_out.v rbx_tcd_hold_props.sv fv_tcd_out_hold.sv
 prep -top fv_tcd_out_hold
 
 [files]

@@ -4,7 +4,8 @@
 // stream's output register and the serial stage run on the core reset, while the queue behind the
 // register and the counters run on the channel reset, so a channel reset flushes the queue but lets
 // an offered beat be taken and a serial bit finish with the last bit's phase lengths. A bit that finds
-// the queue full with no transfer in that clock is dropped and counted.
+// the queue full with no transfer in that clock is dropped and counted. A bit still finishing when the
+// channel is released carries on to its fall, and no bit is taken until it has.
 module rbx_tcd_out #(
     parameter integer FIFO_DEPTH = 16
 ) (
@@ -43,7 +44,9 @@ module rbx_tcd_out #(
   // serial phase lengths, enough for half a symbol at 4 bit/s and more
   localparam integer LEN_W = 24;
 
-  wire out_take = out_en & bit_lock & soft_valid & ~hold;
+  // serial bit finishing on the last bit's timing, through a release if need be
+  reg  out_carry_q;
+  wire out_take = out_en & bit_lock & soft_valid & ~hold & ~out_carry_q;
 
   // queue behind the output register
   reg out_valid_q;
@@ -151,8 +154,11 @@ module rbx_tcd_out #(
       out_fell_q  <= 1'b0;
       out_timed_q <= 1'b0;
       out_tail_q  <= 1'b0;
-    end else if (hold) begin
+      out_carry_q <= 1'b0;
+    end else if (hold || out_carry_q) begin
       // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
+      // A release does not stop the finishing bit, and the tail clears timed, so the bit never
+      // counts as clocked after the release.
       out_half_q  <= 1'b0;
       out_fell_q  <= 1'b0;
       out_phase_q <= out_phase_next;
@@ -161,20 +167,26 @@ module rbx_tcd_out #(
         out_bit_q   <= 1'b0;
         out_timed_q <= 1'b0;
         out_tail_q  <= 1'b0;
+        out_carry_q <= 1'b0;
       end else if (!out_finish) begin
         out_bit_q   <= 1'b0;
         out_clk_q   <= 1'b0;
         out_armed_q <= 1'b0;
         out_timed_q <= 1'b0;
+        out_carry_q <= 1'b0;
       end else if (out_armed_q) begin
+        out_carry_q <= 1'b1;
         if (out_phase_q >= out_low_q) begin
           out_clk_q   <= 1'b1;
           out_armed_q <= 1'b0;
           out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
         end
-      end else if (out_phase_q >= out_high_q) begin
-        out_clk_q  <= 1'b0;
-        out_tail_q <= 1'b1;
+      end else begin
+        out_carry_q <= 1'b1;
+        if (out_phase_q >= out_high_q) begin
+          out_clk_q  <= 1'b0;
+          out_tail_q <= 1'b1;
+        end
       end
     end else if (!out_en) begin
       out_tail_q  <= 1'b0;
