@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/rbx_sync.v
 rtl/common/rbx_rst_ctrl.v
+rtl/common/rbx_chan_rst.v
 rtl/common/rbx_mul.v
 rtl/common/rbx_divu.v
 rtl/common/rbx_fifo.v

@@ -21,14 +21,35 @@ module fv_tcd_out_hold (
   logic [15:0] drop_count;
   logic        evt_fifo_ovf;
 
-  wire chan_rst_n = rst_n & ~hold;
+  // channel reset flop, as in rbx_rx
+  wire chan_rst_n;
+  wire held;
+  wire chan_reload;
+
+  rbx_chan_rst u_chan_rst (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold       (hold),
+      .chan_rst_n (chan_rst_n),
+      .chan_held  (held),
+      .chan_reload(chan_reload)
+  );
+
+  rbx_chan_rst_props u_rst_props (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold       (hold),
+      .chan_rst_n (chan_rst_n),
+      .chan_held  (held),
+      .chan_reload(chan_reload)
+  );
 
   logic first = 1'b1;
   always @(posedge clk) first <= 1'b0;
   always @(*) if (first) assume (!rst_n);
 
   // The demodulator decides a bit only while tc_clk is low, a few clocks after the symbol boundary.
-  always @(*) assume (!(out_en && bit_lock && soft_valid && !hold && tc_clk));
+  always @(*) assume (!(out_en && bit_lock && soft_valid && !held && tc_clk));
 
   rbx_tcd_out #(
       .FIFO_DEPTH(4)
@@ -36,7 +57,7 @@ module fv_tcd_out_hold (
       .clk         (clk),
       .rst_n       (rst_n),
       .chan_rst_n  (chan_rst_n),
-      .hold        (hold),
+      .hold        (held),
       .out_en      (out_en),
       .count_clear (count_clear),
       .bit_lock    (bit_lock),
@@ -57,11 +78,12 @@ module fv_tcd_out_hold (
   rbx_tcd_hold_props u_props (
       .clk       (clk),
       .rst_n     (rst_n),
-      .hold      (hold),
+      .hold      (held),
       .out_en    (out_en),
       .bit_lock  (bit_lock),
       .soft_valid(soft_valid),
       .soft_sign (soft_bit[5]),
+      .sym_half  (sym_half),
       .tc_tdata  (tc_tdata),
       .tc_tvalid (tc_tvalid),
       .tc_tready (tc_tready),
@@ -78,21 +100,23 @@ module fv_tcd_out_hold (
   wire [23:0] phase = u_out.out_phase_q;
   wire [1:0] stage_q = u_props.stage_q;
   wire just_rose = u_props.rise_run;
-  wire gated = hold && !timed;
 
   always @(*) begin
     if (rst_n && !first && u_props.reset_seen) begin
       assert (!(armed && high));
-      assert (!armed || phase == u_props.wait_q);
+      assert (u_out.out_gap_q == u_props.gap_q);
+      assert (u_out.out_half_q == u_props.half_q);
+      assert (u_out.out_ready_q == u_props.ready_q);
+      assert (u_out.out_carry_q == u_props.carry_q);
       assert (!high || phase == u_props.high_age);
-      assert (!just_rose || u_out.out_low_q == u_props.wait_last);
-      assert (!(timed || fell || high) || just_rose || gated || u_out.out_low_q == u_props.low_len);
+      assert (!just_rose || u_out.out_low_q == u_props.gap_last);
+      assert (!(timed || fell || high) || just_rose || u_out.out_low_q == u_props.low_len);
       assert (!fell || u_out.out_high_q == u_props.high_run_q);
       assert (!(timed && !fell) || u_out.out_high_q == u_props.high_len);
       assert (!(armed || high || tail) || (u_props.finish_q == timed && u_props.bit_q == u_out.out_bit_q));
       assert (!u_props.hold_last || !u_props.clocked_q);
-      assert (u_out.out_carry_q == u_props.carry_q);
-      assert (!u_props.carry_q || (u_props.finish_q && !u_props.clocked_q));
+      assert (!u_props.carry_q || !u_props.clocked_q);
+      assert (!u_props.carry_q || !u_out.out_ready_q);
       if (!u_props.run_last) begin
         assert (!armed && !high && !tail && !timed && !fell && stage_q == 2'd0);
       end else if (u_props.hold_last || u_props.carry_q) begin
@@ -100,16 +124,22 @@ module fv_tcd_out_hold (
         assert ((stage_q == 2'd2) == high);
         assert ((stage_q == 2'd3) == tail);
         assert (!fell);
-        assert (timed == (stage_q != 2'd0));
+        assert (!armed || timed);
       end else begin
         assert (!tail);
         assert (stage_q != 2'd3);
-        assert (stage_q != 2'd1 || (armed && !high) || (high && phase == 24'd1 && (just_rose || gated)));
+        assert (stage_q != 2'd1 || (armed && !high) || (high && phase == 24'd1 && just_rose));
         assert (stage_q != 2'd2 || high || (fell && !armed));
         assert (stage_q != 2'd0 || (!armed && !high));
-        assert (u_props.clk_last == high || fell || just_rose || gated || !u_props.en_last);
+        assert (u_props.clk_last == high || fell || just_rose || !u_props.en_last);
       end
-      if (u_props.run_last && !hold && !u_props.carry_q) begin
+      // pulse widths
+      assert (!(timed || fell || high || tail) || just_rose || u_props.low_len >= u_props.half_min);
+      assert (!just_rose || u_props.gap_last >= u_props.half_min);
+      assert (!(timed && !fell) || u_props.high_len >= u_props.half_min);
+      assert (!((stage_q == 2'd1 || u_props.ready_q) && !high) || u_props.run_now >= u_props.gap_q);
+      assert (!high || u_props.run_now == u_props.high_age);
+      if (u_props.run_last && !held && !u_props.carry_q) begin
         assert (u_props.clocked == (timed || fell));
       end
     end

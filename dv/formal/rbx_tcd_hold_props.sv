@@ -1,9 +1,11 @@
 // Telecommand outputs under a channel reset: the offered beat, then the serial bit in progress
 //
-// The checker measures each bit's low phase (load to rise) and high phase in normal running. When
-// the channel is held, it predicts tc_clk and tc_bit clock by clock: a bit loaded after a bit was
-// clocked finishes on the last measured lengths, any other bit goes low at once. A finishing bit
-// goes on to its fall through a release, blocks new bits until then and does not count as clocked.
+// The checker measures each bit's low phase (symbol boundary to rise) and high phase in normal
+// running. When the channel is held, it predicts tc_clk and tc_bit clock by clock: a risen bit and a
+// bit loaded after a bit was clocked finish on the last measured lengths, any other bit goes low.
+// A finishing bit goes on to its fall through a release and does not count as clocked. No phase of
+// tc_clk is shorter than the shortest complete phase of the symbol clock, except a high phase cut by
+// out_en.
 module rbx_tcd_hold_props #(
     parameter integer LEN_W = 24
 ) (
@@ -14,6 +16,7 @@ module rbx_tcd_hold_props #(
     input logic       bit_lock,
     input logic       soft_valid,
     input logic       soft_sign,
+    input logic       sym_half,
     input logic [7:0] tc_tdata,
     input logic       tc_tvalid,
     input logic       tc_tready,
@@ -37,9 +40,10 @@ module rbx_tcd_hold_props #(
     step = (&count) ? count : count + 1'b1;
   endfunction
 
-  // a finishing bit carried through a release
+  // a finishing bit carried through a release, and the symbol boundary the stage waits for
   logic carry_q;
-  wire take = out_en & bit_lock & soft_valid & ~hold & ~carry_q;
+  logic ready_q;
+  wire take = out_en & bit_lock & soft_valid & ~hold & ready_q;
 
   // the clock before
   logic       run_last;
@@ -78,8 +82,9 @@ module rbx_tcd_hold_props #(
   logic       bit_q;
   logic       finish_q;
   logic       clocked_q;
-  logic [LEN_W-1:0] wait_q;
-  logic [LEN_W-1:0] wait_last;
+  logic       half_q;
+  logic [LEN_W-1:0] gap_q;
+  logic [LEN_W-1:0] gap_last;
   logic [LEN_W-1:0] high_run_q;
   logic [LEN_W-1:0] low_len;
   logic [LEN_W-1:0] high_len;
@@ -89,23 +94,27 @@ module rbx_tcd_hold_props #(
   wire predict = held | carry_q;
   wire [1:0] stage = predict ? stage_q : seen_stage;
   wire [LEN_W-1:0] high_age = step(high_run_q);
+  wire running = ~hold & ~carry_q;
+  wire boundary = running & out_en & half_q & ~sym_half;
 
   wire rise_run = run_last & ~hold_last & ~carry_q & tc_clk & ~clk_last;
   wire fall_run = run_last & ~hold_last & ~carry_q & en_last & clk_last & ~tc_clk & (stage_q == HIGH);
   wire fall_seen = run_last & clk_last & ~tc_clk & (hold_last | en_last);
   wire clocked = clocked_q | (fall_seen & ~carry_q);
+  // the low phase of a bit that rose on the edge just before
+  wire [LEN_W-1:0] low_now = rise_run ? gap_last : low_len;
 
   logic [1:0] stage_next;
 
   always @(*) begin
     if (!hold && !carry_q) begin
       stage_next = take ? WAIT : !out_en ? IDLE : stage;
-    end else if (!finish_q) begin
+    end else if (!finish_q && stage != HIGH) begin
       stage_next = IDLE;
     end else begin
       case (stage)
-        WAIT: stage_next = (wait_q >= low_len) ? HIGH : WAIT;
-        HIGH: stage_next = (high_age >= high_len) ? TAIL : HIGH;
+        WAIT: stage_next = (gap_q >= low_len) ? HIGH : WAIT;
+        HIGH: stage_next = (high_age >= (finish_q ? high_len : low_now)) ? TAIL : HIGH;
         default: stage_next = IDLE;
       endcase
     end
@@ -115,35 +124,81 @@ module rbx_tcd_hold_props #(
     if (!rst_n) begin
       stage_q    <= IDLE;
       carry_q    <= 1'b0;
+      ready_q    <= 1'b0;
+      half_q     <= 1'b0;
       bit_q      <= 1'b0;
       finish_q   <= 1'b0;
       clocked_q  <= 1'b0;
-      wait_q     <= '0;
-      wait_last  <= '0;
+      gap_q      <= '0;
+      gap_last   <= '0;
       high_run_q <= '0;
       low_len    <= '0;
       high_len   <= '0;
     end else begin
       stage_q    <= stage_next;
-      carry_q    <= (hold | carry_q) & finish_q & (stage_next != IDLE);
+      carry_q    <= (hold | carry_q) & (stage_next != IDLE);
+      ready_q    <= running & (boundary | ready_q & (out_en | ~tc_clk));
+      half_q     <= running & out_en & sym_half;
       clocked_q  <= clocked & ~hold;
-      wait_q     <= take ? {{(LEN_W - 1) {1'b0}}, 1'b1} : step(wait_q);
-      wait_last  <= wait_q;
+      gap_q      <= boundary ? {{(LEN_W - 1) {1'b0}}, 1'b1} : step(gap_q);
+      gap_last   <= gap_q;
       high_run_q <= (stage == HIGH) ? high_age : '0;
       if (take) begin
         bit_q    <= ~soft_sign;
         finish_q <= clocked;
       end
-      if (rise_run) low_len <= wait_last;
+      if (rise_run) low_len <= gap_last;
       if (fall_run) high_len <= high_run_q;
     end
   end
+
+  // Pulse widths. half_min is the shortest half of the symbol clock that the stage has followed: the
+  // time from the boundary it saw to a rise of sym_half, and the high phase of a bit in normal
+  // running. Every rise of tc_clk and every fall in a hold or after a release is checked against it.
+  logic [LEN_W-1:0] clk_run_q;
+  logic [LEN_W-1:0] half_min;
+  logic sym_last;
+  logic sym_last2;
+  logic cut_last;
+  logic pred_last;
+  wire [LEN_W-1:0] run_now = (run_last && tc_clk != clk_last) ? {{(LEN_W - 1) {1'b0}}, 1'b1} : step(clk_run_q);
+  wire sym_rise_seen = running & out_en & ~half_q & sym_half;
+  wire [LEN_W-1:0] low_seen = sym_rise_seen ? gap_q : '1;
+  wire [LEN_W-1:0] high_seen = fall_run ? high_run_q : '1;
+  wire [LEN_W-1:0] half_seen = (low_seen < high_seen) ? low_seen : high_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_run_q <= '0;
+      half_min  <= '1;
+      sym_last  <= 1'b0;
+      sym_last2 <= 1'b0;
+      cut_last  <= 1'b0;
+      pred_last <= 1'b0;
+    end else begin
+      clk_run_q <= run_now;
+      sym_last  <= sym_half;
+      sym_last2 <= sym_last;
+      cut_last  <= running & ~out_en;
+      pred_last <= predict;
+      if (half_seen < half_min) half_min <= half_seen;
+    end
+  end
+
+  logic pulse_ok;
+  logic follow_ok;
+  wire clk_rise = run_last & tc_clk & ~clk_last;
+  wire clk_fall = run_last & ~tc_clk & clk_last;
+  // a rise, or a fall that the stage timed itself, ends a phase no shorter than half_min
+  assign pulse_ok = !(clk_rise || (clk_fall && pred_last)) || (clk_run_q >= half_min);
+  // in normal running tc_clk rises and falls on the clock after sym_half does
+  assign follow_ok = !((clk_rise || (clk_fall && !cut_last)) && !pred_last && !hold_last) ||
+      (sym_last == tc_clk && sym_last2 != tc_clk);
 
   logic decide_ok;
   logic offer_ok;
   logic quiet_ok;
   logic rise_ok;
-  logic drop_ok;
   logic start_ok;
   logic clk_ok;
   logic bit_ok;
@@ -152,7 +207,6 @@ module rbx_tcd_hold_props #(
   assign offer_ok  = !(run_last && valid_last && !ready_last) || (tc_tvalid && tc_tdata == data_last);
   assign quiet_ok  = !(run_last && held) || !tc_tvalid || (valid_last && !ready_last);
   assign rise_ok   = !(run_last && tc_clk && !clk_last) || hold_last || carry_q || (stage_q == WAIT);
-  assign drop_ok   = !(hold_start && (stage_q == WAIT || stage_q == HIGH) && !finish_q) || (!tc_clk && !tc_bit);
   assign start_ok  = !(hold_start && finish_q && stage != IDLE) || (tc_bit == bit_q);
   assign clk_ok    = !predict || (tc_clk == (stage_q == HIGH));
   assign bit_ok    = !predict || (tc_bit == (stage_q != IDLE && bit_q));
@@ -164,7 +218,8 @@ module rbx_tcd_hold_props #(
       assert (offer_ok);
       assert (quiet_ok);
       assert (rise_ok);
-      assert (drop_ok);
+      assert (pulse_ok);
+      assert (follow_ok);
       assert (start_ok);
       assert (clk_ok);
       assert (bit_ok);
@@ -179,8 +234,10 @@ module rbx_tcd_hold_props #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) quiet_ok);
   a_rise :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rise_ok);
-  a_drop :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drop_ok);
+  a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pulse_ok);
+  a_follow :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) follow_ok);
   a_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_ok);
   a_clk :

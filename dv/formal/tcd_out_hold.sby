@@ -1,4 +1,4 @@
-# Proof of the telecommand outputs under a free channel reset by induction over two clocks, with the release of a finishing bit left out
+# Proof of the telecommand outputs and the channel reset flop under a free channel reset bit, by induction over two clocks
 [options]
 mode prove
 depth 2
@@ -7,13 +7,15 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top fv_tcd_out_hold rbx_fifo.v rbx_tcd_out.v rbx_tcd_hold_props.sv fv_tcd_out_hold.sv
+read_slang -D FORMAL --top fv_tcd_out_hold rbx_fifo.v rbx_chan_rst.v rbx_tcd_out.v rbx_chan_rst_props.sv rbx_tcd_hold_props.sv fv_tcd_out_hold.sv
 prep -top fv_tcd_out_hold
 
 [files]
 ../../rtl/common/rbx_fifo.v
+../../rtl/common/rbx_chan_rst.v
 ../../rtl/units/rbx_tcd_out.v
 ../../rtl/include/rbx_defs.vh
 ../../rtl/include/rbx_tcd_regs.vh
+rbx_chan_rst_props.sv
 rbx_tcd_hold_props.sv
 fv_tcd_out_hold.sv

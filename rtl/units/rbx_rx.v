@@ -4,8 +4,8 @@
 // locks onto the result. Its wipe-off stream feeds the telecommand demodulator here and the ranging
 // units in rbx_top. The DDC's main chain takes its phase from the block's strobe count, not from
 // this chain's reset, so every channel delivers its 8 Msps samples on the same clocks. The channel
-// reset bit (hold) holds the units in reset while the register file and the other channel run, and
-// the units load their committed copies in the first clock after it is released.
+// reset bit (hold) holds the units in reset, through a flop, while the register file and the other
+// channel run, and the units load their committed copies in the first clock after it is released.
 module rbx_rx #(
     parameter integer DDC_NCFG   = 2,
     parameter integer DDC_NSTAT  = 4,
@@ -91,19 +91,24 @@ module rbx_rx #(
     output wire       tc_lock
 );
 
-  // Channel reset, from two flops of this clock. Only when rst_n and hold change on the same edge
-  // with the reset asserted before and after can the gate open for a moment after that edge.
-  wire chan_rst_n = rst_n & ~hold;
+  // channel reset
+  wire chan_rst_n;
+  wire chan_held;
+  wire chan_reload;
 
-  // The units load their committed copies in the first clock out of the hold, as after rst_n.
-  reg  hold_q;
+  rbx_chan_rst u_chan_rst (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold       (hold),
+      .chan_rst_n (chan_rst_n),
+      .chan_held  (chan_held),
+      .chan_reload(chan_reload)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_q <= 1'b0;
-    else hold_q <= hold;
-  end
-
-  wire unit_reload = cfg_reload | (hold_q & ~hold);
+  // The units load their committed copies in the first clock after the channel's own reset ends.
+  // The block's reload still reaches a running channel, which is the release of the register-file
+  // reset alone; after the core reset it comes while the channel is still held and is ignored.
+  wire unit_reload = chan_reload | (cfg_reload & ~chan_held);
 
   // While held, each group takes a commit in the clock after its pending bit sets, so the channel
   // starts from it on release. The units' own acknowledges are low in reset.
@@ -113,11 +118,11 @@ module rbx_rx #(
   wire cpll_unit_ack;
   wire tcd_unit_ack;
 
-  assign ddc_cfg_ack  = ddc_unit_ack | (hold & ddc_cfg_pending);
-  assign agc_cfg_ack  = agc_unit_ack | (hold & agc_cfg_pending);
-  assign acq_cfg_ack  = acq_unit_ack | (hold & acq_cfg_pending);
-  assign cpll_cfg_ack = cpll_unit_ack | (hold & cpll_cfg_pending);
-  assign tcd_cfg_ack  = tcd_unit_ack | (hold & tcd_cfg_pending);
+  assign ddc_cfg_ack  = ddc_unit_ack | (chan_held & ddc_cfg_pending);
+  assign agc_cfg_ack  = agc_unit_ack | (chan_held & agc_cfg_pending);
+  assign acq_cfg_ack  = acq_unit_ack | (chan_held & acq_cfg_pending);
+  assign cpll_cfg_ack = cpll_unit_ack | (chan_held & cpll_cfg_pending);
+  assign tcd_cfg_ack  = tcd_unit_ack | (chan_held & tcd_cfg_pending);
 
   // front end
   wire        ddc_valid;
@@ -256,7 +261,7 @@ module rbx_rx #(
       .clk          (clk),
       .rst_n        (rst_n),
       .chan_rst_n   (chan_rst_n),
-      .hold         (hold),
+      .hold         (chan_held),
       .cfg_shadow   (tcd_cfg_shadow),
       .cfg_committed(tcd_cfg_committed),
       .cfg_reload   (unit_reload),

@@ -3,9 +3,10 @@
 // A soft bit decided while bit lock is high goes to the queue and to tc_bit in the same clock. The
 // stream's output register and the serial stage run on the core reset, while the queue behind the
 // register and the counters run on the channel reset, so a channel reset flushes the queue but lets
-// an offered beat be taken and a serial bit finish with the last bit's phase lengths. A bit that finds
-// the queue full with no transfer in that clock is dropped and counted. A bit still finishing when the
-// channel is released carries on to its fall, and no bit is taken until it has.
+// an offered beat be taken and a serial bit finish with the last bit's phase lengths. The serial phase
+// lengths are counted from the symbol boundary, so a finishing bit keeps the full half symbol of the
+// demodulator's clock. A bit still finishing when the channel is released carries on to its fall.
+// A bit that finds the queue full with no transfer in that clock is dropped and counted.
 module rbx_tcd_out #(
     parameter integer FIFO_DEPTH = 16
 ) (
@@ -44,9 +45,10 @@ module rbx_tcd_out #(
   // serial phase lengths, enough for half a symbol at 4 bit/s and more
   localparam integer LEN_W = 24;
 
-  // serial bit finishing on the last bit's timing, through a release if need be
-  reg  out_carry_q;
-  wire out_take = out_en & bit_lock & soft_valid & ~hold & ~out_carry_q;
+  // A bit enters the outputs only when the serial stage can give it a full low phase, that is once
+  // a symbol boundary has passed with tc_clk low and no finishing bit left.
+  reg  out_ready_q;
+  wire out_take = out_en & bit_lock & soft_valid & ~hold & out_ready_q;
 
   // queue behind the output register
   reg out_valid_q;
@@ -129,6 +131,8 @@ module rbx_tcd_out #(
   reg out_clk_q;
   reg out_armed_q;
   reg out_half_q;
+  reg out_carry_q;
+  reg [LEN_W-1:0] out_gap_q;
   reg [LEN_W-1:0] out_phase_q;
   reg [LEN_W-1:0] out_low_q;
   reg [LEN_W-1:0] out_high_q;
@@ -136,10 +140,14 @@ module rbx_tcd_out #(
   reg out_timed_q;
   reg out_tail_q;
 
-  wire out_live = out_armed_q | out_clk_q;
-  wire out_finish = out_live & out_timed_q;
+  wire out_boundary = out_half_q & ~sym_half;
   wire out_rise = out_armed_q & sym_half & ~out_half_q;
   wire out_fall = out_clk_q & ~sym_half;
+  // A risen bit always finishes. Before the first fall since the reset or release its high phase
+  // is not known yet, so it takes the low phase it has just had.
+  wire out_finish = out_clk_q | (out_armed_q & out_timed_q);
+  wire [LEN_W-1:0] out_high_len = out_timed_q ? out_high_q : out_low_q;
+  wire [LEN_W-1:0] out_gap_next = (&out_gap_q) ? out_gap_q : out_gap_q + 1'b1;
   wire [LEN_W-1:0] out_phase_next = (&out_phase_q) ? out_phase_q : out_phase_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -148,19 +156,23 @@ module rbx_tcd_out #(
       out_clk_q   <= 1'b0;
       out_armed_q <= 1'b0;
       out_half_q  <= 1'b0;
+      out_ready_q <= 1'b0;
+      out_carry_q <= 1'b0;
+      out_gap_q   <= {LEN_W{1'b0}};
       out_phase_q <= {LEN_W{1'b0}};
       out_low_q   <= {LEN_W{1'b0}};
       out_high_q  <= {LEN_W{1'b0}};
       out_fell_q  <= 1'b0;
       out_timed_q <= 1'b0;
       out_tail_q  <= 1'b0;
-      out_carry_q <= 1'b0;
     end else if (hold || out_carry_q) begin
       // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
       // A release does not stop the finishing bit, and the tail clears timed, so the bit never
       // counts as clocked after the release.
       out_half_q  <= 1'b0;
+      out_ready_q <= 1'b0;
       out_fell_q  <= 1'b0;
+      out_gap_q   <= out_gap_next;
       out_phase_q <= out_phase_next;
       // tc_bit stays for one clock after the finishing fall, as after a fall in normal running
       if (out_tail_q) begin
@@ -170,20 +182,19 @@ module rbx_tcd_out #(
         out_carry_q <= 1'b0;
       end else if (!out_finish) begin
         out_bit_q   <= 1'b0;
-        out_clk_q   <= 1'b0;
         out_armed_q <= 1'b0;
         out_timed_q <= 1'b0;
         out_carry_q <= 1'b0;
       end else if (out_armed_q) begin
         out_carry_q <= 1'b1;
-        if (out_phase_q >= out_low_q) begin
+        if (out_gap_q >= out_low_q) begin
           out_clk_q   <= 1'b1;
           out_armed_q <= 1'b0;
           out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
         end
       end else begin
         out_carry_q <= 1'b1;
-        if (out_phase_q >= out_high_q) begin
+        if (out_phase_q >= out_high_len) begin
           out_clk_q  <= 1'b0;
           out_tail_q <= 1'b1;
         end
@@ -195,23 +206,26 @@ module rbx_tcd_out #(
       out_armed_q <= 1'b0;
       out_half_q  <= 1'b0;
       out_fell_q  <= 1'b0;
+      out_gap_q   <= out_gap_next;
+      out_phase_q <= out_phase_next;
+      if (out_clk_q) out_ready_q <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
     end else begin
       out_tail_q  <= 1'b0;
       out_half_q  <= sym_half;
+      out_gap_q   <= out_boundary ? {{(LEN_W - 1) {1'b0}}, 1'b1} : out_gap_next;
       out_phase_q <= out_phase_next;
-      // A bit counts as timed one clock after its fall, so the flag and tc_clk never change on
-      // the same edge and the output gate below cannot glitch there.
-      out_fell_q  <= 1'b0;
+      if (out_boundary) out_ready_q <= 1'b1;
+      // A bit counts as timed one clock after its fall, so that its high phase is stored first.
+      out_fell_q <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
       if (out_take) begin
         out_bit_q   <= ~soft_bit[SW-1];
         out_armed_q <= 1'b1;
-        out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
       end else if (out_rise) begin
         out_clk_q   <= 1'b1;
         out_armed_q <= 1'b0;
-        out_low_q   <= out_phase_q;
+        out_low_q   <= out_gap_q;
         out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
       end else if (out_fall) begin
         out_clk_q  <= 1'b0;
@@ -221,13 +235,9 @@ module rbx_tcd_out #(
     end
   end
 
-  // The channel reset bit is a flop, so a bit that cannot finish goes low in the first held clock
-  // only through a gate. tc_clk can carry a runt pulse if a first bit's clock rises on the very edge
-  // that sets hold, because the two flops then change together. A finishing bit leaves the gate
-  // open until the clock after its fall.
-  wire out_drop_serial = hold & ~out_timed_q;
-  assign tc_bit       = out_bit_q & ~out_drop_serial;
-  assign tc_clk       = out_clk_q & ~out_drop_serial;
+  // Both serial outputs are flops, so neither can glitch when the channel reset starts or ends.
+  assign tc_bit       = out_bit_q;
+  assign tc_clk       = out_clk_q;
   assign bit_count    = out_bits_q;
   assign drop_count   = out_drops_q;
   assign evt_fifo_ovf = out_evt_ovf_q;

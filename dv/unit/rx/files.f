@@ -7,6 +7,7 @@ rtl/common/rbx_ram_sp.v
 rtl/common/rbx_sincos_table.v
 rtl/common/rbx_sincos.v
 rtl/common/rbx_cfg_active.v
+rtl/common/rbx_chan_rst.v
 rtl/common/rbx_cordic.v
 rtl/units/rbx_ddc_cic.v
 rtl/units/rbx_ddc_hb_rom.v
