@@ -53,7 +53,7 @@ module rbx_chan_rst_props (
   end
 `else
   a_net :
-  assert property (@(posedge clk) disable iff (!reset_seen) net_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) net_ok);
   a_follow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) follow_ok);
   a_reload :

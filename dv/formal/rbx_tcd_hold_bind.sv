@@ -7,6 +7,7 @@ bind rbx_tcd_out rbx_tcd_hold_props u_hold_props (
     .bit_lock  (bit_lock),
     .soft_valid(soft_valid),
     .soft_sign (soft_bit[5]),
+    .sym_half  (sym_half),
     .tc_tdata  (tc_tdata),
     .tc_tvalid (tc_tvalid),
     .tc_tready (tc_tready),

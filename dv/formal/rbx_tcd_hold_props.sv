@@ -3,7 +3,8 @@
 // The checker measures each bit's low phase (symbol boundary to rise) and high phase in normal
 // running. When the channel is held, it predicts tc_clk and tc_bit clock by clock: a risen bit and a
 // bit loaded after a bit was clocked finish on the last measured lengths, any other bit goes low.
-// A finishing bit goes on to its fall through a release and does not count as clocked. No phase of
+// A risen bit goes on to its fall through a release and does not count as clocked, a bit that has
+// not risen by the release goes low. No phase of
 // tc_clk is shorter than the shortest complete phase of the symbol clock, except a high phase cut by
 // out_en.
 module rbx_tcd_hold_props #(
@@ -109,7 +110,7 @@ module rbx_tcd_hold_props #(
   always @(*) begin
     if (!hold && !carry_q) begin
       stage_next = take ? WAIT : !out_en ? IDLE : stage;
-    end else if (!finish_q && stage != HIGH) begin
+    end else if (stage != HIGH && (!finish_q || !hold)) begin
       stage_next = IDLE;
     end else begin
       case (stage)

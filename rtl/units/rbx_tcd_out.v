@@ -5,7 +5,7 @@
 // register and the counters run on the channel reset, so a channel reset flushes the queue but lets
 // an offered beat be taken and a serial bit finish with the last bit's phase lengths. The serial phase
 // lengths are counted from the symbol boundary, so a finishing bit keeps the full half symbol of the
-// demodulator's clock. A bit still finishing when the channel is released carries on to its fall.
+// demodulator's clock. A bit whose clock is high when the channel is released carries on to its fall.
 // A bit that finds the queue full with no transfer in that clock is dropped and counted.
 module rbx_tcd_out #(
     parameter integer FIFO_DEPTH = 16
@@ -144,8 +144,9 @@ module rbx_tcd_out #(
   wire out_rise = out_armed_q & sym_half & ~out_half_q;
   wire out_fall = out_clk_q & ~sym_half;
   // A risen bit always finishes. Before the first fall since the reset or release its high phase
-  // is not known yet, so it takes the low phase it has just had.
-  wire out_finish = out_clk_q | (out_armed_q & out_timed_q);
+  // is not known yet, so it takes the low phase it has just had. A bit that has not risen by the
+  // release is dropped, so no bit from before the hold rises after it.
+  wire out_finish = out_clk_q | (out_armed_q & out_timed_q & hold);
   wire [LEN_W-1:0] out_high_len = out_timed_q ? out_high_q : out_low_q;
   wire [LEN_W-1:0] out_gap_next = (&out_gap_q) ? out_gap_q : out_gap_q + 1'b1;
   wire [LEN_W-1:0] out_phase_next = (&out_phase_q) ? out_phase_q : out_phase_q + 1'b1;

@@ -43,4 +43,6 @@ dv/chk/rbx_tcd_chk.sv
 dv/unit/tcd/rbx_tcd_bind.sv
 dv/formal/rbx_tcd_hold_props.sv
 dv/formal/rbx_tcd_hold_bind.sv
+dv/formal/rbx_chan_rst_props.sv
+dv/formal/rbx_chan_rst_bind.sv
 dv/unit/rx/tb_rx_hold.sv

@@ -1,5 +1,6 @@
-// rbx_rx under the channel reset bit: reset state in the first held clock, commits taken while
-// held, reload in the first clock out of the hold, and cpll_run
+// rbx_rx under the channel reset bit: the reset flop one clock behind the bit, reset state in the
+// first held clock, commits taken while held, the channel's own reload in the first clock after its
+// reset ends (after the core reset too), and cpll_run
 module tb_rx_hold;
 
   // verilator lint_off UNUSEDPARAM
@@ -177,20 +178,29 @@ module tb_rx_hold;
     stat_reset = stat_all;
     gain_reset = agc_gain;
 
-    // core reset ends with the reload, as the reset controller gives it
+    // Core reset ends with the block's reload, as the reset controller gives it. The channel flop
+    // releases a clock later and the units load in the clock after that, not on the block's reload.
     @(posedge clk);
     rst_n <= 1'b1;
     cfg_reload <= 1'b1;
+    @(negedge clk);
+    if (dut.chan_rst_n) fail("channel reset released with the core reset");
     @(posedge clk);
     cfg_reload <= 1'b0;
     @(negedge clk);
+    if (!dut.chan_rst_n || !dut.unit_reload) fail("no channel reload in the clock after the core reset");
+    if (active_all === committed_all) fail("committed copies loaded before the channel reset ended");
+    @(negedge clk);
+    if (dut.unit_reload) fail("reload longer than one clock");
     if (active_all !== committed_all) fail("committed copies not loaded after the core reset");
     wait_run(2000, "the core reset");
     repeat (3000) @(negedge clk);
 
-    // hold: reset state from the first held clock
+    // hold: the flop takes the bit on the next edge, and the reset state shows from that clock
     @(posedge clk);
     hold <= 1'b1;
+    @(negedge clk);
+    if (!dut.chan_rst_n || !cpll_run) fail("channel reset in the clock the bit was set");
     @(negedge clk);
     if (cpll_run || cpll_lock || tc_lock || wo_valid || tc_tvalid || tc_bit || tc_clk)
       fail("outputs not in reset in the first held clock");
@@ -224,9 +234,12 @@ module tb_rx_hold;
     end
     if (acks != 0) fail("acknowledge while held with nothing pending");
 
-    // release: the reload in the first clock out, the units on the committed copies after it
+    // release: the flop ends the reset a clock after the bit, then the reload, then the units on the
+    // committed copies
     @(posedge clk);
     hold <= 1'b0;
+    @(negedge clk);
+    if (dut.chan_rst_n || dut.unit_reload) fail("channel reset ended in the clock the bit was cleared");
     @(negedge clk);
     if (!dut.unit_reload || !dut.chan_rst_n) fail("no reload in the first clock out of the hold");
     if (ack !== '0) fail("acknowledge in the reload clock");
@@ -248,11 +261,28 @@ module tb_rx_hold;
     cfg_reload <= 1'b0;
     repeat (100) @(negedge clk);
     if (cpll_run || stat_all !== stat_reset) fail("channel left reset with hold set after the core reset");
+    if (dut.unit_reload || dut.chan_rst_n) fail("channel reset ended or reloaded under the bit after the core reset");
     @(posedge clk);
     hold <= 1'b0;
     @(negedge clk);
+    @(negedge clk);
     if (!dut.unit_reload) fail("no reload on the release after the core reset");
     wait_run(2000, "the release after the core reset");
+
+    // core reset alone while running: the channel restarts on its own reload and runs again
+    repeat (500) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    cfg_reload <= 1'b1;
+    @(posedge clk);
+    cfg_reload <= 1'b0;
+    @(negedge clk);
+    if (!dut.unit_reload || !dut.chan_rst_n) fail("no channel reload a clock after the core reset alone");
+    @(negedge clk);
+    if (active_all !== committed_all) fail("committed copies not loaded after the core reset alone");
+    wait_run(2000, "the core reset alone");
 
     if (errors == 0) $display("TEST PASSED: rx_hold");
     else $display("TEST FAILED: rx_hold: %0d checks failed", errors);

@@ -541,9 +541,12 @@ endtask
 // Channel reset
 
 // Serial phase monitor, in clocks counted at the falling edge: the load clock of each bit (the clock
-// after its decision), its rise and fall, and the phase lengths of the last complete bit.
+// after its decision), the last symbol boundary seen while running, the bit's rise and fall, and
+// the phase lengths of the last complete bit (boundary to rise, rise to fall).
 longint ser_clock = 0;
 longint ser_load = -1;
+longint ser_bound = -1;
+longint ser_bit_bound = -1;
 longint ser_rise = -1;
 longint ser_fall = -1;
 longint ser_low = 0;
@@ -551,21 +554,27 @@ longint ser_high = 0;
 int ser_complete = 0;
 bit ser_take_last = 1'b0;
 bit ser_clk_last = 1'b0;
+bit ser_sym_last = 1'b0;
 
 always @(negedge clk) begin
   ser_clock++;
-  if (ser_take_last) ser_load = ser_clock;
+  if (ser_take_last) begin
+    ser_load = ser_clock;
+    ser_bit_bound = ser_bound;
+  end
+  if (!hold && dut.tcd_run && ser_sym_last && !dut.tcd_sym_half) ser_bound = ser_clock;
   if (tc_clk && !ser_clk_last) ser_rise = ser_clock;
   if (!tc_clk && ser_clk_last) begin
     ser_fall = ser_clock;
-    if (ser_load >= 0 && ser_rise > ser_load) begin
-      ser_low  = ser_rise - ser_load;
+    if (ser_load >= 0 && ser_rise > ser_load && !dut.u_out.out_carry_q && !hold) begin
+      ser_low  = ser_rise - ser_bit_bound;
       ser_high = ser_fall - ser_rise;
       ser_complete++;
     end
   end
   ser_take_last = dut.u_out.out_take;
   ser_clk_last  = tc_clk;
+  ser_sym_last  = !hold && dut.tcd_run && dut.tcd_sym_half;
 end
 
 // Set hold at the next rising edge, so the following clock is the first held clock, and return
@@ -579,7 +588,8 @@ endtask
 
 // Under hold: the offered beat stays put while TREADY is low, then one transfer and no more; the
 // queue, the counters and the lock read zero; the serial bit in flight finishes on the last bit's
-// phase lengths (finish = 1) or is dropped at once (finish = 0). Returns with hold still high.
+// phase lengths (finish = 1) or is dropped in the clock after the first held one (finish = 0).
+// Returns with hold still high.
 task automatic check_held(input bit finish, input longint load, input longint rise, input string what);
   longint want_rise;
   longint want_fall;
@@ -594,7 +604,7 @@ task automatic check_held(input bit finish, input longint load, input longint ri
   first = ser_clock;
   low = ser_low;
   high = ser_high;
-  want_rise = (rise > load) ? rise : load + low;
+  want_rise = (rise > load) ? rise : ser_bit_bound + low;
   want_fall = want_rise + high;
   offered_valid = tc_tvalid;
   offered = tc_tdata;
@@ -605,7 +615,6 @@ task automatic check_held(input bit finish, input longint load, input longint ri
   if (stat(RBX_TCD_S_FIFO) != 0 || stat(RBX_TCD_S_BITS) != 0 || stat(RBX_TCD_S_DROPS) != 0)
     fail($sformatf("%s: FIFO %0d, BITS %0d, DROPS %0d under hold", what, stat(RBX_TCD_S_FIFO),
                    stat(RBX_TCD_S_BITS), stat(RBX_TCD_S_DROPS)));
-  if (!finish && (tc_bit || tc_clk)) fail($sformatf("%s: dropped bit still on the outputs", what));
   // stalled for 20 clocks, then TREADY from the tb's random source at 100%
   for (int k = 0; k < 4000; k++) begin
     if (k < 20) begin
@@ -623,7 +632,7 @@ task automatic check_held(input bit finish, input longint load, input longint ri
       if ((ser_clock >= want_fall && tc_clk) || (ser_clock > want_fall && tc_bit))
         fail($sformatf("%s: serial outputs not low after the finished bit", what));
       if (tc_clk) clk_seen = 1'b1;
-    end else if (tc_clk || tc_bit) begin
+    end else if (k > 0 && (tc_clk || tc_bit)) begin
       fail($sformatf("%s: serial outputs not low after a dropped bit", what));
     end
     @(negedge clk);
@@ -721,6 +730,101 @@ task automatic case_chan_reset();
   hold_set(1'b1);
   check_held(1'b0, ser_load, -1, "hold on the first bit");
   release_and_relock("first bit");
+endtask
+
+// Release while a bit still finishes. A bit whose clock is high goes on to its fall on the timing it
+// had under the hold, and one that has not risen goes low in the clock after the first running one.
+// Neither counts as clocked, so the first bit decided after the release is dropped by the next hold
+// rather than finished. Checked clock by clock from the hold to the tail, once with the release in
+// the finishing bit's low phase and once in its high phase.
+task automatic release_mid_bit(input longint release_after, input string what);
+  longint load;
+  longint want_rise;
+  longint want_fall;
+  longint release_at;
+  longint took;
+  bit bit_value;
+  int bits_before;
+  ready_percent = 100;
+  @(posedge dut.u_out.out_take);
+  repeat (2) @(negedge clk);
+  #1;
+  load = ser_load;
+  if (load != ser_clock) fail($sformatf("%s: load clock of the bit not seen", what));
+  bit_value = tc_bit;
+  wait_clocks(200);
+  if (!dut.u_out.out_timed_q) fail($sformatf("%s: bit after a clocked bit not timed", what));
+  want_rise = ser_bit_bound + ser_low;
+  want_fall = want_rise + ser_high;
+  release_at = want_rise + release_after;
+  // a release before the rise ends the bit in the second clock after it
+  if (release_after < 0) want_fall = release_at + 1;
+  hold_set(1'b1);
+  while (ser_clock < want_fall + 40) begin
+    if (ser_clock == release_at) begin
+      @(posedge clk);
+      hold <= 1'b0;
+      @(negedge clk);
+      #1;
+    end
+    if (release_after >= 0 || ser_clock <= release_at) begin
+      if (ser_clock < want_rise && tc_clk)
+        fail($sformatf("%s: tc_clk rose at clock %0d, %0d expected", what, ser_clock - load, want_rise - load));
+      if (ser_clock >= want_rise && ser_clock < want_fall && !tc_clk)
+        fail($sformatf("%s: tc_clk low at clock %0d, high from %0d to %0d expected", what, ser_clock - load,
+                       want_rise - load, want_fall - load));
+    end
+    if (ser_clock >= want_fall && tc_clk) fail($sformatf("%s: tc_clk high at clock %0d after the fall", what,
+                                                         ser_clock - load));
+    if (ser_clock <= want_fall && tc_bit !== bit_value)
+      fail($sformatf("%s: tc_bit changed at clock %0d before the end of the bit", what, ser_clock - load));
+    if (ser_clock > want_fall && tc_bit) fail($sformatf("%s: tc_bit high after the bit", what));
+    if (release_after >= 0 && ser_clock > release_at && ser_clock <= want_fall && !dut.u_out.out_carry_q)
+      fail($sformatf("%s: finishing bit not carried after the release", what));
+    if (ser_clock > want_fall + 1 && (dut.u_out.out_timed_q || dut.u_out.out_carry_q))
+      fail($sformatf("%s: finishing bit counted as clocked after the release", what));
+    @(negedge clk);
+    #1;
+  end
+  $display("%s: %s, released %0d clocks after the finishing rise, fall at clock %0d", test_name, what,
+           release_after, want_fall - load);
+
+  // the first bit after the release goes at the next hold
+  wait_lock(2000 * 1500, took);
+  if (!tc_lock) begin
+    fail($sformatf("%s: no bit lock after the release", what));
+    return;
+  end
+  bits_before = serial_bits.size();
+  @(posedge dut.u_out.out_take);
+  repeat (2) @(negedge clk);
+  #1;
+  if (serial_bits.size() != bits_before) fail($sformatf("%s: a bit was clocked before the first decision", what));
+  if (dut.u_out.out_timed_q) fail($sformatf("%s: first bit after the release counted as timed", what));
+  wait_clocks(300);
+  hold_set(1'b1);
+  check_held(1'b0, ser_load, -1, $sformatf("%s, first bit after", what));
+  release_and_relock(what);
+endtask
+
+task automatic case_release_mid_bit();
+  int waited;
+  longint took;
+  sig_sc_hz = 64000.0;
+  sig_bit_rate = 32000.0;
+  sig_on = 1;
+  set_ebn0(14.0);
+  setup(64000.0, 32000.0, 320.0, 32.0, 4, 2, 4, 8);
+  commit(10, waited);
+  wait_lock(2000 * 1500, took);
+  if (!tc_lock) begin
+    fail("no bit lock");
+    return;
+  end
+  wait_clocks(2000 * 20);
+  release_mid_bit(-300, "release in the low phase");
+  wait_clocks(2000 * 5);
+  release_mid_bit(400, "release in the high phase");
 endtask
 
 // ---------------------------------------------------------------------
@@ -911,6 +1015,7 @@ task automatic run_case();
     "tcd_sym_lock": case_sym_lock();
     "tcd_hold": case_hold();
     "tcd_chan_reset": case_chan_reset();
+    "tcd_release_mid_bit": case_release_mid_bit();
     "tcd_lock_4": case_lock_4();
     default:
     if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
