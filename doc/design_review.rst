@@ -463,8 +463,8 @@ fixed in this release and stand in the known issues.
        the serial bit complete before the outputs go low. The FIFO behind them is flushed.
      - ``dual_chan_reset`` (both channels reset with TVALID high and TREADY low, AXI4-Stream assertions on, the
        handshake in the first clock after the release and channel 1's COMMIT in the access after it, because the
-       APB setup phase takes that clock), ``tcd_chan_reset``, ``rx_hold``, and the ``tcd_out_hold`` proof. Its
-       companion ``tcd_out_release`` fails on a release during a finishing bit (see the known issues).
+       APB setup phase takes that clock), ``tcd_chan_reset``, ``tcd_release_mid_bit``, ``tcd_out_hold_sweep``,
+       ``rx_hold``, and the ``tcd_out_hold`` and ``tcd_out_release`` proofs.
    * - 53
      - After an automatic switch and a relock of the preferred channel, a commit of the coherent mode or of M and N
        retakes the unchanged policy, and the reference returns to channel 0 uninvited.
@@ -520,10 +520,10 @@ fixed in this release and stand in the known issues.
        committed while the channel was held), where it should go low at once (found by the proof of the outputs
        under a channel reset).
      - low
-     - None in this release. The case needs a second channel reset soon after the channel has locked again, and the
-       cut bit's short clock on release is not specified either.
-     - ``tcd_out_release`` (fails, listed), and ``tcd_out_hold`` for every other order of hold, release, TREADY and
-       bits.
+     - Fixed. A bit whose ``tc_clk`` is high at the release finishes on its timing and clears the count, a bit that
+       has not risen is dropped, so no clock is cut short, and the interface specification, section Channel reset,
+       states the rule.
+     - ``tcd_out_hold`` and ``tcd_out_release`` (both pass), ``tcd_release_mid_bit``, ``tcd_out_hold_sweep``.
    * - 61
      - Channel 0 is the reference and channel 1 stops making samples (held in reset). A reference multiplexer that
        took the valid strobe of the wrong channel passed every two-channel top-level test, because both channels make

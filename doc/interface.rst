@@ -439,12 +439,21 @@ NCO phase in every clock.
 Channel reset
 ~~~~~~~~~~~~~
 
-CHAN_RESET (0x01C, register-file domain) has one bit per channel. A bit written 1 holds that
-channel's receiver units in reset from the clock after the write; a bit written 0 releases them,
-and in the first clock after the write they load their committed copies together, as after
-``rst_n``. The register file, the other channel and the downlink keep running. ``presetn`` clears
-both bits, and ``rst_n`` resets both channels whatever the bits. With ``CHANNELS = 1`` bit 1 reads 0
-and ignores writes.
+CHAN_RESET (0x01C, register-file domain) has one bit per channel. Each channel's units are reset
+by a flop of their own, which the core reset clears at once and which otherwise takes the bit on
+every clock. We never gate the core reset with the bit, because such a gate can glitch when both
+change on one edge. A bit written 1 is set at the end of the write, and the flop holds that
+channel's receiver units in reset from the second clock after the write. A bit written 0 releases
+them a clock later in the same way. The first clock after the channel's reset ends is the channel's
+reload clock, and on the edge that ends it the units load their committed copies together, as
+after ``rst_n``. The register file, the other channel and the downlink keep running. ``presetn``
+clears both bits, and ``rst_n`` resets both channels whatever the bits. With ``CHANNELS = 1`` bit 1
+reads 0 and ignores writes.
+
+The flop also releases one clock after the core domain does (section Reset). A channel's units
+therefore take their load in their own reload clock, whether the core reset or the bit released
+them, and never in the core domain's reload clock, when their reset is still on. Both channels
+so restart from their committed configurations after ``rst_n`` alone, with no new commit.
 
 While a channel is held its gain word takes its reset value, its status words read their reset
 values, it raises no flags and it is not in lock, so the automatic policy moves the reference
@@ -455,14 +464,34 @@ it on release.
 The telecommand stream's output register and the serial output stage are outside the channel
 reset, because the command decoder cannot see it. A beat offered with ``tc_tvalid`` high stays
 offered, with ``tc_tdata`` stable, until it is taken with ``tc_tready``; then ``tc_tvalid`` is low
-until the channel is released. The bits queued behind it are dropped. A serial bit whose
-``tc_clk`` has not fallen finishes: its clock rises, if it has not yet, after as many clocks from
-the load of the bit as the last bit's low phase lasted, stays high as long as the last bit's high
-phase and falls, ``tc_bit`` goes low in the clock after that fall, as it never changes on a fall
-in normal running, and both stay low until the channel is released. A bit
-loaded before any bit was clocked since the core reset or the release is dropped, with
-``tc_bit`` and ``tc_clk`` low from the clock after the write. ``tc_lock`` is low from the clock
-after the write.
+until the channel is released. The bits queued behind it are dropped. ``tc_lock`` is low from the
+first held clock.
+
+``tc_bit`` and ``tc_clk`` are flops, so in the first held clock they still show the last running
+clock's decision, and the serial stage acts on the hold from the next clock. The stage keeps the
+phase lengths of the last bit: the low phase from the symbol boundary before the bit to its rise,
+and the high phase. A bit whose ``tc_clk`` has risen always finishes. It stays high for the last
+bit's high phase and falls, and ``tc_bit`` goes low in the clock after that fall, as it never
+changes on a fall in normal running. A bit that has not risen finishes only if a bit was clocked
+since the core reset or the last release. Its clock then rises when the last bit's low phase has
+passed since the symbol boundary before it, and it goes on as above. Any other bit is dropped, with
+``tc_bit`` low from the second held clock and no rise. After the finish or the drop both outputs
+stay low until the channel is released.
+
+The first bit after the core reset or a release has no high phase of its own yet. If it has risen
+when the hold comes, it stays high for as long as its low phase lasted, which is the demodulator's
+half symbol within a clock.
+
+A release does not cut a bit that is still finishing. A bit whose ``tc_clk`` is high goes on to its
+fall on the same timing, and a bit that has not risen is dropped in the first clock after the
+release, so no bit from before the hold rises after it. Neither counts as clocked. For example, a
+channel held in a bit's low phase and released during its high phase clocks that bit once, and if
+it is held again before the first bit after the release has been clocked, that new bit is dropped.
+
+After any hold, release or drop, a new bit enters the outputs only once a symbol boundary has passed
+with ``tc_clk`` low. The demodulator needs several symbols for bit lock after a release, so this
+never delays a bit in practice, but it gives every low phase of ``tc_clk`` at least a half symbol
+(section Serial output).
 
 Channel 1's registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -569,7 +598,15 @@ stable from at least 14 us before to at least 15 us after that edge at 32 kbit/s
 half a symbol on either side at lower rates. There is exactly one rising edge of ``tc_clk`` for
 each bit that entered the outputs, except when EN is cleared or the settings go out of range,
 which pulls ``tc_bit`` and ``tc_clk`` low at once and drops the rising edge of a bit not yet
-clocked. ``tc_lock`` is bit lock. It is high from the
+clocked, and when a channel reset drops a bit (section Channel reset).
+
+Every high and every low phase of ``tc_clk`` lasts at least half a bit, that is the shortest half
+period of the symbol clock that the serial stage has followed, and this holds in every hold and
+release case. In normal running the phases are exactly the halves of the symbol clock. Under a
+hold the stage repeats lengths it measured on those halves. The one shorter pulse is a high phase
+cut by EN or by the settings going out of range.
+
+``tc_lock`` is bit lock. It is high from the
 clock after the lock window that declares it, and low from the clock after the window or the
 ``cpll_lock`` fall that ends it.
 
@@ -984,7 +1021,11 @@ in reset at power-up before the clock runs. For the same reason a pin that falls
 pin is already low takes effect at once. Release is always synchronized.
 
 The first clock after a domain leaves reset is the reload clock. On the edge that ends it, every
-unit loads its active copy from the committed copy, whether or not it is at a boundary. After
+unit loads its active copy from the committed copy, whether or not it is at a boundary. The
+receiver channels are the exception after ``rst_n``. Each channel's reset is a flop that releases
+one clock after the core domain, and its units load in the first clock after that, the channel's
+own reload clock (section Channel reset). The reload that follows ``presetn`` alone reaches a
+running channel in the usual reload clock. After
 ``rst_n`` alone the units therefore restart with the configuration last committed, never with a
 shadow that software had half written. After ``presetn`` alone the committed copies are back at
 their reset values, so the units reload a configuration in which every unit is disabled and the
@@ -1120,7 +1161,9 @@ The table gives the outcome wherever two requests meet on one register or resour
      - Refused with PSLVERR.
    * - COMMIT write in the reload clock after a core reset
      - Accepted. The units reload the committed copy on that edge, the group becomes pending in
-       the next clock and commits at its unit's next boundary.
+       the next clock and commits at its unit's next boundary. A receiver channel's units reload
+       one clock later, in the clock the group becomes pending, and likewise commit at the next
+       boundary.
    * - reload and commit acknowledge in the same clock
      - Cannot happen. A unit never acknowledges in the reload clock, and no group can be pending
        in it, because both resets cancel pending commits and COMMIT writes are refused in a core

@@ -15,14 +15,15 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 139 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
        with the top-level tests (``make mutants-full``) ran once over those 114 rows on the tree before the second
        uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other. M125 to M157, drawn from
-       the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That makes
-       125 killed and 22 proved equivalent (M48 only for the range-clock indices that the register file accepts).
+       the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed, and eight
+       of them left the table when their lines changed with the channel reset flop. That makes 117 killed and 22
+       proved equivalent (M48 only for the range-clock indices that the register file accepts).
        No row survives without a proof, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
@@ -51,8 +52,9 @@ Features not built yet
        equal to the RTL (under Targets). The transparent build with two channels has not been synthesized or laid
        out. The carrier and telecommand targets were measured once each on channel 1 at the top level. The
        selection rule, the turnaround relation across a switch and the switch rows are proved (``refsel``,
-       ``xnco_switch_step``, ``xnco_switch_return``), and so are the telecommand outputs under a channel reset
-       (``tcd_out_hold``) except after a release during a finishing bit (``tcd_out_release`` fails). The mutants
+       ``xnco_switch_step``, ``xnco_switch_return``), and so are the telecommand outputs and the channel reset flop
+       under a channel reset (``tcd_out_hold``), releases during a finishing bit and the pulse widths included. The
+       mutants
        of the channel leave out the lines that no draw can take (see Weaknesses).
 
 Failing tests
@@ -102,20 +104,6 @@ Failing tests
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every
        index the code generator can then be given. No row is waived.
-   * - ``tcd_out_release`` (``make formal``)
-     - Design fault. A channel release while a serial bit still finishes leaves that bit counted as clocked, also
-       when ``out_en``, low in the first clock after the release, cuts it. A bit decided after the release then
-       finishes at the next channel reset on the phases of the bit before the first one, where the specification
-       drops it, because no bit was clocked since the release. The verification plan gives the case clock by clock.
-       The proof stays in ``make formal``, which reports its counterexample as KNOWN, and the RTL is unchanged.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Target
      - Status
    * - Telecommand loss at most 0.5 dB at BER 1e-3
@@ -389,9 +377,10 @@ Weaknesses
        two ways there.
    * - mutants of the second uplink channel
      - The draw never takes a line that names ``rst_n`` or a port connection. So no row changes the channel reset
-       ``chan_rst_n = rst_n & ~hold`` of ``rbx_rx``, the reset of its ``hold_q`` or of ``chan_reset_q`` in
-       ``rbx_top``, or the wiring of ``cpll_run`` and the units' ports in ``rbx_rx``. These are covered by
-       ``rx_hold`` and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
+       flop ``rbx_chan_rst``, the reset of ``chan_reset_q`` in ``rbx_top``, or the wiring of ``cpll_run`` and the
+       units' ports in ``rbx_rx``. The rows of ``rbx_rx`` (M125 to M130) left the table when the channel reset
+       became a flop, because their lines changed, and no row was drawn in their place. These parts are covered by
+       ``rx_hold``, the ``tcd_out_hold`` proof and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
        killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
    * - ``dual_hold_other``
@@ -414,8 +403,9 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
-       while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
-       checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
+       while ``tc_clk`` is low, and measures the pulse widths against the symbol clock the stage followed rather than
+       against a bit rate. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
+       tests.
    * - reference switch proofs
      - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved
        by induction at full width (``xnco_switch_step``, ``xnco_switch_return``). The proofs replace the ratio unit by

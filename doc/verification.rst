@@ -269,10 +269,11 @@ Test plan
        ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
        ``tcd_lock_4``
    * - channel reset: a stalled beat taken once and the queue flushed, a serial bit finished on the last bit's low and
-       high phase lengths or dropped when no bit was clocked before it, lock low, release and relock, and in the
-       receive chain the reset state in the first held clock, commits taken while held, the reload in the first
-       clock out and ``cpll_run``
-     - ``tcd_chan_reset``, ``rx_hold``
+       high phase lengths or dropped when no bit was clocked before it, a release during a finishing bit, lock low,
+       release and relock, a hold and a release at every clock of a bit with the pulse widths of ``tc_clk``, and in
+       the receive chain the reset flop one clock behind the bit, the reset state in the first held clock, commits
+       taken while held, the channel's own reload after a release and after the core reset, and ``cpll_run``
+     - ``tcd_chan_reset``, ``tcd_release_mid_bit``, ``tcd_out_hold_sweep``, ``rx_hold``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
@@ -744,7 +745,7 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 147 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+The table has 139 rows. The first 114, at least five for every unit and shared module, were drawn before the second
 uplink channel, and M125 to M157 cover that channel (see below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
@@ -935,8 +936,8 @@ second uplink channel, the rows now split as in this table.
      - 1
      - 0
    * - rx
-     - 6
-     - 6
+     - 0
+     - 0
      - 0
      - 0
    * - sincos
@@ -945,8 +946,8 @@ second uplink channel, the rows now split as in this table.
      - 3
      - 0
    * - tcd
-     - 12
      - 10
+     - 8
      - 2
      - 0
    * - top (``rtl/rbx_top.v``)
@@ -960,8 +961,8 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 147
-     - 125
+     - 139
+     - 117
      - 22
      - 0
 
@@ -1107,7 +1108,7 @@ of ``rbx_top`` (``wo_valid``), belongs to the reference multiplexers.
      - M149, M151 to M157
 
 Some lines cannot be drawn, because every draw leaves out lines that name ``rst_n`` and port connections. In
-``rbx_rx`` that is the channel reset ``chan_rst_n = rst_n & ~hold`` and the reset of ``hold_q``, and the wiring of
+``rbx_rx`` that was the channel reset ``chan_rst_n = rst_n & ~hold`` and the reset of ``hold_q``, and the wiring of
 ``cpll_run`` and of each unit's ports. The reset line of ``chan_reset_q`` in ``rbx_top`` is left out for the same
 reason. In ``rbx_rx`` the draw took the reload on release and the five acknowledges under the hold, which are all its
 lines that an operator changes.
@@ -1188,6 +1189,12 @@ jobs (15 CPU seconds), and the whole CI part, now 101 rows, took 2.0 minutes on 
 with 98 killed and the three equivalent rows reported as KNOWN. The rows of ``rbx_top`` stay out of CI, because
 only top-level tests kill them. All 33 new rows also ran against their named tests alone (``make mutants`` with
 the 33 ids, three jobs, 3.0 minutes and 5.6 CPU minutes), and each was killed.
+
+The channel reset flop and the new serial stage of release 1.1 changed the lines of eight of these rows, and
+``dv/mutants/relocate.py`` reported them as gone: M125 to M130 in ``rbx_rx`` (the reload and the acknowledges now
+read the flop's outputs) and M151 and M154 in ``rbx_tcd_out`` (the hold branch and the output gate). They left the
+table, M126 left ``dv/mutants/ci.list`` with them, and no rows were drawn in their place. M83, M152 and M153 moved to
+their new lines. The CI part now has 100 rows.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
@@ -1412,19 +1419,21 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - bounded, 24 clocks, enough to fill, overflow and drain the queue. The same checker is bound to ``rbx_tcd_out`` in
        every unit and top-level test.
    * - ``tcd_out_hold``
-     - The same stage with a free channel reset wired as in ``rbx_rx``, and free decisions, lock, ``sym_half``, EN and
-       TREADY. While ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is
-       high only for the beat offered before. A serial bit in progress that was loaded before any bit was clocked since
-       the core reset or the release is low on both pins from the first held clock. Any other bit in progress finishes:
-       ``tc_clk`` rises when the bit has waited the last bit's low phase since its load (in the first held clock if
-       that is already past), stays high for the last bit's high phase, ``tc_bit`` goes low one clock after the fall,
-       and both stay low while the channel is held.
+     - The same stage behind the channel reset flop (``rbx_chan_rst``) as in ``rbx_rx``, with a free channel reset bit
+       and free decisions, lock, ``sym_half``, EN and TREADY. The flop follows the bit one clock late, agrees with its
+       data copy, and gives the reload in exactly the first clock after it releases, also after the core reset. While
+       ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is high only for
+       the beat offered before. From the second held clock the serial pins follow the rules of the interface
+       specification, section Channel reset, clock by clock, through any release as well. Every rise of ``tc_clk`` and
+       every fall under a hold or after a release ends a phase no shorter than the shortest half of the symbol clock
+       that the stage followed, and in normal running ``tc_clk`` rises and falls one clock after ``sym_half``.
      - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. The same
-       checker is bound to ``rbx_tcd_out`` in the telecommand unit tests and ``rx_hold``, where it also asserts the
-       harness's assumption on decisions. ``tcd_chan_reset`` holds the channel while a bit finishes.
+       checkers are bound to ``rbx_tcd_out`` and ``rbx_chan_rst`` in the telecommand unit tests and ``rx_hold``, where
+       the hold checker also asserts the harness's assumption on decisions.
    * - ``tcd_out_release``
-     - ``tcd_out_hold`` with the one case that it leaves out: the channel is released while a bit still finishes.
-     - bounded, 12 clocks. Fails at clock 8, as *Channel reset of the telecommand outputs* below shows.
+     - ``tcd_out_hold`` from the reset, bounded, as a run that reaches a hold, a release during a finishing bit and a
+       second hold without the strengthening invariants of the induction.
+     - bounded, 20 clocks.
    * - ``fifo``
      - ``rbx_fifo`` at depth 4: the count equals pushes less pops, the flags and ``in_ready`` follow the count, and the pop
        with the same number as an arbitrary push returns its word, so nothing is lost, duplicated or reordered.
@@ -1516,9 +1525,10 @@ Proofs of the invariants
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each of these proofs is complete: it ends in a passed base case and a passed induction step, and any other end (a
-counterexample, a failed induction step or a time-out) fails ``make formal``. The one exception is a proof that
-``dv/tests/known_issues.list`` names as failing (``tcd_out_release``): ``make formal`` reports it as KNOWN when it ends
-in a counterexample, and fails when it passes or ends in any other way, so that the list is kept true. The strengthening invariants that the
+counterexample, a failed induction step or a time-out) fails ``make formal``. A proof that
+``dv/tests/known_issues.list`` names as failing is reported as KNOWN when it ends in a counterexample, and fails
+``make formal`` when it passes or ends in any other way, so that the list is kept true. No proof is listed at present.
+The strengthening invariants that the
 induction needs sit in the harness (``fv_*.sv``) next to the assumptions, read the units' ports and a few plainly named
 registers, and are proved along with the properties. They are not run in simulation.
 
@@ -1584,47 +1594,36 @@ counterexample within 8 clocks.
 Channel reset of the telecommand outputs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The harness (``fv_tcd_out_hold.sv``) runs ``rbx_tcd_out`` with a 4-entry queue, drives ``chan_rst_n`` with ``rst_n``
-and not ``hold`` as ``rbx_rx`` does, and leaves every other input free. The checker measures, in running clocks, the
-clocks from a bit's load to the rise of ``tc_clk`` and the clocks for which ``tc_clk`` stays high, and counts a bit as
-clocked when its ``tc_clk`` falls. From the first held clock on it predicts both pins clock by clock and compares. The
-phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
+The harness (``fv_tcd_out_hold.sv``) runs ``rbx_tcd_out`` with a 4-entry queue behind ``rbx_chan_rst``, wired as in
+``rbx_rx``, and leaves the channel reset bit and every other input free. The checker measures, in running clocks, the
+clocks from the symbol boundary that the stage saw to the rise of ``tc_clk`` and the clocks for which ``tc_clk`` stays
+high, and counts a bit as clocked when its ``tc_clk`` falls in running clocks. From the second held clock on, and
+while a bit carried over a release finishes, it predicts both pins clock by clock and compares. The phases are
+counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
+
+The pulse-width check needs no assumption on ``sym_half``. The checker keeps the shortest half of the symbol clock
+that the stage has followed, from the boundary it saw to a rise of ``sym_half`` and over the high phase of a bit in
+normal running, and checks every rise of ``tc_clk``, and every fall that the stage timed itself, against it. A
+separate check ties the normal edges of ``tc_clk`` to the edges of ``sym_half``, so in normal running the phases are
+the halves of the symbol clock, and the shortest one is half a bit at a steady rate. Only a high phase cut by
+``out_en`` is left out.
 
 The harness assumes that a bit is decided only while ``tc_clk`` is low, which the checker asserts in simulation. The
 demodulator keeps it because it decides a bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without
 it a decision in the clock of a fall would leave ``tc_clk`` high over two bits. The strengthening invariants tie the
-checker's stage (waiting, high, tail or idle), counts and measured phases to the serial stage's armed, clock, tail,
-fell and timed flags, its phase count and its stored low and high phases. The induction holds for every phase length,
-so it covers every bit rate and the shortest bit that a free ``sym_half`` allows (one clock low, one high). Planted
-faults in a copy of the unit (a rise one clock early or a fall one clock late under the channel reset, ``tc_bit``
-dropped on the fall, an offered beat dropped, a decision taken while held, the gate for a dropped bit removed) each
-give a counterexample within 20 clocks.
+checker's stage (waiting, high, tail or idle), counts, boundary and carry flags and measured phases to the serial
+stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half. The
+induction holds for every phase length, so it covers every bit rate and the shortest bit that a free ``sym_half``
+allows (one clock low, one high). Planted faults in a copy of the unit each give a counterexample within 8 clocks
+from the reset: a risen first bit dropped by the hold, a finishing high phase one clock short, the new bit admitted
+before a symbol boundary, and the reset flop's data copy held through the core reset.
 
-``tcd_out_hold`` also assumes that no bit is decided after a release that finds a bit still finishing, until a bit
-falls or the channel is held again. ``tcd_out_release`` drops that assumption and fails, because the unit then keeps
-the bit that was finishing counted as clocked. In the block ``out_en`` is low in the first clock after the release,
-which cuts that bit. An example (clocks counted from the core reset):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Clock
-     - Stimulus and outputs
-   * - 1 to 4
-     - Bit A is decided in clock 1, ``tc_clk`` is high in clock 3 and low from clock 4, and bit B is decided in clock 4.
-   * - 5
-     - The channel is held. B finishes.
-   * - 6
-     - The channel is released with ``out_en`` low. ``tc_clk`` of B is high in clock 6 and low from clock 7.
-   * - 7
-     - Bit C is decided. No bit was clocked since the release.
-   * - 8
-     - The channel is held again. Expected: ``tc_bit`` and ``tc_clk`` low from clock 8. Seen: ``tc_bit`` shows C and C
-       finishes on the low and high phases of A.
-
-In the block C needs a new bit lock after the release, so a second channel reset while C waits for its clock is needed
-to see it. If the bit rate was changed while the channel was held, C then finishes on the old rate's phases.
+The release rule closes a fault of release 1.1. A release during a finishing bit left that bit counted as clocked,
+so the first bit decided after the release finished at the next channel reset instead of being dropped. Now a bit
+whose ``tc_clk`` is high at the release finishes and clears the count, a bit that has not risen is dropped, and no
+new bit enters until a symbol boundary has passed with ``tc_clk`` low. ``tcd_release_mid_bit`` shows both cases
+clock by clock in the unit bench, and ``tcd_out_hold_sweep`` runs a hold and a release at every clock of a
+40-clock bit.
 
 Proofs of the reference switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
