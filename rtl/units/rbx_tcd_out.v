@@ -47,7 +47,7 @@ module rbx_tcd_out #(
 
   // A bit enters the outputs only when the serial stage can give it a full low phase, that is once
   // a symbol boundary has passed with tc_clk low and no finishing bit left.
-  reg  out_ready_q;
+  reg out_ready_q;
   wire out_take = out_en & bit_lock & soft_valid & ~hold & out_ready_q;
 
   // queue behind the output register

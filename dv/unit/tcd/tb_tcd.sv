@@ -16,7 +16,7 @@ module tb_tcd;
   reg rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // channel reset bit and the reset and reload that rbx_rx makes from it
+  // channel reset state, as the flop of rbx_rx gives it, and the reset and reload that follow it
   reg hold = 1'b0;
   reg hold_last = 1'b0;
   always @(posedge clk) hold_last <= hold;

@@ -15,8 +15,8 @@ module tb_tcd_out_hold;
   reg clk = 1'b0;
   always #5 clk = ~clk;
 
-  reg rst_n = 1'b0;
-  reg hold = 1'b0;
+  reg  rst_n = 1'b0;
+  reg  hold = 1'b0;
   wire chan_rst_n;
   wire chan_held;
   wire chan_reload;
@@ -133,8 +133,7 @@ module tb_tcd_out_hold;
     if (rst_n) begin
       if (tc_clk != clk_last) begin
         if (clk_seen && clk_run < HALF)
-          fail($sformatf("tc_clk %s for %0d clocks, at least %0d expected", clk_last ? "high" : "low", clk_run,
-                         HALF));
+          fail($sformatf("tc_clk %s for %0d clocks, at least %0d expected", clk_last ? "high" : "low", clk_run, HALF));
         if (tc_clk) begin
           rises++;
           if (bit_run < HALF / 2) fail($sformatf("tc_bit stable for %0d clocks before the rise", bit_run));
@@ -222,8 +221,7 @@ module tb_tcd_out_hold;
     if (!chan_rst_n || !chan_reload) fail("no reload in the first clock after the channel reset");
     release_clock = now;
     taken = beats - taken;
-    if (release_after > 6 && taken != 1)
-      fail($sformatf("%0d transfers of the offered beat under hold", taken));
+    if (release_after > 6 && taken != 1) fail($sformatf("%0d transfers of the offered beat under hold", taken));
     // after the release every beat comes from a decision after it, and so does every serial bit
     // (checked by the serial monitor)
     tc_tready <= 1'b1;
@@ -257,8 +255,7 @@ module tb_tcd_out_hold;
         cases++;
       end
     end
-    $display("tcd_out_hold_sweep: %0d cases, %0d serial bits, %0d beats, %0d drops", cases, rises, beats,
-             drop_count);
+    $display("tcd_out_hold_sweep: %0d cases, %0d serial bits, %0d beats, %0d drops", cases, rises, beats, drop_count);
     if (errors == 0) $display("TEST PASSED: tcd_out_hold_sweep");
     else $display("TEST FAILED: tcd_out_hold_sweep: %0d checks failed", errors);
     $finish;
