@@ -284,16 +284,13 @@ Weaknesses
        bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
        estimate reads 1.4 dB high at 0 dB, as the specification states.
    * - rbx_rx, rbx_tcd_out (channel reset)
-     - The channel reset is the AND of the core reset and the hold bit, two flops of the same clock. It goes low in
-       the first held clock as the specification asks, but when both flops change on one edge with the reset asserted
-       before and after, the gate can open for a moment just after that edge. For the same reason ``tc_clk`` and
-       ``tc_bit`` are gated by hold so that a dropped bit leaves the pins in the first held clock, and ``tc_clk`` can
-       show a runt pulse if the first bit's clock after a reset or release rises on the very edge that sets hold.
-       Neither case was simulated, and timing analysis and the equivalence checker do not judge glitches. The serial
-       stage keeps a 24-bit phase counter and two 24-bit phase lengths on the core reset, about 75 flops a channel,
-       which synthesis has not counted yet. The 15-entry queue behind the stream register gives a synthesis lint
-       warning for the read index past the last entry, which the pointer never reaches. The bounded proof of the
-       output stage covers hold low only, and the hold cases rest on ``tcd_chan_reset`` and ``rx_hold``.
+     - The channel reset is a flop (``rbx_chan_rst``) cleared by the core reset and clocked from the hold bit, and
+       ``tc_clk`` and ``tc_bit`` are flops, so neither can glitch, but the channel and its serial pins now act a
+       clock later than the bit. Timing analysis and the equivalence checker do not judge glitches, so this rests on
+       the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter and two 24-bit phase
+       lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The netlists and
+       the equivalence proofs of the builds predate the flop. The 15-entry queue behind the stream register gives a
+       synthesis lint warning for the read index past the last entry, which the pointer never reaches.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by

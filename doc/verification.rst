@@ -376,9 +376,10 @@ Test plan
        coast through the gap on its carrier aid
      - ``dual_hold_other``
    * - channel reset with commands on both channels (command receiver): the reference held with a beat stalled
-       while the other channel delivers, the reference moving two clocks after the CHAN_RESET access and
-       ``tc_lock`` low from the clock after it, the beat stable until it is taken and TVALID low after, the
-       serial bit in flight rising as long after its load as the bit before it and high as long, a commit in
+       while the other channel delivers, the reference moving three clocks after the CHAN_RESET access and
+       ``tc_lock`` low from the first held clock, two after it, the beat stable until it is taken and TVALID low
+       after, the serial bit in flight rising as long after the last fall as the bit before it and high as long, a
+       commit in
        the hold taken at once; then channel 1 held with its beat stalled through the hold, the beat taken in the
        first clock after the release, channel 1's COMMIT in the next access and taken within a symbol, and both
        channels relocking and delivering bits that match the sent ones on both interfaces

@@ -623,15 +623,23 @@ module rbx_top #(
   wire cpll_lock = (ref_sel ^ ref_change) ? rx1_cpll_lock : rx0_cpll_lock;
   wire cpll_run = ref_sel ? rx1_cpll_run : rx0_cpll_run;
 
-  // first clock of a channel reset of the active reference
+  // First clock of a channel reset of the active reference. The channel's reset flop takes the bit
+  // a clock late, so the start is taken from a copy of the bit to fall in the channel's first held
+  // clock.
   reg [1:0] chan_reset_q;
+  reg [1:0] chan_held_q;
 
   always @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) chan_reset_q <= 2'b00;
-    else chan_reset_q <= chan_reset;
+    if (!core_rst_n) begin
+      chan_reset_q <= 2'b00;
+      chan_held_q  <= 2'b00;
+    end else begin
+      chan_reset_q <= chan_reset;
+      chan_held_q  <= chan_reset_q;
+    end
   end
 
-  wire [1:0] chan_reset_start = chan_reset & ~chan_reset_q;
+  wire [1:0] chan_reset_start = chan_reset_q & ~chan_held_q;
   wire ref_reset = ref_sel ? chan_reset_start[1] : chan_reset_start[0];
   wire wo_valid = ref_sel ? rx1_wo_valid : rx0_wo_valid;
   wire [15:0] wo_i = ref_sel ? rx1_wo_i : rx0_wo_i;

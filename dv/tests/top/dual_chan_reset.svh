@@ -82,8 +82,8 @@ always @(posedge clk) begin
 end
 
 // The serial bit in flight at the hold write (access clock t) finishes with a full clock: its
-// rise comes as long after its load as the last bit's rise came after that bit's load, its high
-// phase lasts as long as the last bit's, and no edge follows. The write is placed in a low phase
+// rise comes as long after the last bit's fall (the symbol boundary) as the last bit's rise came
+// after the fall before it, its high phase lasts as long as the last bit's, and no edge follows. The write is placed in a low phase
 // after a load that shows on tc_bit, with the load before it shown as well, and tc_bit may change
 // only after the fall, as the command decoder model requires of every bit.
 task automatic chan_check_serial_finish(input longint rises[$], input longint falls[$],
@@ -124,12 +124,12 @@ task automatic chan_check_serial_finish(input longint rises[$], input longint fa
     check(load_last >= 0 && load_new >= 0, $sformatf(
           "%s: both loads show on tc_bit (%0d, %0d)", what, load_last, load_new));
     high = last_fall - last_rise;
-    low  = last_rise - load_last;
+    low  = last_rise - before_fall;
     $display("%s: last bit loaded in %0d, rose in %0d, fell in %0d; bit in flight loaded in %0d, hold written in %0d, rose in %0d, fell in %0d",
              what, load_last, last_rise, last_fall, load_new, t, new_rises[0], new_falls[0]);
-    check(new_rises[0] - load_new >= low - 2 && new_rises[0] - load_new <= low + 2, $sformatf(
-          "%s: the bit in flight rises %0d clocks after its load, the last bit %0d", what,
-          new_rises[0] - load_new, low));
+    check(new_rises[0] - last_fall >= low - 2 && new_rises[0] - last_fall <= low + 2, $sformatf(
+          "%s: the bit in flight rises %0d clocks after the last fall, the last bit %0d", what,
+          new_rises[0] - last_fall, low));
     check(new_falls[0] - new_rises[0] >= high - 1 && new_falls[0] - new_rises[0] <= high + 1,
           $sformatf("%s: high %0d clocks, the last bit %0d", what, new_falls[0] - new_rises[0],
                     high));
@@ -267,11 +267,12 @@ task automatic test_dual_chan_reset();
     if (tc_tvalid !== 1'b1 || tc_tdata !== held) stable = 1'b0;
   end
   check(stable, "channel 0: stalled beat offered and stable in the hold");
-  check(chan_lock_fall[0] == t + 1, $sformatf(
-        "channel 0: tc_lock low from clock %0d, the write in %0d", chan_lock_fall[0], t));
+  check(chan_lock_fall[0] == t + 2, $sformatf(
+        "channel 0: tc_lock low from clock %0d, the first held clock after the write in %0d",
+        chan_lock_fall[0], t));
   switch_wait(1, 256, "channel 0 held");
-  check(switch_to[0] == 1'b1 && switch_clock[0] == t + 2, $sformatf(
-        "switch to channel 1 in clock %0d, 2 clocks after the CHAN_RESET access in %0d",
+  check(switch_to[0] == 1'b1 && switch_clock[0] == t + 3, $sformatf(
+        "switch to channel 1 in clock %0d, 3 clocks after the CHAN_RESET access in %0d",
         switch_clock[0], t));
   chan_ready(1'b0, 100);
   wait_clocks(4);
@@ -307,8 +308,8 @@ task automatic test_dual_chan_reset();
   t = switch_chan_reset_clock;
   held = tc1_tdata;
   switch_wait(2, 256, "channel 1 held");
-  check(switch_to[1] == 1'b0 && switch_clock[1] == t + 2, $sformatf(
-        "switch to channel 0 in clock %0d, 2 clocks after the CHAN_RESET access in %0d",
+  check(switch_to[1] == 1'b0 && switch_clock[1] == t + 3, $sformatf(
+        "switch to channel 0 in clock %0d, 3 clocks after the CHAN_RESET access in %0d",
         switch_clock[1], t));
   switch_ref_check(1'b0, 2, "channel 1 held");
   stable = 1'b1;
@@ -317,8 +318,9 @@ task automatic test_dual_chan_reset();
     if (tc1_tvalid !== 1'b1 || tc1_tdata !== held) stable = 1'b0;
   end
   check(stable, "channel 1: stalled beat offered and stable through the hold");
-  check(chan_lock_fall[1] == t + 1, $sformatf(
-        "channel 1: tc_lock low from clock %0d, the write in %0d", chan_lock_fall[1], t));
+  check(chan_lock_fall[1] == t + 2, $sformatf(
+        "channel 1: tc_lock low from clock %0d, the first held clock after the write in %0d",
+        chan_lock_fall[1], t));
   check(tc1_clk === 1'b0 && tc1_bit === 1'b0, "channel 1: tc_clk and tc_bit low after the last bit");
   chan_check_serial_finish(chan_rise1, chan_fall1, chan_bit1, t, "channel 1");
 

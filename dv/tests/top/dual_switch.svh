@@ -218,11 +218,11 @@ task automatic test_dual_commits_after_switch();
   // channel 0 held and released: the reference moves and stays
   chan_reset_write(2'b01);
   switch_wait(1, 256, "channel reset of channel 0");
-  check(switch_clock[0] == switch_chan_reset_clock + 2, $sformatf(
-        "switch clock %0d, 2 clocks after the CHAN_RESET access at %0d", switch_clock[0],
+  check(switch_clock[0] == switch_chan_reset_clock + 3, $sformatf(
+        "switch clock %0d, 3 clocks after the CHAN_RESET access at %0d", switch_clock[0],
         switch_chan_reset_clock));
-  check(switch_exact_first_low == switch_chan_reset_clock + 1, $sformatf(
-        "T16: EXACT low from clock %0d, the first held clock after the CHAN_RESET access in %0d",
+  check(switch_exact_first_low == switch_chan_reset_clock + 2, $sformatf(
+        "T16: EXACT low from clock %0d, the first held clock, 2 after the CHAN_RESET access in %0d",
         switch_exact_first_low, switch_chan_reset_clock));
   switch_ref_check(1'b1, 1, "channel 0 held");
   chan_reset_write(2'b00);
