@@ -483,8 +483,8 @@ when the hold comes, it stays high for as long as its low phase lasted, which is
 half symbol within a clock.
 
 A release does not cut a bit that is still finishing. A bit whose ``tc_clk`` is high goes on to its
-fall on the same timing, and a bit that has not risen is dropped in the first clock after the
-release, so no bit from before the hold rises after it. Neither counts as clocked. For example, a
+fall on the same timing, and a bit that has not risen is dropped, with ``tc_bit`` low from the
+second clock after the channel's reset ends, so no bit from before the hold rises after it. Neither counts as clocked. For example, a
 channel held in a bit's low phase and released during its high phase clocks that bit once, and if
 it is held again before the first bit after the release has been clocked, that new bit is dropped.
 

@@ -1195,7 +1195,7 @@ The channel reset flop and the new serial stage of release 1.1 changed the lines
 ``dv/mutants/relocate.py`` reported them as gone: M125 to M130 in ``rbx_rx`` (the reload and the acknowledges now
 read the flop's outputs) and M151 and M154 in ``rbx_tcd_out`` (the hold branch and the output gate). They left the
 table, M126 left ``dv/mutants/ci.list`` with them, and no rows were drawn in their place. M83, M152 and M153 moved to
-their new lines. The CI part now has 100 rows.
+their new lines, and so did M149 and M150 in ``rbx_top``, whose start of a channel reset now follows the held state. The CI part now has 100 rows.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
