@@ -1746,6 +1746,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - all 16 proofs, with ``xnco_switch_step`` and ``xnco_switch_return``
      - 3 min 58 s (3 min 38 s of CPU) on two cores at a load average of 9 to 10, with cover runs of our own on the same
        cores. ``tcd_out_release`` fails as listed.
+   * - ``tcd_out``, ``tcd_out_hold``, ``tcd_out_release`` with the channel reset flop
+     - 3 s, 1 s and 5 s in a ``make formal`` run in which all 16 proofs passed, ``tcd_out_release`` among them.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
