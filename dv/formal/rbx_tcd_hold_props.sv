@@ -4,9 +4,8 @@
 // running. When the channel is held, it predicts tc_clk and tc_bit clock by clock: a risen bit and a
 // bit loaded after a bit was clocked finish on the last measured lengths, any other bit goes low.
 // A risen bit goes on to its fall through a release and does not count as clocked, a bit that has
-// not risen by the release goes low. No phase of
-// tc_clk is shorter than the shortest complete phase of the symbol clock, except a high phase cut by
-// out_en.
+// not risen by the release goes low. No phase of tc_clk is shorter than the shortest half of the
+// symbol clock that the stage followed, except a high phase cut by out_en.
 module rbx_tcd_hold_props #(
     parameter integer LEN_W = 24
 ) (
