@@ -160,9 +160,9 @@ test. On 163 samples inside an edge the lock differed from the gate, which held 
 edge. Verilator draws other chips and gives 1,201 edges, 0.76 LSB and 11.7 ps. The delay was 12
 clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
 
-With the first table, a half-cosine step, the top level read 156.527 clocks at zero Doppler and 156.495 clocks at
+At the top level the turnaround delay read 156.523 clocks at zero Doppler and 156.495 clocks at
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
-156.5 clocks.
+156.5 clocks. The first table, a half-cosine step, had read 156.527 and 156.495 clocks.
 
 In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
 of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.
