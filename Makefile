@@ -19,7 +19,7 @@ include tools/layout.mk
 export JOBS TEST_TIMEOUT
 
 .PHONY: pnr equiv gate-sim
-.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model rgen-edge-model model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -42,6 +42,7 @@ help:
 	@echo "make bench-top-tcd  telecommand loss at 32 kbit/s at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
 	@echo "make transp-delay-full  transparent delay at every Doppler and chip rate, 1 s records at 100 kchip/s (outside CI)"
 	@echo "make transp-arrival-model  transparent delay against arrival phase in the NumPy model, angle at 32 and 8 Msps"
+	@echo "make rgen-edge-model  regenerative delay against edge and carrier phase by edge shape, and the DLL against arrival phase, in the NumPy model"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
 	@echo "make layout-synth-BUILD netlist of one build for layout, equivalence and gate level (outside CI)"
@@ -221,6 +222,16 @@ transp-arrival-model:
 	done
 	@mv $(BUILD_DIR)/model/transp_arrival.new $(BUILD_DIR)/model/transp_arrival.txt
 	@cat $(BUILD_DIR)/model/transp_arrival.txt
+
+rgen-edge-model:
+	@mkdir -p $(BUILD_DIR)/model; rm -f $(BUILD_DIR)/model/rgen_edge.new
+	@cd dv/model && for args in "--shapes 0,1,2,4" "--shapes 0,4 --chip-clocks 640 --arrivals 8 --carriers 8" \
+	  "--shapes 0,4 --no-image --arrivals 8 --carriers 8" "--table"; do \
+	  python3 rgen_edge.py $$args >>$(abspath $(BUILD_DIR))/model/rgen_edge.new || exit 1; echo >>$(abspath $(BUILD_DIR))/model/rgen_edge.new; \
+	done
+	@cd dv/model && python3 rdll_arrival.py >>$(abspath $(BUILD_DIR))/model/rgen_edge.new
+	@mv $(BUILD_DIR)/model/rgen_edge.new $(BUILD_DIR)/model/rgen_edge.txt
+	@cat $(BUILD_DIR)/model/rgen_edge.txt
 
 # Synthesis keeps these units apart so that their area is reported alone.
 SYNTH_SDC := syn/rbx_synth.sdc
