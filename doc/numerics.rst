@@ -705,45 +705,239 @@ from the first apply that loads a new q and r. Everything later in the downlink 
 Turnaround delay
 ^^^^^^^^^^^^^^^^
 
-The target is a mean turnaround delay that holds within 2 ns across +-200 kHz Doppler and all chip
-rates. The rdll, racq and rgen sections are still being written, and this budget uses only what
-they state now.
+The target is a mean turnaround delay within 2 ns of the nominal across plus or minus 200 kHz of
+Doppler and every chip rate from 0.1 to 2 Mchip/s. The fixed part of the delay does not count
+against it as long as it stays fixed. The DDC filters are linear phase, so their group delay of
+114.5 clocks is the same at every Doppler. The AGC gain path takes 5 clocks, rbx_rgen 5 clocks
+plus half a clock for its present edge box, and rbx_dlmod 13 clocks.
 
-The fixed part of the delay does not count against the target as long as it is fixed. The DDC
-filters are linear phase (symmetric halfbands and CIC), so their group delay of 114.5 clocks is
-the same at every Doppler. The AGC gain path takes 5 clocks, rbx_rgen 5 clocks plus half a clock
-for its edge box, and rbx_dlmod 13 clocks. The wipe-off latency and the alignment of the DLL
-replica to its Q sample are not stated, so the nominal delay in clocks cannot be summed yet.
+What can move the delay is everything that depends on where a chip edge falls against the 64 MHz
+clock, the 8 Msps samples and the downlink carrier. With Doppler those phases slide and such
+errors average out, so the worst case is zero Doppler, where they stand still for a whole record.
+The budget below is for that case.
+
+Regenerated chip edge
+"""""""""""""""""""""
+
+The DAC word is real at fs/4, so it carries the mirror image of the PM spectrum, and whatever an
+edge puts near fs/2 folds back onto the carrier. Any receiver of the downlink then sees each edge
+moved by an amount that depends on where the edge falls within its clock (alpha in the rgen
+section) and on twice the carrier phase at that clock. For the present edge of one interpolated
+sample this is up to half a clock.
+
+The NumPy model ``dv/model/rgen_edge.py`` (``make rgen-edge-model``, output in
+``build/model/rgen_edge.txt``) regenerates the test code (lengths 2 to 23, clock weight 2) with
+a given step, forms the DAC word as rbx_dlmod does (14 bits, amplitude 0.9) and measures the
+delay in two ways. The first is the testbench's own path, the DAC monitor followed by the
+early-minus-late estimator of the top-level tests. The second is an ideal receiver that takes the
+phase of the whole fs/4 zone (16 MHz either side of the carrier) and correlates it with the code
+in continuous time. The grid is 16 arrival phases over one clock and 16 carrier phases over half a
+cycle at 2 Mchip/s. The table gives the smallest and largest error in ns over the grid.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 10 28 28
 
-   * - part that can move with Doppler or chip rate
+   * - edge
+     - index (rad)
+     - DAC monitor (ns)
+     - ideal receiver (ns)
+   * - one sample (present)
+     - 0.1, 0.7
+     - -7.81 to +7.81
+     - -7.81 to +7.81
+   * - one sample (present)
+     - 1.5
+     - -8.18 to +11.76, and 29 of the 256 points slip a cycle
+     - -8.81 to +8.81, and 94 points slip a cycle
+   * - cosine step, L = 8
+     - 0.1 / 0.7 / 1.5
+     - +-0.149 / +-0.069 / +-0.131
+     - +-0.123 / +-0.027 / +-0.148
+   * - raised-cosine step, L = 8
+     - 0.1 / 0.7 / 1.5
+     - +-0.029 / +-0.012 / +-0.097
+     - +-0.036 / +-0.016 / +-0.309
+   * - raised-cosine step, L = 12, table of 16 phases and 14 bits
+     - 0.1 / 0.7 / 1.5
+     - +-0.028 / +-0.011 / +-0.010
+     - +-0.035 / +-0.014 / +-0.011
+
+We choose the raised-cosine step over L = 12 clocks, the integral of a raised-cosine pulse,
+
+.. code-block:: text
+
+   S(x) = 1/2 + x / L + sin(2 pi x / L) / (2 pi),   -L/2 <= x <= L/2
+
+with x in clocks from the edge. Its pulse has a null at every multiple of 64 MHz / L from twice that
+on, fs/2 among them, and its sidelobes fall by 18 dB an octave. Over 8 clocks the same step is
+enough for the DAC monitor, but at 1.5 rad the phase modulation spreads the step's spectrum past the
+nulls, and a receiver that takes the whole zone sees up to 0.31 ns. Over 12 clocks both receivers
+stay within 0.04 ns from 0.1 to 1.5 rad, and at the 2.0 rad limit of the index register the model
+gives 0.07 ns (``rgen_edge.py --indices 2.0``). The cosine step, whose derivative is half a sine,
+falls only 12 dB an octave and has no null at fs/2. It holds 0.15 ns, which leaves too little of the
+edge's 0.2 ns share. At 100 kchip/s the chosen step gives 0.029 ns or less. With an analytic DAC
+signal, which has neither the image nor the rounding of the DAC word, it stays within 0.01 ns. The
+step is centred on the edge, so rbx_rgen holds its output L/2 = 6 clocks longer, and the half clock
+of the present box goes away. The nominal delay of the interface specification moves with it.
+
+The table holds S at 16 phases a clock in words of 14 fraction bits, so the top 4 bits of alpha
+select the phase and the low 8 bits interpolate between two words. A correlating receiver sees the
+sum of the sample errors over the edge as a shift, and at zero Doppler every edge has the same
+alpha, so we count the largest sum over all 4096 values of alpha.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phases a clock
+     - fraction bits
+     - shift from the table (ns)
+     - with rng_data rounded as well (ns)
+   * - 16
+     - 12
+     - 0.019
+     - 0.020
+   * - 16
+     - 14
+     - 0.003
+     - 0.013
+   * - 64
+     - 16
+     - 0.001
+     - 0.012
+
+The rounding of rng_data to 2047 alone shifts an edge by up to 0.012 ns, so more phases or bits
+gain nothing. Linear interpolation between phases costs nothing here, because the raised-cosine
+part of S sums to zero over any L consecutive samples.
+
+Budget at zero Doppler
+""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - cause
      - size
      - source
-   * - DLL tracking point
-     - -0.18 to +0.14 ns
-     - rdll, measured without noise in nine cases (one carrier-aided)
-   * - replica phase rounding
-     - 2^-16 chip peak, zero mean (bias 2^-41 chip)
-     - rdll
-   * - edge phase truncation in rbx_rgen
-     - mean 2^13 / F clock, below 0.08 ps
-     - rgen, computed from its stated truncation
-   * - alpha truncation
-     - 1.9 ps, the same at every chip rate
-     - rgen
-   * - edge value rounding
-     - 1.9 ps peak, zero mean (measured at most 1 LSB, 3.8 ps)
-     - rgen
-   * - reciprocal floor in rbx_rgen
-     - below 7.5 fs
-     - rgen
+   * - regenerated chip edge
+     - present edge up to +-7.8 ns (+-0.4 ns near alpha = 0.5), chosen step +-0.035 ns
+     - model, ``make rgen-edge-model``
+   * - DLL tracking point across the arrival phase within one 8 Msps sample
+     - +-0.41 ns at 2 Mchip/s with the uplink's 5 MHz chip filter (0.80 ns peak to peak measured
+       on rng_data), +-0.065 ns with a 2 MHz filter
+     - model, ``dv/model/rdll_arrival.py`` in ``make rgen-edge-model``, and ``rng_phase_sweep``
+   * - DLL tracking point at the unit, nine cases with a 2 MHz filter
+     - -0.18 to +0.14 ns, which includes the row above at 2 MHz
+     - ``rdll_track``, rdll section
+   * - code NCO and edge fraction
+     - replica phase 2^-16 chip peak with zero mean, edge phase truncation below 0.08 ps, alpha
+       truncation 1.9 ps fixed, reciprocal floor below 7.5 fs
+     - rdll and rgen sections
+   * - step table and rng_data rounding
+     - 0.013 ns peak over alpha (present edge 1.9 ps)
+     - model, ``make rgen-edge-model``
+   * - DAC monitor and estimator
+     - with the present edge up to +-0.20 ns at 0.7 rad and +-1.07 ns at 1.5 rad (+-0.47 ns in the
+       ideal receiver), with the chosen step +-0.009 ns
+     - model with an analytic DAC signal, which has no image
+   * - statistics of one record
+     - noise free, so only the loop's wander, the eight segments of a record spreading 0.03 to
+       0.12 ns
+     - ``rng_phase_sweep``
 
-The moving parts span about 0.34 ns, nearly all of it the DLL's tracking point, which leaves
-about 1.6 ns of the target. A Doppler sweep of the tracking point and a measurement with noise
-are not stated yet.
+The downlink NCO wanders by up to 0.02 cycle within a record. The monitor reading subtracts it, and
+it only enters through the carrier phase of the edge row. With the chosen step the causes add up to
+about 0.5 ns at worst at 2 Mchip/s (0.035 + 0.41 + 0.013 + 0.01), nearly all of it the DLL, which
+leaves 1.5 ns of the target. With the present edge the target holds only where alpha stays near 0.5
+or Doppler averages the edge out, as in the 20 Doppler and rate points (at most 0.88 ns off). These
+are model figures until the RTL of the new step is measured.
+
+The 1.6 ns over the arrival sweep
+"""""""""""""""""""""""""""""""""
+
+``rng_phase_sweep`` steps the arrival by whole clocks at 2 Mchip/s and zero Doppler and measured
+1.598 ns from the lowest to the highest step on this tree. We recorded rng_data beside the DAC
+phase in each of its eight records (a run with the recording widened, not part of the test) and
+measured the delay of the regenerated word with the same estimator. That splits each step into
+the DLL's part and the part between rng_data and the DAC monitor. The model then replays each
+record's rng_data and NCO phase through the DAC word and the monitor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - delay off nominal (ns)
+     - rng_data (ns)
+     - DAC side (ns)
+     - DAC side, model of the present edge (ns)
+     - DAC side, model of the chosen step (ns)
+   * - 0
+     - +0.054
+     - +0.363
+     - -0.309
+     - -0.315
+     - -0.016
+   * - 1
+     - +0.303
+     - +0.141
+     - +0.162
+     - +0.158
+     - -0.006
+   * - 2
+     - -0.052
+     - -0.184
+     - +0.132
+     - +0.145
+     - +0.004
+   * - 3
+     - -0.800
+     - -0.417
+     - -0.382
+     - -0.395
+     - +0.007
+   * - 4
+     - -0.018
+     - -0.364
+     - +0.346
+     - +0.363
+     - +0.007
+   * - 5
+     - -0.297
+     - -0.149
+     - -0.148
+     - -0.161
+     - -0.001
+   * - 6
+     - +0.002
+     - +0.165
+     - -0.163
+     - -0.153
+     - +0.004
+   * - 7
+     - +0.798
+     - +0.386
+     - +0.412
+     - +0.411
+     - -0.003
+
+Two causes of about equal size add up. The DLL's tracking point follows one sinusoid over the
+sample, 0.80 ns peak to peak, which the DLL model gives as 0.82 ns. The uplink generator shapes
+its chips at 5 MHz, the DDC's last halfband passes part of 3 to 5 MHz, and the replica's edge
+(a raised-cosine pulse one chip wide) reaches 4 MHz, so the sampled early-minus-late keeps an
+alias term that moves with the arrival phase. The unit bench shapes at 2 MHz and does not see it.
+The DAC side is the image of the edge. Its size follows alpha, which the DLL moves between 0.475
+and 0.526, where the image error is small but steep. Its sign follows twice the carrier phase at
+the edge clock, which turns by half a cycle at every whole-clock step. The model follows it within
+0.017 ns, gives 0.026 ns at most without the image, and 0.016 ns with the chosen step. The records
+are noise free, our estimator gives the test's own figures to 0.001 ns, and the eight segments of
+each record agree within 0.12 ns, so the record's own error plays no part.
+
+The chosen step removes the DAC side and leaves the DLL's 0.80 ns. A replica edge spread over two
+chips, which needs the two nearest edges for each replica sample, brings it to 0.015 ns in the
+model, against 0.33 ns over 1.5 chips and 0.17 ns with a 2.4 MHz low-pass on Q. The wider step
+lowers the discriminator slope over the prompt from 1.69 to 1.18 per chip, so the loop
+coefficients and the jitter figure of the DLL would have to follow.
 
 Transparent turnaround delay
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
