@@ -323,7 +323,7 @@ def print_grid(candidates, args, chips):
     print(f"{'edge':40s} {'index':>5s}   {'DAC monitor and testbench':>25s}   "
           f"{'ideal receiver':>23s}")
     for shape in candidates:
-        for index_rad in (0.1, 0.7, 1.5):
+        for index_rad in args.indices:
             tb = np.zeros((len(arrivals), len(carriers)))
             ideal = np.zeros_like(tb)
             for a, arrival in enumerate(arrivals):
@@ -351,6 +351,8 @@ def main():
     parser.add_argument("--carriers", type=int, default=16, help="carrier phases over half a cycle")
     parser.add_argument("--phases", type=int, default=16, help="table phases a clock")
     parser.add_argument("--width", type=int, default=14, help="table fraction bits")
+    parser.add_argument("--indices", type=float, nargs="+", default=[0.1, 0.7, 1.5],
+                        help="ranging indices in rad")
     parser.add_argument("--no-image", action="store_true", help="analytic DAC signal, no image")
     parser.add_argument("--shapes", default="", help="shape numbers, comma-separated (default all)")
     parser.add_argument("--table", action="store_true", help="table and rounding errors only")
