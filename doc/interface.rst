@@ -262,10 +262,10 @@ commit only ever changes the increments and never the phase.
 
 In the regenerative build the downlink carries the regenerated ranging code. The nominal
 turnaround delay, from a code edge of the uplink at ``adc_data`` to the same edge in the downlink
-phase at ``dac_data``, is 156.5 clocks (2445.3125 ns). It is the sum of fixed pipeline latencies
+phase at ``dac_data``, is 158.5 clocks (2476.5625 ns). It is the sum of fixed pipeline latencies
 (down-converter, AGC, wipe-off, code DLL alignment, regeneration and modulator), none of which
 depends on Doppler or chip rate, and it holds within 2 ns at every Doppler and chip rate.
-Regeneration takes 12 clocks of it (RBX_RGEN_LAT), to the centre of the band-limited step that
+Regeneration takes 14 clocks of it (RBX_RGEN_LAT), to the centre of the band-limited step that
 replaces each chip edge.
 
 In the transparent build the downlink carries the uplink's ranging baseband itself. rbx_rgen

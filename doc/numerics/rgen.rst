@@ -3,7 +3,7 @@ Chip regeneration numerics
 
 In the regenerative build rbx_rgen sends the DLL's composite chip on at 64 MHz as rng_data, with
 +2047 for a +1 chip and -2047 for a -1 chip, and turns every chip transition into a band-limited
-step over 8 clocks. The DLL's outputs reach rng_data after a fixed delay of RBX_RGEN_LAT = 12
+step over 12 clocks. The DLL's outputs reach rng_data after a fixed delay of RBX_RGEN_LAT = 14
 clocks, whatever the chip rate or Doppler, so the turnaround delay holds still. Without code lock
 (or with EN clear) rng_data is zero and rng_enable is low.
 
@@ -17,25 +17,26 @@ within its clock. We therefore shape every transition as the raised-cosine step
 
 .. code-block:: text
 
-   S(x) = 1/2 + x/L + sin(2 pi x / L) / (2 pi)      for -L/2 <= x <= L/2, L = 8
+   S(x) = 1/2 + x/L + sin(2 pi x / L) / (2 pi)      for -L/2 <= x <= L/2, L = 12
 
-with x in clocks from the edge instant. Its slope is a Hann pulse of 8 clocks, which has a null at
-fs/2 and is about 42 dB down at fs/2 plus or minus 4 MHz. The step is centred on the edge instant,
+with x in clocks from the edge instant. Its slope is a Hann pulse of 12 clocks, which has nulls at
+every multiple of 5.33 MHz from 10.67 MHz on, fs/2 among them, and falls by 18 dB an octave between
+them. The numerics section on the turnaround delay gives the model behind the choice of L. The step is centred on the edge instant,
 so it adds no delay of its own beyond the clocks that the output must wait for it.
 
 The NCO phase just after the wrap, divided by the frequency word that produced the wrap, is the
 time alpha from the edge to the clock in which the DLL reports the chip end (clock t). The edge
-instant is t - alpha, and the step reaches from sample t - 4 to sample t + 3,
+instant is t - alpha, and the step reaches from sample t - 6 to sample t + 5,
 
 .. code-block:: text
 
-   rng(t - 4 + k) = new x 2047 x (2 S(k - 4 + alpha) - 1)      k = 0 .. 7
+   rng(t - 6 + k) = new x 2047 x (2 S(k - 6 + alpha) - 1)      k = 0 .. 11
 
-For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2046, -1949,
--1535, -746, 255, 1181, 1790 and 2025 for k = 0 to 7. Every other sample is the chip value. A chip
-that keeps its value has no edge. Windows cannot overlap while a chip lasts 8 clocks or more, and at
+For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2047, -2017,
+-1881, -1584, -1114, -505, 170, 823, 1370, 1755, 1967 and 2040 for k = 0 to 11. Every other sample is the chip value. A chip
+that keeps its value has no edge. Windows cannot overlap while a chip lasts 12 clocks or more, and at
 the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
-inside a window restarts the window, which only codes faster than 8 Mchip/s can cause.
+inside a window restarts the window, which only codes faster than 5.33 Mchip/s can cause.
 
 The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
 restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
@@ -43,8 +44,8 @@ clocks. After a large commit of the nominal chip rate the edges of that first st
 until the reciprocal catches up.
 
 The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
-``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 8
-clocks (256 entries of 15 bits), each with the 10-bit slope to the next point. The window step k and
+``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 12
+clocks (384 entries of 15 bits), each with the 9-bit slope to the next point. The window step k and
 the top 5 bits of alpha pick the entry, and the low 7 bits interpolate along the slope,
 
 .. code-block:: text
@@ -57,11 +58,11 @@ refuses to write a table that the constants of ``rbx_rgen_regs.vh`` do not match
 
 An area error of e LSB clocks moves a step of height 4094 LSB by e / 4094 clock, which is how the
 figures below turn sample errors into edge shifts. Linear interpolation between 32 points a clock
-leaves at most 0.5 (pi / 8)^2 / (8 x 32^2) = 9.4e-6 of the step height (0.04 LSB), and the entries
-are rounded to 1/16 LSB. Together they stay within 0.09 LSB a sample and move no edge by more than
+leaves at most (2 pi / 12^2) / (8 x 32^2) = 5.3e-6 of the step height (0.02 LSB), and the entries
+are rounded to 1/16 LSB. Together they stay within 0.07 LSB a sample and move no edge by more than
 1.0 ps at any of the 4096 fractions. The rounding to the 12 bits of rng_data then adds up to 0.5
-LSB a sample, which moves an edge by at most 10.0 ps (3.2 ps rms over the fractions). That part is
-set by the width of rng_data: 64 points a clock or a fourth guard bit leave it near 10 ps.
+LSB a sample, which moves an edge by at most 11.8 ps (3.9 ps rms over the fractions). That part is
+set by the width of rng_data: 64 points a clock or a fourth guard bit leave it near 12 ps.
 
 .. list-table::
    :header-rows: 1
@@ -89,11 +90,11 @@ set by the width of rng_data: 64 points a clock or a fourth guard bit leave it n
      - -16376 to 16376
    * - interpolation between 32 points a clock
      - linear
-     - 0.09 LSB with the entries, 1.0 ps on an edge
-     - slope 0 to 256
+     - 0.07 LSB with the entries, 1.0 ps on an edge
+     - slope 0 to 171
    * - rng = (value x 2^7 + slope x low) / 2^10
      - half even
-     - 0.5 LSB, 10.0 ps on an edge
+     - 0.5 LSB, 11.8 ps on an edge
      - -2047 to 2047
 
 The truncations shorten alpha by half an LSB on average, which is a fixed 1.9 ps shift of every
@@ -101,7 +102,7 @@ edge and cannot move with Doppler.
 
 The gate (rng_enable) follows code lock and EN only at samples outside an edge window. Inside a
 window it keeps its value, so an edge is either sent whole or muted whole, and a change of lock
-that falls inside one takes effect at the first sample after it, at most 8 clocks late. The
+that falls inside one takes effect at the first sample after it, at most 12 clocks late. The
 regenerated signal therefore never stops or starts part way through a step. EN also stops edges
 from entering the pipeline, so an edge whose chip end comes after EN was cleared is not shaped,
 and the samples before it keep the old chip until the gate closes.
@@ -121,7 +122,7 @@ Pipeline
        registers
    * - t + 2 to t + 4
      - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1), alpha
-   * - t + 5 to t + 12
+   * - t + 5 to t + 16
      - edge window, step k in clock t + 5 + k with the table index registered
    * - t + 6 + k
      - table point registered, slope and low bits of alpha in the slope multiplier's input
@@ -129,40 +130,42 @@ Pipeline
    * - t + 7 + k
      - slope product (rbx_mul, two stages)
    * - t + 8 + k
-     - rng_data of sample t - 4 + k
-   * - n + 12
+     - rng_data of sample t - 6 + k
+   * - n + 14
      - for any sample n, rng_data, rng_enable and the chip count registered
 
 The chip, the chip end and the gate of each sample are delayed alongside to meet the window at the
 output. The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count
-minus the DLL's chip count from 12 clocks earlier stays constant in code lock. The bound checker
+minus the DLL's chip count from 14 clocks earlier stays constant in code lock. The bound checker
 rbx_rgen_chk asserts that on every clock in lock.
 
 The earlier design sent one interpolated sample per edge, the mean of the two chips over the clock
 that ends at the sample, which put its output half a clock behind its 5 pipeline clocks. The
 shaped step is centred on its sample, so the unit's share of the turnaround grows from 5.5 to
-12 clocks.
+14 clocks.
 
 Measured
 --------
 
 tb_rgen drives the unit from a model NCO at 1.9876, 1.2345, 0.1235, 2.0 and 7.99 Mchip/s, with
 loop-like frequency steps at the first rate, and compares every output sample with the step above
-evaluated in real arithmetic at the exact edge time of the model NCO, 12 clocks later. At 7.99
+evaluated in real arithmetic at the exact edge time of the model NCO, 14 clocks later. At 7.99
 Mchip/s each window starts in the clock after the last one ends. The gate is modelled by the rule
 above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
 change are left out, because the reciprocal needs the division in flight and one more to catch up.
-In the simulator, over 94,150 checked samples, with 9,312 samples inside 1,164 whole edges that
-cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.76 LSB against a bound
-of 1 LSB (alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.1 ps on
-average, which is the alpha truncation, and by 11.7 ps at most, against a limit of 20 ps in the
-test. On 163 samples inside an edge the lock differed from the gate, which held to the end of the
-edge. Verilator draws other chips and gives 1,201 edges, 0.76 LSB and 11.7 ps. The delay was 12
+In the simulator, over 94,100 checked samples, with 13,649 samples inside 1,082 whole edges that
+cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.69 LSB against a bound
+of 1 LSB (alpha 0.2, table and interpolation 0.07, rounding 0.5). The edges moved by -1.9 ps on
+average, which is the alpha truncation, and by 12.0 ps at most, against a limit of 20 ps in the
+test. On 360 samples inside an edge the lock differed from the gate, which held to the end of the
+edge. Verilator draws other chips and gives 1,107 edges, 0.69 LSB and 14.4 ps. The delay was 14
 clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
 
-At the top level the turnaround delay read 156.523 clocks at zero Doppler and 156.495 clocks at
+At the top level the turnaround delay read 158.523 clocks at zero Doppler and 158.495 clocks at
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
-156.5 clocks. The first table, a half-cosine step, had read 156.527 and 156.495 clocks.
+158.5 clocks. Over the eight whole-clock arrival steps of ``rng_phase_sweep`` the delay now spans
+0.788 ns (1.598 ns with the one-sample edge), which is the DLL's own part that the numerics section
+on the turnaround delay explains.
 
 In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
 of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.

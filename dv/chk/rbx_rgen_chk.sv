@@ -1,7 +1,7 @@
 // No regenerated chip gained or lost: rgen_chip_count - rdll_chip_count is constant in code lock,
 // and the unit is quiet in reset
 module rbx_rgen_chk #(
-    parameter int LAT = 12
+    parameter int LAT = 14
 ) (
     input logic        clk,
     input logic        rst_n,

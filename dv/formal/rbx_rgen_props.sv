@@ -8,9 +8,9 @@
 // Sample n lies in an edge window if a chip changes at an enabled chip end in clocks n - LEN/2 + 1
 // to n + LEN/2.
 module rbx_rgen_props #(
-    parameter integer LAT  = 12,
+    parameter integer LAT  = 14,
     parameter integer FULL = 2047,
-    parameter integer LEN  = 8
+    parameter integer LEN  = 12
 ) (
     input logic        clk,
     input logic        rst_n,

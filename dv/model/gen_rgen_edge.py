@@ -41,8 +41,8 @@ class Edge:
         self.phase_w = int(np.log2(phases))
         assert 2**self.phase_w == phases and length % 2 == 0
         self.frac_w = ALPHA_W - self.phase_w
+        # the window step takes whole bits, and indices past the last step read the default
         self.step_w = int(np.ceil(np.log2(length)))
-        assert 2**self.step_w == length
         u = np.arange(length * phases + 1) / phases
         exact = (2.0 * self.shape(u - length / 2.0, length) - 1.0) * FULL * 2**guard
         self.value = np.round(exact).astype(np.int64)
@@ -158,7 +158,7 @@ def main():
     root = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
     parser.add_argument("--out", default=os.path.join(root, "rtl", "units", "rbx_rgen_edge_rom.v"))
     parser.add_argument("--include", default=os.path.join(root, "rtl", "include", "rbx_rgen_regs.vh"))
-    parser.add_argument("--length", type=int, default=8, help="clocks of the step, L")
+    parser.add_argument("--length", type=int, default=12, help="clocks of the step, L")
     parser.add_argument("--phases", type=int, default=32, help="table points per clock, P")
     parser.add_argument("--guard", type=int, default=3, help="fraction bits of the entries below rng_data")
     parser.add_argument("--shape", choices=sorted(SHAPES), default="raised_cosine")

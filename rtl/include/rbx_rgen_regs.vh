@@ -14,7 +14,7 @@ localparam integer RBX_RGEN_GAIN_LSB = 0;
 localparam integer RBX_RGEN_GAIN_W = 16;
 
 // pipeline delay from the DLL outputs to rng_data, clocks
-localparam integer RBX_RGEN_LAT = 12;
+localparam integer RBX_RGEN_LAT = 14;
 
 // edge arithmetic
 localparam integer RBX_RGEN_RECIP_SHIFT = 56;
@@ -24,12 +24,12 @@ localparam integer RBX_RGEN_FRAC_W = 12;
 localparam integer RBX_RGEN_FULL = 2047;
 
 // shaped edge: LEN clocks, 2^PHASE_W table points a clock, entries (2 S - 1) x FULL x 2^GUARD
-localparam integer RBX_RGEN_EDGE_LEN = 8;
-localparam integer RBX_RGEN_EDGE_STEP_W = 3;
+localparam integer RBX_RGEN_EDGE_LEN = 12;
+localparam integer RBX_RGEN_EDGE_STEP_W = 4;
 localparam integer RBX_RGEN_EDGE_PHASE_W = 5;
 localparam integer RBX_RGEN_EDGE_GUARD = 3;
 localparam integer RBX_RGEN_EDGE_VALUE_W = 15;
-localparam integer RBX_RGEN_EDGE_SLOPE_W = 10;
+localparam integer RBX_RGEN_EDGE_SLOPE_W = 9;
 
 // status words
 localparam integer RBX_RGEN_S_STATE = 0;

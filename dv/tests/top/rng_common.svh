@@ -41,7 +41,7 @@ bit rng_quarter = 1'b1;
 int rng_window = 2048;
 real rng_lock_thr_frac = 0.25;
 // nominal turnaround delay of the interface specification
-real rng_nominal_clocks = 156.5;
+real rng_nominal_clocks = 158.5;
 
 // Legendre sequence of a prime length (+1 at zero and at the quadratic residues)
 function automatic logic [63:0] rng_legendre(input int length);
