@@ -19,7 +19,7 @@ include tools/layout.mk
 export JOBS TEST_TIMEOUT
 
 .PHONY: pnr equiv gate-sim
-.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model sctc-model model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -42,6 +42,7 @@ help:
 	@echo "make bench-top-tcd  telecommand loss at 32 kbit/s at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
 	@echo "make transp-delay-full  transparent delay at every Doppler and chip rate, 1 s records at 100 kchip/s (outside CI)"
 	@echo "make transp-arrival-model  transparent delay against arrival phase in the NumPy model, angle at 32 and 8 Msps"
+	@echo "make sctc-model    suppressed-carrier telecommand model: theory, loops, matched-filter noise, acquisition (make -j2 runs two at once; outside CI)"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
 	@echo "make layout-synth-BUILD netlist of one build for layout, equivalence and gate level (outside CI)"
@@ -221,6 +222,24 @@ transp-arrival-model:
 	done
 	@mv $(BUILD_DIR)/model/transp_arrival.new $(BUILD_DIR)/model/transp_arrival.txt
 	@cat $(BUILD_DIR)/model/transp_arrival.txt
+
+# The acquisition runs take a few minutes each, the others less.
+SCTC_RUNS := theory mf acq-bpsk acq-qpsk limit-bpsk limit-qpsk
+sctc_run.theory := sctc_model.py
+sctc_run.mf := sctc_mf.py
+sctc_run.acq-bpsk := sctc_acq.py --modulation bpsk
+sctc_run.acq-qpsk := sctc_acq.py --modulation qpsk
+sctc_run.limit-bpsk := sctc_acq.py --modulation bpsk --limit
+sctc_run.limit-qpsk := sctc_acq.py --modulation qpsk --limit
+
+sctc-model: $(addprefix sctc-model-,$(SCTC_RUNS))
+	@cat $(foreach run,$(SCTC_RUNS),$(BUILD_DIR)/model/sctc_$(run).txt)
+
+sctc-model-%:
+	@test -n "$(sctc_run.$*)" || { echo "unknown model run $*"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	@cd dv/model && python3 $(sctc_run.$*) >$(abspath $(BUILD_DIR))/model/sctc_$*.new
+	@mv $(BUILD_DIR)/model/sctc_$*.new $(BUILD_DIR)/model/sctc_$*.txt
 
 # Synthesis keeps these units apart so that their area is reported alone.
 SYNTH_SDC := syn/rbx_synth.sdc
