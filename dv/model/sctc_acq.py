@@ -232,9 +232,11 @@ HALF_BIN_HZ = 307.5 * BIN_HZ
 CARRIERS = (-DOPPLER_HZ, 0.0, HALF_BIN_HZ, DOPPLER_HZ)
 LOWEST = {"bpsk": 16.0e3, "qpsk": 64.0e3}
 
-# rates that divide 8 Msps, from the lowest planned rate up, for the lower limit
-LIMIT_RATES = {"bpsk": (16.0e3, 8.0e6 / 400, 8.0e6 / 320, 8.0e6 / 250),
-               "qpsk": (8.0e6 / 60, 8.0e6 / 50, 8.0e6 / 45, 8.0e6 / 40, 8.0e6 / 36, 250.0e3)}
+# rates that divide 8 Msps from the lowest planned rate up, and the first rate on the
+# next wider prefilter step
+LIMIT_RATES = {"bpsk": (16.0e3, 8.0e6 / 400, 8.0e6 / 320, 8.0e6 / 250, 8.0e6 / 119),
+               "qpsk": (8.0e6 / 60, 8.0e6 / 50, 8.0e6 / 45, 8.0e6 / 40, 8.0e6 / 36, 250.0e3,
+                        8.0e6 / 19)}
 LIMIT_CARRIERS = (HALF_BIN_HZ, DOPPLER_HZ)
 
 

@@ -10,7 +10,7 @@ from scipy import optimize, signal, special
 import sctc_common as common
 from tcd_bench_cases import max_errors, poisson_interval
 
-RATES = {"bpsk": (16.0e3, 64.0e3, 250.0e3, 1.0e6), "qpsk": (64.0e3, 250.0e3, 1.0e6)}
+RATES = {"bpsk": (16.0e3, 20.0e3, 250.0e3, 1.0e6), "qpsk": (180.0e3, 250.0e3, 1.0e6)}
 COSTAS_FRACTION = 0.005
 GARDNER_FRACTIONS = (0.001, 0.002, 0.005)
 DAMPING = 0.7071
