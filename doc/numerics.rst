@@ -899,3 +899,6 @@ Unit sections
 
 .. include:: numerics/common.rst
    :parser: rst
+
+.. include:: numerics/sctc.rst
+   :parser: rst
