@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Matched-filter output noise of the suppressed-carrier demodulator with and without the fixed
-low-pass FIR ahead of the Farrow interpolator, against the ratio and the timing phase."""
+"""Matched-filter noise of the suppressed-carrier demodulator with and without the fixed FIR."""
 
 import argparse
 import math
@@ -22,7 +21,8 @@ PHASES = 32
 RATIOS = (4.0016, 5.0, 6.0, 7.0, 7.75, 8.0, 8.0032)
 
 # The unit's own halfbands are not designed yet. We stand in the DDC's HB1, whose passband
-# (3/32 of its input rate) is exactly the widest signal edge, 0.75 Rs at 8 samples a symbol.
+# (3/32 of its input rate) is exactly the widest signal edge, 0.75 Rs, when its input carries
+# 8 samples a symbol.
 STAGE_HALFBAND = (4, 3.0 / 32.0)
 
 
