@@ -178,71 +178,136 @@ The signal is SRRC BPSK or Gray QPSK at 6.8 dB Eb/N0 on the 8 Msps stream, with 
 phase and symbol timing in each trial. The carrier sits at -200, 0 and +200 kHz, and at
 +150.15 kHz, which is bin 307.5 and so the worst case of the rectangular FFT window (3.9 dB of
 scalloping against 2.4 dB at 200 kHz, bin 409.6). A detection counts only if the peak lies within
-one bin of the carrier, because the FLL takes over from there. The table gives the worst point
-over both roll-offs and all four carriers, with the rule's prefilter and T for 16 blocks.
+one bin of the carrier, because the FLL takes over from there. The first table gives the
+probability for 16 blocks with the rule's prefilter and T, the worse of the two roll-offs at each
+carrier. A probability of 1.000 has a lower bound of 0.990.
 
-.. list-table:: Detection probability per search, 16 blocks, worst point (``make sctc-model``)
+.. list-table:: Detection probability per search, 16 blocks (``make sctc-model``)
    :header-rows: 1
 
    * - modulation
      - symbol rate
      - prefilter
-     - line to floor (median, worst point)
-     - Pd
-     - 95% lower bound
+     - -200 kHz
+     - 0
+     - +150.15 kHz
+     - +200 kHz
    * - BPSK
      - 16 ksym/s
      - 250 kHz
-     - 3.71
+     - 0.953
+     - 1.000
      - 0.830
+     - 0.963
+   * - BPSK
+     - 250 ksym/s
+     - 500 kHz
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - BPSK
+     - 1 Msym/s
+     - 1 MHz
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - QPSK
+     - 64 ksym/s
+     - 250 kHz
+     - 0.003
+     - 0.847
+     - 0.003
+     - 0.007
+   * - QPSK
+     - 250 ksym/s
+     - 500 kHz
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - QPSK
+     - 1 Msym/s
+     - 1 MHz
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - QPSK, roll-off 0.35
+     - 1 Msym/s
+     - 250 kHz, fixed
+     - 0.000
+     - 1.000
+     - not run
+     - 0.000
+
+The median ratio of peak to floor at the worst carrier is 3.7 for BPSK at 16 ksym/s, 87 at
+250 ksym/s and 332 at 1 Msym/s, and for QPSK 3.7 at 64 ksym/s, 8.4 at 250 ksym/s and 34 at
+1 Msym/s. The run prints it for every point.
+
+To find the lowest rates, the second table takes the two carriers that are hardest to detect
+(+150.15 and +200 kHz) with both roll-offs, at rates that divide 8 Msps, and gives the worst
+lower bound of the four points. The first rate on the next wider prefilter is included, because
+the wider prefilter lets in more noise.
+
+.. list-table:: Worst 95% lower bound of the detection probability per search (``make sctc-model``)
+   :header-rows: 1
+
+   * - modulation
+     - symbol rate
+     - prefilter
+     - 8 blocks
+     - 16 blocks
+   * - BPSK
+     - 16 ksym/s
+     - 250 kHz
+     - 0.234
      - 0.790
    * - BPSK
      - 20 ksym/s
      - 250 kHz
-     - 5.01
-     - 1.000
+     - 0.808
      - 0.990
    * - BPSK
-     - 250 ksym/s
+     - 25 ksym/s
+     - 250 kHz
+     - 0.990
+     - 0.990
+   * - BPSK
+     - 67.2 ksym/s
      - 500 kHz
-     - 86.6
-     - 1.000
      - 0.990
-   * - BPSK
-     - 1 Msym/s
-     - 1 MHz
-     - 332
-     - 1.000
      - 0.990
    * - QPSK
-     - 64 ksym/s
-     - 250 kHz
-     - 3.73
-     - 0.000
-     - 0.000
+     - 133.3 ksym/s
+     - 500 kHz
+     - 0.276
+     - 0.716
    * - QPSK
      - 160 ksym/s
      - 500 kHz
-     - 4.12
-     - 0.990
+     - 0.698
      - 0.974
    * - QPSK
      - 177.8 ksym/s
      - 500 kHz
-     - 4.83
-     - 1.000
+     - 0.905
      - 0.990
    * - QPSK
-     - 250 ksym/s
+     - 200 ksym/s
      - 500 kHz
-     - 8.43
-     - 1.000
+     - 0.957
      - 0.990
    * - QPSK
-     - 1 Msym/s
+     - 222.2 ksym/s
+     - 500 kHz
+     - 0.990
+     - 0.990
+   * - QPSK
+     - 421.1 ksym/s
      - 1 MHz
-     - 34.1
-     - 1.000
+     - 0.990
      - 0.990
 
 QPSK at 64 ksym/s is far from a figure that a specification could state. With the carrier at
