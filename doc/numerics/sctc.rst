@@ -68,8 +68,7 @@ step: the narrowest step B with B >= 200 kHz + 0.75 Rs. The power is taken at th
 wide as the prefilter's stopband edge, cannot fold into the band that the FFT sees. The model's
 prefilters pass plus or minus B and stop from 1.4 B with 60 dB (Kaiser windows of 293, 147 and 75
 taps at 8 Msps). The low-pass after the power passes bins -413 to +413 (M x 201.7 kHz) and stops
-from M x 298.3 kHz.
-These shapes stand in for filters that are not designed yet.
+from M x 298.3 kHz. These shapes stand in for filters that are not designed yet.
 
 .. list-table:: Prefilter steps (``make sctc-model``)
    :header-rows: 1
@@ -164,7 +163,7 @@ it up to the THRESH step, and count false detections on a second seed set.
      - 10 in 1000
      - 1.69%
 
-The counts lie between 0.8% and 1.5%, a little above the 1% design, because the bins of the
+The counts lie between 0.8% and 1.5%, on average a little above the 1% design, because the bins of the
 M-th power have somewhat heavier tails than the gamma law. The figure that the specification can
 state for a search on noise alone is a false detection in at most 2.5% of searches at these
 thresholds. A false detection hands a wrong frequency to the FLL, and only the symbol lock test
