@@ -1098,3 +1098,6 @@ Unit sections
 
 .. include:: numerics/common.rst
    :parser: rst
+
+.. include:: numerics/sctc.rst
+   :parser: rst

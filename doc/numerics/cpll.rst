@@ -331,7 +331,7 @@ X = I / sqrt(g P / 2^(w+1)) the floor becomes X^2 > T = 2 FLOOR / (256 g), whate
 and the coherence test becomes Y^2 < k X^2 with k = (1 - c) / (1 + c). A window then passes with
 probability
 
-p = integral over |x| > sqrt(T) of phi(x) erf(x sqrt(k / 2)) dx,
+p = integral over \|x\| > sqrt(T) of phi(x) erf(x sqrt(k / 2)) dx,
 
 and LOCK_CNT = N windows in a row take on average (1 - p^N) / ((1 - p) p^N) windows of 2^w / 8 MHz
 each. At the reset settings (w = 14, c = 0.5, FLOOR = 1024, so T = 7.15) p = 6.82e-3, and the mean
