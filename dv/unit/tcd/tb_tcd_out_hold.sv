@@ -115,6 +115,18 @@ module tb_tcd_out_hold;
   longint release_clock = -1;
   longint load_clock = -1;
 
+  // cycle watchdog, one case at a time
+  localparam int CASE_CLOCKS_MAX = 100 * PERIOD;
+  longint case_start = 0;
+
+  always @(posedge clk) begin
+    if (now - case_start > CASE_CLOCKS_MAX) begin
+      $display("TEST FAILED: tcd_out_hold_sweep: case started at clock %0d still running at %0d",
+               case_start, now);
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
     now <= now + 1;
     if (run_q && bit_lock && soft_valid && !chan_held) decided_at[seq_q] = now;
@@ -133,10 +145,16 @@ module tb_tcd_out_hold;
     if (rst_n) begin
       if (tc_clk != clk_last) begin
         if (clk_seen && clk_run < HALF)
-          fail($sformatf("tc_clk %s for %0d clocks, at least %0d expected", clk_last ? "high" : "low", clk_run, HALF));
+          fail($sformatf(
+               "tc_clk %s for %0d clocks, at least %0d expected",
+               clk_last ? "high" : "low",
+               clk_run,
+               HALF
+               ));
         if (tc_clk) begin
           rises++;
-          if (bit_run < HALF / 2) fail($sformatf("tc_bit stable for %0d clocks before the rise", bit_run));
+          if (bit_run < HALF / 2)
+            fail($sformatf("tc_bit stable for %0d clocks before the rise", bit_run));
           if (tc_bit != bit_last) fail("tc_bit changed on the rise");
           if (release_clock >= 0 && load_clock < release_clock && now > release_clock)
             fail("serial bit from before the hold rose after the release");
@@ -175,6 +193,7 @@ module tb_tcd_out_hold;
     int taken;
     longint held_from;
     int seq;
+    case_start = now;
     // running and locked, with a stalled stream so that bits queue behind an offered beat
     if (first_bit) begin
       @(posedge clk);
@@ -207,7 +226,8 @@ module tb_tcd_out_hold;
     for (int k = 0; k < release_after; k++) begin
       @(negedge clk);
       if (k < 5) begin
-        if (tc_tvalid !== offered_valid || tc_tdata !== offered) fail("offered beat changed while stalled");
+        if (tc_tvalid !== offered_valid || tc_tdata !== offered)
+          fail("offered beat changed while stalled");
       end
       if (k == 5) tc_tready <= 1'b1;
       if (k > 6 && tc_tvalid) fail("tc_tvalid high after the offered beat was taken");
@@ -221,7 +241,8 @@ module tb_tcd_out_hold;
     if (!chan_rst_n || !chan_reload) fail("no reload in the first clock after the channel reset");
     release_clock = now;
     taken = beats - taken;
-    if (release_after > 6 && taken != 1) fail($sformatf("%0d transfers of the offered beat under hold", taken));
+    if (release_after > 6 && taken != 1)
+      fail($sformatf("%0d transfers of the offered beat under hold", taken));
     // after the release every beat comes from a decision after it, and so does every serial bit
     // (checked by the serial monitor)
     tc_tready <= 1'b1;
@@ -229,7 +250,8 @@ module tb_tcd_out_hold;
       @(negedge clk);
       if (tc_tvalid && tc_tready && release_after > 6) begin
         seq = seq_of(tc_tdata[5:0]);
-        if (decided_at[seq] < release_clock) fail($sformatf("beat %0d from before the hold after the release", seq));
+        if (decided_at[seq] < release_clock)
+          fail($sformatf("beat %0d from before the hold after the release", seq));
       end
     end
   endtask
@@ -255,7 +277,8 @@ module tb_tcd_out_hold;
         cases++;
       end
     end
-    $display("tcd_out_hold_sweep: %0d cases, %0d serial bits, %0d beats, %0d drops", cases, rises, beats, drop_count);
+    $display("tcd_out_hold_sweep: %0d cases, %0d serial bits, %0d beats, %0d drops", cases, rises,
+             beats, drop_count);
     if (errors == 0) $display("TEST PASSED: tcd_out_hold_sweep");
     else $display("TEST FAILED: tcd_out_hold_sweep: %0d checks failed", errors);
     $finish;
