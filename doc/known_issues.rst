@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 139 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 149 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -27,7 +27,8 @@ Features not built yet
        (killed) and added M158 and M160 to M163 (three killed, two equivalent, M159 did not build). The CORDIC
        pipeline took M101 (equivalent) and M103 to M105 (killed), which leaves two rows on the CORDIC until the next
        draw. The channel reset flop took eight killed rows of the second channel (M125 to M130 and M151 and M154),
-       which leaves ``rbx_rx`` without rows until the next draw. That makes 116 killed and 23 equivalent.
+       and a draw gave M164 to M173 for ``rbx_rx`` and the new ``rbx_chan_rst`` (all ten killed). That makes 126
+       killed and 23 equivalent.
        No row survives without a proof, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI

@@ -746,7 +746,7 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 139 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+The table has 149 rows. The first 114, at least five for every unit and shared module, were drawn before the second
 uplink channel, M125 to M157 cover that channel and M158 to M163 the shaped chip edge of regeneration (see
 below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
@@ -966,8 +966,8 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 139
-     - 116
+     - 149
+     - 126
      - 23
      - 0
 
@@ -1242,7 +1242,14 @@ The channel reset flop and the new serial stage of release 1.1 changed the lines
 ``dv/mutants/relocate.py`` reported them as gone: M125 to M130 in ``rbx_rx`` (the reload and the acknowledges now
 read the flop's outputs) and M151 and M154 in ``rbx_tcd_out`` (the hold branch and the output gate). They left the
 table, M126 left ``dv/mutants/ci.list`` with them, and no rows were drawn in their place. M83, M152 and M153 moved to
-their new lines, and so did M149 and M150 in ``rbx_top``, whose start of a channel reset now follows the held state. The CI part now has 99 rows.
+their new lines, and so did M149 and M150 in ``rbx_top``, whose start of a channel reset now follows the held state.
+
+A draw of ``rx`` and ``chan_rst`` (``MUTANT_MIN=6``) then gave M164 to M169 in ``rbx_rx`` (the reload and the
+commit acknowledges of a held channel) and M170 to M173 in ``rbx_chan_rst``, whose four lines with an operator were
+all it could draw. The table was committed before any row ran. ``make mutants`` killed M164 to M169 with
+``rx_hold`` and M170 to M173 with ``tcd_out_hold_sweep``. M170, M171 and M173 first ran the sweep past the wall-clock
+limit, which counts as no kill, so the bench got a cycle watchdog for each case, after which all three fail within
+it. All ten joined ``dv/mutants/ci.list``, each a run of a few seconds, so the CI part now has 109 rows.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
