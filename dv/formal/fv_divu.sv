@@ -1,11 +1,18 @@
-// Proof harness of rbx_divu as the ratio unit uses it (3 bits a clock from side-by-side compares), with an 11-bit numerator and a 4-bit divisor
-module fv_divu (
+// Proof harness of rbx_divu with an 11-bit numerator and a 4-bit divisor, by default as the ratio unit uses it
+// (3 bits a clock from side-by-side compares)
+module fv_divu #(
+    parameter integer BITS_PER_CLK = 3,
+    parameter integer PARALLEL = 1,
+    parameter integer SPLIT_W = 0
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        start,
     input logic [10:0] num,
     input logic [ 3:0] den
 );
+
+  localparam integer STEPS = (11 + BITS_PER_CLK - 1) / BITS_PER_CLK + ((SPLIT_W > 0) ? 1 : 0);
 
   logic        busy;
   logic        done;
@@ -19,8 +26,9 @@ module fv_divu (
   rbx_divu #(
       .NUM_W       (11),
       .DEN_W       (4),
-      .BITS_PER_CLK(3),
-      .PARALLEL(1)
+      .BITS_PER_CLK(BITS_PER_CLK),
+      .PARALLEL    (PARALLEL),
+      .SPLIT_W     (SPLIT_W)
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),
@@ -65,7 +73,7 @@ module fv_divu (
       assert (started_ok);
       assert (result_ok);
       // step count in range, a strengthening invariant for the induction
-      assert (!u_div.div_busy_q || (u_div.div_count_q != 3'd0 && u_div.div_count_q <= 3'd4));
+      assert (!u_div.div_busy_q || (u_div.div_count_q != 0 && u_div.div_count_q <= STEPS));
     end
   end
 `else

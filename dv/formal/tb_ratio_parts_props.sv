@@ -24,6 +24,18 @@ module tb_ratio_parts_props;
       .den  (div_den)
   );
 
+  fv_divu #(
+      .BITS_PER_CLK(1),
+      .PARALLEL    (0),
+      .SPLIT_W     (2)
+  ) u_divu_split (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(div_start),
+      .num  (div_num),
+      .den  (div_den)
+  );
+
   fv_mul u_mul (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -33,6 +45,7 @@ module tb_ratio_parts_props;
   );
 
   int divisions = 0;
+  int split_divisions = 0;
   int resets = 0;
 
   initial begin
@@ -52,13 +65,16 @@ module tb_ratio_parts_props;
       mul_a = 8'($urandom);
       mul_b = 5'($urandom);
       if (u_divu.done) divisions++;
+      if (u_divu_split.done) split_divisions++;
     end
-    if (divisions < 5000 || resets < 3) begin
-      $display("TEST FAILED: ratio_parts_props: too little activity (%0d divisions, %0d resets)",
-               divisions, resets);
+    if (divisions < 5000 || split_divisions < 1000 || resets < 3) begin
+      $display(
+          "TEST FAILED: ratio_parts_props: too little activity (%0d and %0d divisions, %0d resets)",
+          divisions, split_divisions, resets);
       $fatal(1);
     end
-    $display("ratio_parts_props: %0d divisions, %0d resets", divisions, resets);
+    $display("ratio_parts_props: %0d divisions, %0d split, %0d resets", divisions, split_divisions,
+             resets);
     $display("TEST PASSED: ratio_parts_props");
     $finish;
   end

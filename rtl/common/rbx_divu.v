@@ -5,11 +5,14 @@
 // A start while busy abandons the running division. A zero divisor gives an all-ones quotient.
 // With PARALLEL set (and two or more bits a clock), the divisor's multiples are registered at the start
 // and each clock's bits come from side-by-side compares instead of a chain of restoring steps.
+// With SPLIT_W set (one bit a clock only), each trial subtraction is cut after its low SPLIT_W bits and
+// the low part runs one step ahead, which halves the carry chain of a clock and adds one clock to done.
 module rbx_divu #(
     parameter integer NUM_W = 32,
     parameter integer DEN_W = 16,
     parameter integer BITS_PER_CLK = 1,
-    parameter integer PARALLEL = 0
+    parameter integer PARALLEL = 0,
+    parameter integer SPLIT_W = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -22,7 +25,8 @@ module rbx_divu #(
     output wire [DEN_W-1:0] rem
 );
 
-  localparam integer STEPS = (NUM_W + BITS_PER_CLK - 1) / BITS_PER_CLK;
+  // the split divider spends one more step, and one more quotient bit, on priming its low part
+  localparam integer STEPS = (NUM_W + BITS_PER_CLK - 1) / BITS_PER_CLK + ((SPLIT_W > 0) ? 1 : 0);
   localparam integer PAD_W = STEPS * BITS_PER_CLK;
   localparam integer CNT_W = $clog2(STEPS + 1);
 
@@ -37,7 +41,43 @@ module rbx_divu #(
   reg [DEN_W-1:0] div_rem_step;
 
   generate
-    if (PARALLEL == 0) begin : g_restoring
+    if (SPLIT_W > 0) begin : g_split
+      localparam integer HIGH_W = DEN_W + 1 - SPLIT_W;
+
+      // Low part of the present step's difference and its borrow, formed in the clock before
+      reg [SPLIT_W-1:0] div_low_q;
+      reg div_borrow_q;
+
+      wire [DEN_W:0] div_trial = {div_rem_q, div_quo_q[PAD_W-1]};
+      wire [   HIGH_W:0] div_high = {1'b0, div_trial[DEN_W:SPLIT_W]} -
+          {2'b00, div_den_q[DEN_W-1:SPLIT_W]} - {{HIGH_W{1'b0}}, div_borrow_q};
+      wire div_short = div_high[HIGH_W];
+
+      // Low part of the next step for both outcomes of this one, so only the pick waits for the high part
+      wire [  SPLIT_W:0] div_low_keep = {1'b0, div_trial[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+          {1'b0, div_den_q[SPLIT_W-1:0]};
+      wire [  SPLIT_W:0] div_low_take = {1'b0, div_low_q[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+          {1'b0, div_den_q[SPLIT_W-1:0]};
+
+      always @(*) begin
+        div_quo_step = {div_quo_q[PAD_W-2:0], ~div_short};
+        div_rem_step = div_short ? div_trial[DEN_W-1:0] : {div_high[DEN_W-SPLIT_W-1:0], div_low_q};
+      end
+
+      // A start sets the borrow, which makes the priming step restore the zero remainder and shift in
+      // the spare quotient bit, while the low part of the first real step is formed.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          div_low_q    <= {SPLIT_W{1'b0}};
+          div_borrow_q <= 1'b0;
+        end else if (start) begin
+          div_low_q    <= {SPLIT_W{1'b0}};
+          div_borrow_q <= 1'b1;
+        end else if (div_busy_q) begin
+          {div_borrow_q, div_low_q} <= div_short ? div_low_keep : div_low_take;
+        end
+      end
+    end else if (PARALLEL == 0) begin : g_restoring
       // Unrolled restoring steps. Each step subtracts once and takes the borrow as the quotient bit,
       // so the compare and the subtraction share one carry chain.
       reg     [  DEN_W:0] div_trial;

@@ -1,8 +1,8 @@
-// rbx_divu against integer division on random operands, four shapes
+// rbx_divu against integer division on random operands, six shapes
 module tb_divu_random;
 
   localparam integer TRIALS = 2000;
-  localparam integer WATCHDOG = 4 * TRIALS * 40 + 1000;
+  localparam integer WATCHDOG = 6 * TRIALS * 40 + 1000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -116,6 +116,58 @@ module tb_divu_random;
       .done (d_done),
       .quo  (d_quo),
       .rem  (d_rem)
+  );
+
+  // shape E: the chip reciprocal, 57 / 40 bits, one bit a clock with the subtraction split after 20 bits
+  reg         e_start = 1'b0;
+  reg  [56:0] e_num = '0;
+  reg  [39:0] e_den = '0;
+  wire        e_busy;
+  wire        e_done;
+  wire [56:0] e_quo;
+  wire [39:0] e_rem;
+
+  rbx_divu #(
+      .NUM_W(57),
+      .DEN_W(40),
+      .BITS_PER_CLK(1),
+      .SPLIT_W(20)
+  ) dut_e (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(e_start),
+      .num  (e_num),
+      .den  (e_den),
+      .busy (e_busy),
+      .done (e_done),
+      .quo  (e_quo),
+      .rem  (e_rem)
+  );
+
+  // shape F: a narrow split, 17 / 9 bits with the subtraction split after 2 bits
+  reg         f_start = 1'b0;
+  reg  [16:0] f_num = '0;
+  reg  [ 8:0] f_den = '0;
+  wire        f_busy;
+  wire        f_done;
+  wire [16:0] f_quo;
+  wire [ 8:0] f_rem;
+
+  rbx_divu #(
+      .NUM_W(17),
+      .DEN_W(9),
+      .BITS_PER_CLK(1),
+      .SPLIT_W(2)
+  ) dut_f (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(f_start),
+      .num  (f_num),
+      .den  (f_den),
+      .busy (f_busy),
+      .done (f_done),
+      .quo  (f_quo),
+      .rem  (f_rem)
   );
 
   integer errors = 0;
@@ -248,6 +300,65 @@ module tb_divu_random;
         $display("D: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, d_quo, d_rem, quo64,
                  rem64);
         fail("shape D result");
+      end
+
+      // shape E, the reciprocal's numerator 2^56 on every fourth trial
+      num64 = {$urandom, $urandom} & ((64'd1 << 57) - 1);
+      if (trial % 4 == 0) num64 = 64'd1 << 56;
+      else if (trial % 7 == 0) num64 = num64 >> ($urandom % 57);
+      den64 = {$urandom, $urandom} & ((64'd1 << 40) - 1);
+      if (trial % 3 == 0) den64 = den64 >> ($urandom % 40);
+      if (trial == 7) den64 = 0;
+      if (trial % 13 == 0) den64 = (64'd1 << 40) - 1 - ($urandom % 4);
+      e_num   <= num64[56:0];
+      e_den   <= den64[39:0];
+      e_start <= 1'b1;
+      @(posedge clk) #1;
+      e_start <= 1'b0;
+      wait_clocks = 0;
+      while (!e_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 58) fail("shape E done timing");
+      quo64 = ref_quo(num64, den64, 57);
+      rem64 = ref_rem(num64, den64, 40);
+      if (e_quo !== quo64[56:0] || e_rem !== rem64[39:0]) begin
+        $display("E: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, e_quo, e_rem, quo64,
+                 rem64);
+        fail("shape E result");
+      end
+
+      // shape F, with a restart on other operands one or two clocks in on some trials
+      num64 = {47'd0, 17'($urandom)};
+      den64 = (trial == 8) ? 0 : {55'd0, 9'($urandom)};
+      if (trial % 5 == 0) den64 = 1 + ($urandom % 8);
+      f_num   <= (trial % 3 == 0) ? ~num64[16:0] : num64[16:0];
+      f_den   <= (trial % 3 == 0) ? ~den64[8:0] : den64[8:0];
+      f_start <= 1'b1;
+      @(posedge clk) #1;
+      if (trial % 3 == 0) begin
+        f_start <= 1'b0;
+        repeat (trial % 2) @(posedge clk) #1;
+        f_num   <= num64[16:0];
+        f_den   <= den64[8:0];
+        f_start <= 1'b1;
+        @(posedge clk) #1;
+      end
+      f_start <= 1'b0;
+      wait_clocks = 0;
+      while (!f_done) begin
+        @(posedge clk) #1;
+        wait_clocks = wait_clocks + 1;
+      end
+      if (wait_clocks != 18) fail("shape F done timing");
+      if (f_busy) fail("shape F busy with done");
+      quo64 = ref_quo(num64, den64, 17);
+      rem64 = ref_rem(num64, den64, 9);
+      if (f_quo !== quo64[16:0] || f_rem !== rem64[8:0]) begin
+        $display("F: %0d / %0d gave %0d r %0d, want %0d r %0d", num64, den64, f_quo, f_rem, quo64,
+                 rem64);
+        fail("shape F result");
       end
     end
 
