@@ -19,6 +19,7 @@ localparam integer RBX_RGEN_LAT = 12;
 // edge arithmetic
 localparam integer RBX_RGEN_RECIP_SHIFT = 56;
 localparam integer RBX_RGEN_RECIP_W = 26;
+localparam integer RBX_RGEN_RECIP_SPLIT = 20;
 localparam integer RBX_RGEN_PHASE_DROP = 14;
 localparam integer RBX_RGEN_FRAC_W = 12;
 localparam integer RBX_RGEN_FULL = 2047;

@@ -93,7 +93,8 @@ module rbx_rgen #(
   rbx_divu #(
       .NUM_W(NUM_W),
       .DEN_W(40),
-      .BITS_PER_CLK(1)
+      .BITS_PER_CLK(1),
+      .SPLIT_W(RBX_RGEN_RECIP_SPLIT)
   ) u_recip (
       .clk  (clk),
       .rst_n(rst_n),

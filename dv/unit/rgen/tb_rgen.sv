@@ -10,9 +10,10 @@ module tb_rgen;
   localparam integer LAT = RBX_RGEN_LAT;
   localparam integer RUN = 113000;
   localparam integer WATCHDOG = RUN + 2000;
-  // A new frequency word settles in the reciprocal after the division in flight and one more, 58
-  // clocks each, and the input and result registers.
-  localparam integer RECIP_SETTLE = 125;
+  // A new frequency word reaches the edge arithmetic at most two divider runs (60 clocks each, start
+  // to restart) after it leaves the DLL. The few clocks more cover the age count, which starts late.
+  localparam integer RECIP_RUN = 60;
+  localparam integer RECIP_SETTLE = 2 * RECIP_RUN + 5;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
