@@ -1235,6 +1235,15 @@ and a second draw of the same lines with MUTANT_MIN=7 gave M163. The table was c
 M161 and M163, and ``dv/mutants/equiv/run.sh`` proved M160 and M162 equivalent from reset in 20.1 and 22.2 CPU
 seconds. The killed rows joined ``dv/mutants/ci.list``, each a run of ``rgen`` of a few seconds.
 
+Split divider
+^^^^^^^^^^^^^
+
+The split subtraction of ``rbx_divu`` moved M67, M69 to M72 and M123 down with their lines, and the rows of
+``rbx_rgen.v`` by one line (``dv/mutants/relocate.py``). No row's own line changed. The CI rows of both files
+(``make mutants MUTANTS='M67 M69 M71 M123 M27 M99 M158 M161 M163'``) were all killed, the divider's rows by
+``divu_random``. M70 got a fourth miter, at NUM_W 12 with SPLIT_W 3, which proved it equivalent from reset
+as well. No rows were drawn for the new lines of the split.
+
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
 
@@ -1291,9 +1300,9 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - 4 clocks
      - 4.3, 4.6, 6.4 for each row
    * - M70
-     - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL
+     - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL, NUM_W 12 with SPLIT_W 3
      - 2 clocks
-     - 2.7, 2.9, 5.5
+     - 2.7, 2.9, 5.5, 1.7
    * - M45
      - ``rbx_acq_peak``
      - 2 clocks
@@ -1535,13 +1544,16 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        held from the first load after a switch until a commit of M, N or the mode, the next switch, or an apply of a
        word made before the switch.
      - complete proof by induction over one clock, at full width.
-   * - ``divu``, ``mul``
+   * - ``divu``, ``divu_split``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
+       uses it, and at one bit a clock with the subtraction cut after 2 bits (``SPLIT_W``), as the chip reciprocal
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
        ``rbx_mul`` at 8 by 5 bits in its four-stage quarter form: the product of the operands four clocks back, and
        ``out_valid`` follows ``in_valid``.
-     - complete proofs by induction over 6 and 5 clocks. ``ratio_parts_props`` runs the same checkers, and
-       ``divu_random`` and ``mul_random`` check other widths.
+     - complete proofs by induction over 6, 16 and 5 clocks. The 16 clocks of ``divu_split`` are more than one
+       division, so a wrong result shows as a counterexample and not only as a failed induction.
+       ``ratio_parts_props`` runs the same checkers on both dividers, and ``divu_random`` and ``mul_random`` check
+       other widths.
    * - ``rgen``
      - The code NCO and generator (``rbx_rdll_gen``) with ``rbx_rgen`` in the regenerative build, all inputs free. While
        enabled, with code lock in the two clocks of a chip end, the chip count steps by exactly the carry out of the
@@ -1772,6 +1784,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
      - 3 s, 4 s, 1 s
    * - ``divu``, ``mul``
      - 7 s, 3 s
+   * - ``divu_split``
+     - 9 s at a load average of 11
    * - ``rgen``
      - 9 s
    * - ``cpll_seq``

@@ -98,6 +98,16 @@ running division. A zero divisor gives an all-ones quotient and the low DEN_W bi
 numerator as remainder. As a reciprocal unit the caller passes num = 2^K, and the quotient is
 floor(2^K / den).
 
+A wide divisor at one bit a clock puts the whole trial subtraction and the restore select in one
+clock. With SPLIT_W set (one bit a clock only, 2 to DEN_W - 1) the subtraction is cut after its low
+SPLIT_W bits, and the low part of each step is done a clock ahead of the high part. Each clock takes
+the high part of the present step with the registered borrow of its low part, which gives the
+quotient bit. In the same clock it forms the low part of the next step twice, once on the restored
+and once on the reduced remainder, and the quotient bit picks one of them with its borrow. A clock
+then holds the longer part and one select instead of the whole carry chain. The first clock after a
+start only forms the low part of the first step, so ``done`` comes ceil(NUM_W / BITS_PER_CLK) + 2
+clocks after the start. The quotient and remainder are exactly those of the uncut divider.
+
 .. list-table::
    :header-rows: 1
 
@@ -113,10 +123,10 @@ floor(2^K / den).
      - 32 / 16
      - 1
      - 33
-   * - rbx_rgen edge reciprocal
+   * - rbx_rgen edge reciprocal, SPLIT_W 20
      - 57 / 40
      - 1
-     - 58
+     - 59
 
 RAM wrapper
 -----------
