@@ -37,10 +37,15 @@ that keeps its value has no edge. Windows cannot overlap while a chip lasts 8 cl
 the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
 inside a window restarts the window, which only codes faster than 8 Mchip/s can cause.
 
-The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
-restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
-clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
-until the reciprocal catches up.
+The reciprocal 2^56 / F comes from rbx_divu at one bit a clock. Its 41-bit trial subtraction is
+cut after the low 20 bits (RBX_RGEN_RECIP_SPLIT), so that one clock holds only half the carry
+chain, as the divider section of the common numerics describes. A division then takes 59 clocks
+from its start to the result, one more than without the cut, and the divider is restarted in the
+clock after it finishes, so a new reciprocal arrives every 60 clocks. A new frequency word from the
+DLL waits for the division in flight and goes into the next, which puts it into the edge
+arithmetic at most 120 clocks after it leaves the DLL (118 clocks without the cut). The loop's
+small frequency updates reach the edges within that time. After a large commit of the nominal chip
+rate the edges of the first 120 clocks are off until the reciprocal catches up.
 
 The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
 ``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 8
@@ -151,14 +156,15 @@ loop-like frequency steps at the first rate, and compares every output sample wi
 evaluated in real arithmetic at the exact edge time of the model NCO, 12 clocks later. At 7.99
 Mchip/s each window starts in the clock after the last one ends. The gate is modelled by the rule
 above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
-change are left out, because the reciprocal needs the division in flight and one more to catch up.
-In the simulator, over 94,150 checked samples, with 9,312 samples inside 1,164 whole edges that
-cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.71 LSB against a bound
-of 1 LSB (alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.2 ps on
-average, which is the alpha truncation, and by 12.2 ps at most, against a limit of 20 ps in the
-test. On 163 samples inside an edge the lock differed from the gate, which held to the end of the
-edge. Verilator draws other chips and gives 1,201 edges, 0.71 LSB and 13.9 ps. The delay was 12
-clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
+change are left out, because the reciprocal needs up to 120 clocks to catch up (above). In the
+simulator, over 94,150 checked samples, with 9,312 samples inside 1,164 whole edges that cover all
+32 ranges of alpha in steps of 1/32 clock, the largest error was 0.71 LSB against a bound of 1 LSB
+(alpha 0.2, table and interpolation 0.09, rounding 0.5). The edges moved by -2.2 ps on average,
+which is the alpha truncation, and by 12.2 ps at most, against a limit of 20 ps in the test. On 163
+samples inside an edge the lock differed from the gate, which held to the end of the edge. Verilator
+draws other chips and gives 1,201 edges, 0.71 LSB and 13.9 ps. Both runs gave the same figures
+before and after the divider's subtraction was cut. The delay was 12 clocks throughout and the
+chip-count checker never fired. The test takes about 95,000 clocks.
 
 At the top level the turnaround delay read 156.527 clocks at zero Doppler and 156.495 clocks at
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
