@@ -161,20 +161,24 @@ Targets
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
        rounding of rbx_tcd, the turnaround unit's divider, ratio multiplier and phase carry, the down-converter's
-       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
-       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier and reciprocal divider, the
+       transparent filter's accumulator and the acquisition decision's noise total, multiply step and peak sum were
+       pipelined or restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
        the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
        average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
        fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
        remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
        rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
-       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
-       41-bit trial subtraction, still fails by 0.31 ns (56 levels) in ``make synth-regen`` with the shaped chip
-       edge, whose own logic has no failing path. A carry select on its upper half was tried and failed by the same
-       margin, and a divisor cut to 38 bits failed by 0.45 ns. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
+       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen failed by 0.31 ns (56 levels) on its
+       41-bit trial subtraction. Its subtraction is now cut after 20 bits, with the low part a clock ahead, and no
+       path of rbx_rgen fails in ``make synth-regen``. The unit's worst path is then the edge fraction multiplier's
+       partial product at +0.26 ns (51 levels), and the divider's is at +5.20 ns (38 levels). Synthesis also moves
+       paths of units that did not change. With only that divider changed, the build went from 196 failing
+       endpoints (worst -2.18 ns) to 363 (worst -2.92 ns in rbx_cpll). In both runs rbx_racq's correlation sum and
+       match registers fail, by 0.67 ns (67 levels) and then by 2.80 ns (62 levels), and so does rbx_tcd, by 1.96 ns
+       in the lock detector's multiplier (72 levels) and then by 1.81 ns in its Eb/N0 sums (66 levels). The layout
+       meets timing with them (below), so they cost repair buffers, not the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
        4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
        The transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC

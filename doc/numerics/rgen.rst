@@ -170,8 +170,10 @@ At the top level the turnaround delay read 156.527 clocks at zero Doppler and 15
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
 156.5 clocks.
 
-In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
-of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.
+In ``make synth-regen`` no endpoint of rbx_rgen fails before repair. With the whole subtraction in
+one clock, the reciprocal divider had the unit's 31 failing endpoints (-0.311 ns, 56 levels). With
+the cut its worst path has +5.20 ns over 38 levels, and the unit's worst is the edge fraction
+multiplier at +0.26 ns (51 levels).
 
 Transparent build
 -----------------
