@@ -64,14 +64,13 @@ module rbx_divu #(
         div_rem_step = div_short ? div_trial[DEN_W-1:0] : {div_high[DEN_W-SPLIT_W-1:0], div_low_q};
       end
 
-      // A start sets the borrow, which makes the priming step restore the zero remainder and shift in
-      // the spare quotient bit, while the low part of the first real step is formed.
+      // A start sets the borrow alone. The first clock then restores the zero remainder, whatever the
+      // low part still holds, shifts in the spare quotient bit and forms the low part of the first step.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           div_low_q    <= {SPLIT_W{1'b0}};
           div_borrow_q <= 1'b0;
         end else if (start) begin
-          div_low_q    <= {SPLIT_W{1'b0}};
           div_borrow_q <= 1'b1;
         end else if (div_busy_q) begin
           {div_borrow_q, div_low_q} <= div_short ? div_low_keep : div_low_take;
