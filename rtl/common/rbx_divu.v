@@ -44,36 +44,46 @@ module rbx_divu #(
     if (SPLIT_W > 0) begin : g_split
       localparam integer HIGH_W = DEN_W + 1 - SPLIT_W;
 
-      // Low part of the present step's difference and its borrow, formed in the clock before
-      reg [SPLIT_W-1:0] div_low_q;
-      reg div_borrow_q;
+      // Low part of the present step, {borrow, difference}, for both outcomes of the step before
+      reg [SPLIT_W:0] div_keep_q;
+      reg [SPLIT_W:0] div_take_q;
+      reg div_short_q;
+
+      // Both outcomes are registered apart and picked in the next clock. A pick in the same clock lets
+      // synthesis share one subtractor behind the pick, which puts the whole carry chain back in series.
+      wire [SPLIT_W:0] div_low = div_short_q ? div_keep_q : div_take_q;
 
       wire [DEN_W:0] div_trial = {div_rem_q, div_quo_q[PAD_W-1]};
-      wire [   HIGH_W:0] div_high = {1'b0, div_trial[DEN_W:SPLIT_W]} -
-          {2'b00, div_den_q[DEN_W-1:SPLIT_W]} - {{HIGH_W{1'b0}}, div_borrow_q};
+      wire [ HIGH_W:0] div_high = {1'b0, div_trial[DEN_W:SPLIT_W]} -
+          {2'b00, div_den_q[DEN_W-1:SPLIT_W]} - {{HIGH_W{1'b0}}, div_low[SPLIT_W]};
       wire div_short = div_high[HIGH_W];
 
-      // Low part of the next step for both outcomes of this one, so only the pick waits for the high part
-      wire [  SPLIT_W:0] div_low_keep = {1'b0, div_trial[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+      // low part of the next step
+      wire [SPLIT_W:0] div_keep = {1'b0, div_trial[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
           {1'b0, div_den_q[SPLIT_W-1:0]};
-      wire [  SPLIT_W:0] div_low_take = {1'b0, div_low_q[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+      wire [SPLIT_W:0] div_take = {1'b0, div_low[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
           {1'b0, div_den_q[SPLIT_W-1:0]};
 
       always @(*) begin
         div_quo_step = {div_quo_q[PAD_W-2:0], ~div_short};
-        div_rem_step = div_short ? div_trial[DEN_W-1:0] : {div_high[DEN_W-SPLIT_W-1:0], div_low_q};
+        div_rem_step = div_short ? div_trial[DEN_W-1:0] :
+            {div_high[DEN_W-SPLIT_W-1:0], div_low[SPLIT_W-1:0]};
       end
 
-      // A start sets the borrow alone. The first clock then restores the zero remainder, whatever the
-      // low part still holds, shifts in the spare quotient bit and forms the low part of the first step.
+      // A start sets both borrows. The first clock then restores the zero remainder, whatever the low
+      // parts still hold, shifts in the spare quotient bit and forms the low part of the first step.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          div_low_q    <= {SPLIT_W{1'b0}};
-          div_borrow_q <= 1'b0;
+          div_keep_q  <= {(SPLIT_W + 1) {1'b0}};
+          div_take_q  <= {(SPLIT_W + 1) {1'b0}};
+          div_short_q <= 1'b0;
         end else if (start) begin
-          div_borrow_q <= 1'b1;
+          div_keep_q[SPLIT_W] <= 1'b1;
+          div_take_q[SPLIT_W] <= 1'b1;
         end else if (div_busy_q) begin
-          {div_borrow_q, div_low_q} <= div_short ? div_low_keep : div_low_take;
+          div_keep_q  <= div_keep;
+          div_take_q  <= div_take;
+          div_short_q <= div_short;
         end
       end
     end else if (PARALLEL == 0) begin : g_restoring
