@@ -172,12 +172,12 @@ Targets
        rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
        detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen failed by 0.31 ns (56 levels) on its
        41-bit trial subtraction. Its subtraction is now cut after 20 bits, with the low part a clock ahead, and no
-       path of rbx_rgen fails in ``make synth-regen``. The unit's worst path is then the edge fraction multiplier's
-       partial product at +0.26 ns (51 levels), and the divider's is at +5.20 ns (38 levels). Synthesis also moves
-       paths of units that did not change. With only that divider changed, the build went from 196 failing
-       endpoints (worst -2.18 ns) to 363 (worst -2.92 ns in rbx_cpll). In both runs rbx_racq's correlation sum and
-       match registers fail, by 0.67 ns (67 levels) and then by 2.80 ns (62 levels), and so does rbx_tcd, by 1.96 ns
-       in the lock detector's multiplier (72 levels) and then by 1.81 ns in its Eb/N0 sums (66 levels). The layout
+       path of rbx_rgen fails by its depth in ``make synth-regen``. The divider's worst path has +5.19 ns
+       (39 levels). A quarter product of the edge fraction multiplier failed by 0.34 ns (53 levels) on its
+       fan-out in the last run and passed by 0.26 ns in an earlier one. Synthesis also moves paths of units that
+       did not change. Over four runs that differed only in the divider, the build had 196 to 363 failing
+       endpoints (worst -2.18 to -2.92 ns, always in rbx_cpll), rbx_racq's correlation sum and match registers
+       failed by 0.43 to 2.80 ns (59 to 71 levels) and rbx_tcd by 0.19 to 1.96 ns (59 to 72 levels). The layout
        meets timing with them (below), so they cost repair buffers, not the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
        4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
        The transparent build has not been laid out with them.

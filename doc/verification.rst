@@ -1302,7 +1302,7 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
    * - M70
      - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL, NUM_W 12 with SPLIT_W 3
      - 2 clocks
-     - 2.7, 2.9, 5.5, 1.6
+     - 2.7, 2.9, 5.5, 1.7
    * - M45
      - ``rbx_acq_peak``
      - 2 clocks

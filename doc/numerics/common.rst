@@ -100,13 +100,16 @@ floor(2^K / den).
 
 A wide divisor at one bit a clock puts the whole trial subtraction and the restore select in one
 clock. With SPLIT_W set (one bit a clock only, 2 to DEN_W - 1) the subtraction is cut after its low
-SPLIT_W bits, and the low part of each step is done a clock ahead of the high part. Each clock takes
-the high part of the present step with the registered borrow of its low part, which gives the
-quotient bit. In the same clock it forms the low part of the next step twice, once on the restored
-and once on the reduced remainder, and the quotient bit picks one of them with its borrow. A clock
-then holds the longer part and one select instead of the whole carry chain. The first clock after a
-start only forms the low part of the first step, so ``done`` comes ceil(NUM_W / BITS_PER_CLK) + 2
-clocks after the start. The quotient and remainder are exactly those of the uncut divider.
+SPLIT_W bits, and the low part of each step is done a clock ahead of the high part. In the same
+clock as the high part of a step, the low part of the next step is formed twice, once on the
+restored and once on the reduced remainder, and both results are registered with their borrows.
+The next clock picks one of them with the registered quotient bit and runs the high part on its
+borrow, which gives the new quotient bit. A clock then holds one pick, the longer part and the
+remainder select instead of the whole carry chain. The pick must stay behind the registers,
+because a pick in the same clock let synthesis share one subtractor behind it, which put the
+whole chain back in series. The first clock after a start only forms the low part of the first
+step, so ``done`` comes ceil(NUM_W / BITS_PER_CLK) + 2 clocks after the start. The quotient and
+remainder are exactly those of the uncut divider.
 
 .. list-table::
    :header-rows: 1

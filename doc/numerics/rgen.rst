@@ -170,10 +170,11 @@ At the top level the turnaround delay read 156.527 clocks at zero Doppler and 15
 +200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
 156.5 clocks.
 
-In ``make synth-regen`` no endpoint of rbx_rgen fails before repair. With the whole subtraction in
-one clock, the reciprocal divider had the unit's 31 failing endpoints (-0.311 ns, 56 levels). With
-the cut its worst path has +5.20 ns over 38 levels, and the unit's worst is the edge fraction
-multiplier at +0.26 ns (51 levels).
+In ``make synth-regen`` no path of rbx_rgen fails before repair by its logic depth. With the whole
+subtraction in one clock, the reciprocal divider had the unit's 31 failing endpoints (-0.311 ns, 56
+levels). With the cut its worst path has +5.19 ns over 39 levels. The unit's worst path is then a
+quarter product of the edge fraction multiplier, which failed by 0.34 ns (53 levels) on its fan-out
+in the last run and passed by 0.26 ns (51 levels) in an earlier one with the same multiplier.
 
 Transparent build
 -----------------
