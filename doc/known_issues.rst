@@ -154,22 +154,26 @@ Failing tests
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
        rounding of rbx_tcd, the turnaround unit's divider, ratio multiplier and phase carry, the down-converter's
-       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
-       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier and reciprocal divider, the
+       transparent filter's accumulator and the acquisition decision's noise total, multiply step and peak sum were
+       pipelined or restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
        the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
        average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
        fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
        remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
        rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
-       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
-       41-bit trial subtraction, still fails by 0.31 ns (56 levels) in ``make synth-regen`` with the shaped chip
-       edge, whose own logic has no failing path. A carry select on its upper half was tried and failed by the same
-       margin, and a divisor cut to 38 bits failed by 0.45 ns. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release, were pipelined
-       and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under Weaknesses). The
-       transparent build has not been laid out with them.
+       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen failed by 0.31 ns (56 levels) on its
+       41-bit trial subtraction. Its subtraction is now cut after 20 bits, with the low part a clock ahead, and no
+       path of rbx_rgen fails by its depth in ``make synth-regen``. The divider's worst path has +5.19 ns
+       (39 levels). A quarter product of the edge fraction multiplier failed by 0.34 ns (53 levels) on its
+       fan-out in the last run and passed by 0.26 ns in an earlier one. Synthesis also moves paths of units that
+       did not change. Over four runs that differed only in the divider, the build had 196 to 363 failing
+       endpoints (worst -2.18 to -2.92 ns, always in rbx_cpll), rbx_racq's correlation sum and match registers
+       failed by 0.43 to 2.80 ns (59 to 71 levels) and rbx_tcd by 0.19 to 1.96 ns (59 to 72 levels). The layout
+       meets timing with them (below), so they cost repair buffers, not the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release,
+       were pipelined and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under
+       Weaknesses). The transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst

@@ -38,10 +38,15 @@ that keeps its value has no edge. Windows cannot overlap while a chip lasts 12 c
 the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
 inside a window restarts the window, which only codes faster than 5.33 Mchip/s can cause.
 
-The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
-restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
-clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
-until the reciprocal catches up.
+The reciprocal 2^56 / F comes from rbx_divu at one bit a clock. Its 41-bit trial subtraction is
+cut after the low 20 bits (RBX_RGEN_RECIP_SPLIT), so that one clock holds only half the carry
+chain, as the divider section of the common numerics describes. A division then takes 59 clocks
+from its start to the result, one more than without the cut, and the divider is restarted in the
+clock after it finishes, so a new reciprocal arrives every 60 clocks. A new frequency word from the
+DLL waits for the division in flight and goes into the next, which puts it into the edge
+arithmetic at most 120 clocks after it leaves the DLL (118 clocks without the cut). The loop's
+small frequency updates reach the edges within that time. After a large commit of the nominal chip
+rate the edges of the first 120 clocks are off until the reciprocal catches up.
 
 The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
 ``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 12
@@ -152,7 +157,7 @@ loop-like frequency steps at the first rate, and compares every output sample wi
 evaluated in real arithmetic at the exact edge time of the model NCO, 14 clocks later. At 7.99
 Mchip/s each window starts in the clock after the last one ends. The gate is modelled by the rule
 above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
-change are left out, because the reciprocal needs the division in flight and one more to catch up.
+change are left out, because the reciprocal needs up to 120 clocks to catch up (above).
 In the simulator, over 94,100 checked samples, with 13,649 samples inside 1,082 whole edges that
 cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.69 LSB against a bound
 of 1 LSB (alpha 0.2, table and interpolation 0.07, rounding 0.5). The edges moved by -1.9 ps on
@@ -167,8 +172,11 @@ At the top level the turnaround delay read 158.523 clocks at zero Doppler and 15
 0.788 ns (1.598 ns with the one-sample edge), which is the DLL's own part that the numerics section
 on the turnaround delay explains.
 
-In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
-of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.
+In ``make synth-regen`` no path of rbx_rgen fails before repair by its logic depth. With the whole
+subtraction in one clock, the reciprocal divider had the unit's 31 failing endpoints (-0.311 ns, 56
+levels). With the cut its worst path has +5.19 ns over 39 levels. The unit's worst path is then a
+quarter product of the edge fraction multiplier, which failed by 0.34 ns (53 levels) on its fan-out
+in the last run and passed by 0.26 ns (51 levels) in an earlier one with the same multiplier.
 
 Transparent build
 -----------------

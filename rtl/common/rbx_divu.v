@@ -5,11 +5,14 @@
 // A start while busy abandons the running division. A zero divisor gives an all-ones quotient.
 // With PARALLEL set (and two or more bits a clock), the divisor's multiples are registered at the start
 // and each clock's bits come from side-by-side compares instead of a chain of restoring steps.
+// With SPLIT_W set (one bit a clock only), each trial subtraction is cut after its low SPLIT_W bits and
+// the low part runs one step ahead, which halves the carry chain of a clock and adds one clock to done.
 module rbx_divu #(
     parameter integer NUM_W = 32,
     parameter integer DEN_W = 16,
     parameter integer BITS_PER_CLK = 1,
-    parameter integer PARALLEL = 0
+    parameter integer PARALLEL = 0,
+    parameter integer SPLIT_W = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -22,7 +25,8 @@ module rbx_divu #(
     output wire [DEN_W-1:0] rem
 );
 
-  localparam integer STEPS = (NUM_W + BITS_PER_CLK - 1) / BITS_PER_CLK;
+  // the split divider spends one more step, and one more quotient bit, on priming its low part
+  localparam integer STEPS = (NUM_W + BITS_PER_CLK - 1) / BITS_PER_CLK + ((SPLIT_W > 0) ? 1 : 0);
   localparam integer PAD_W = STEPS * BITS_PER_CLK;
   localparam integer CNT_W = $clog2(STEPS + 1);
 
@@ -37,7 +41,52 @@ module rbx_divu #(
   reg [DEN_W-1:0] div_rem_step;
 
   generate
-    if (PARALLEL == 0) begin : g_restoring
+    if (SPLIT_W > 0) begin : g_split
+      localparam integer HIGH_W = DEN_W + 1 - SPLIT_W;
+
+      // Low part of the present step, {borrow, difference}, for both outcomes of the step before
+      reg [SPLIT_W:0] div_keep_q;
+      reg [SPLIT_W:0] div_take_q;
+      reg div_short_q;
+
+      // Both outcomes are registered apart and picked in the next clock. A pick in the same clock lets
+      // synthesis share one subtractor behind the pick, which puts the whole carry chain back in series.
+      wire [SPLIT_W:0] div_low = div_short_q ? div_keep_q : div_take_q;
+
+      wire [DEN_W:0] div_trial = {div_rem_q, div_quo_q[PAD_W-1]};
+      wire [ HIGH_W:0] div_high = {1'b0, div_trial[DEN_W:SPLIT_W]} -
+          {2'b00, div_den_q[DEN_W-1:SPLIT_W]} - {{HIGH_W{1'b0}}, div_low[SPLIT_W]};
+      wire div_short = div_high[HIGH_W];
+
+      // low part of the next step
+      wire [SPLIT_W:0] div_keep = {1'b0, div_trial[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+          {1'b0, div_den_q[SPLIT_W-1:0]};
+      wire [SPLIT_W:0] div_take = {1'b0, div_low[SPLIT_W-2:0], div_quo_q[PAD_W-2]} -
+          {1'b0, div_den_q[SPLIT_W-1:0]};
+
+      always @(*) begin
+        div_quo_step = {div_quo_q[PAD_W-2:0], ~div_short};
+        div_rem_step = div_short ? div_trial[DEN_W-1:0] :
+            {div_high[DEN_W-SPLIT_W-1:0], div_low[SPLIT_W-1:0]};
+      end
+
+      // A start sets both borrows. The first clock then restores the zero remainder, whatever the low
+      // parts still hold, shifts in the spare quotient bit and forms the low part of the first step.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          div_keep_q  <= {(SPLIT_W + 1) {1'b0}};
+          div_take_q  <= {(SPLIT_W + 1) {1'b0}};
+          div_short_q <= 1'b0;
+        end else if (start) begin
+          div_keep_q[SPLIT_W] <= 1'b1;
+          div_take_q[SPLIT_W] <= 1'b1;
+        end else if (div_busy_q) begin
+          div_keep_q  <= div_keep;
+          div_take_q  <= div_take;
+          div_short_q <= div_short;
+        end
+      end
+    end else if (PARALLEL == 0) begin : g_restoring
       // Unrolled restoring steps. Each step subtracts once and takes the borrow as the quotient bit,
       // so the compare and the subtraction share one carry chain.
       reg     [  DEN_W:0] div_trial;
