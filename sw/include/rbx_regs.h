@@ -805,7 +805,7 @@
 #define RBX_RGEN_GAIN_W 16
 
 /* pipeline delay from the DLL outputs to rng_data, clocks */
-#define RBX_RGEN_LAT 5
+#define RBX_RGEN_LAT 14
 
 /* edge arithmetic */
 #define RBX_RGEN_RECIP_SHIFT 56
@@ -828,10 +828,10 @@
 #define RBX_RGEN_STATE_SAT 2
 #define RBX_RGEN_STATE_BUILD_LSB 4
 
-/* transparent turnaround: wipe-off sample to the first rng_data output, and to the response
-   centre, clocks */
-#define RBX_RGEN_T_LAT 47
-#define RBX_RGEN_T_DELAY 252
+/* transparent turnaround: wipe-off sample to rng_data, and to rng_data with every group delay,
+   clocks */
+#define RBX_RGEN_T_LAT 101
+#define RBX_RGEN_T_DELAY 448
 
 /* rbx_dlmod, block 10 */
 #define RBX_DLMOD_NCFG 8
