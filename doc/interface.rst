@@ -499,11 +499,12 @@ Channel 1's registers
 ~~~~~~~~~~~~~~~~~~~~~
 
 Channel 1's receiver registers are a copy of channel 0's pages at an offset of 0x1000, so one
-driver serves either channel through a base address: its DDC, AGC, acquisition, carrier PLL and
-telecommand blocks at 0x1100, 0x1200, 0x1300, 0x1400 and 0x1600, with the words, fields, reset
-values and refusals of channel 0's, and in block 0 its COMMIT (0x1004), FLAGS (0x1008), IRQ_EN
-(0x100C) and IRQ_STATUS (0x1010), with channel 0's bit positions for its groups (0, 1, 2, 3
-and 5) and flags (0 to 13). Other bits of these four words read 0 and ignore writes. ``irq`` is
+driver serves either channel through a base address: its DDC, AGC, acquisition, carrier PLL,
+telecommand and suppressed-carrier blocks at 0x1100, 0x1200, 0x1300, 0x1400, 0x1600 and 0x1D00,
+with the words, fields, reset values and refusals of channel 0's, and in block 0 its COMMIT
+(0x1004), FLAGS (0x1008), IRQ_EN (0x100C) and IRQ_STATUS (0x1010), with channel 0's bit positions
+for its groups (0, 1, 2, 3, 5 and 12) and flags (0 to 13 and 23 to 27). Other bits of these four
+words read 0 and ignore writes. ``irq`` is
 high while either channel's IRQ_STATUS, or channel 0's REF_CHANGE, is not zero. Every other word
 with ``paddr[12]`` set is reserved. With ``CHANNELS = 1`` every word with ``paddr[12]`` set is
 refused, and so is block 0xC.
@@ -776,6 +777,512 @@ amplitude estimates are not updated, and bit lock and the timing test are off. N
 outputs then. When the carrier returns the loops start again as after EN, from the held
 integrators.
 
+Suppressed-carrier telecommand
+------------------------------
+
+This mode is specified ahead of its RTL and is not built yet, and the known issues list it.
+
+High-rate command links drop the residual carrier and put SRRC-filtered BPSK or QPSK symbols
+directly on the carrier. Each uplink channel has a second telecommand demodulator for them,
+rbx_sctc, beside rbx_tcd, in every build and with either channel count. A channel runs one uplink
+mode at a time. While EN of its SCTC group is clear it runs the residual-carrier mode of the
+sections above: carrier PLL, subcarrier telecommand and, when it is the reference, ranging and
+turnaround. While EN is set it runs the suppressed-carrier mode. rbx_sctc then recovers the
+carrier, the symbol timing and the soft bits, the acquisition unit searches for rbx_sctc alone,
+and the carrier PLL is held. The registers are block 0xD of each channel and are given in the
+register section of the suppressed-carrier demodulator. The figures below that come from the
+NumPy model are those of the numerics section, Suppressed-carrier telecommand numerics, and none
+of them has been measured on RTL.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - modulation
+     - symbol rate
+     - bit rate
+     - SYM_FREQ
+   * - BPSK
+     - 16 ksym/s to 1 Msym/s
+     - 16 kbit/s to 1 Mbit/s
+     - 1,073,742 to 67,108,864
+   * - QPSK, Gray coded
+     - 180 ksym/s to 1 Msym/s
+     - 360 kbit/s to 2 Mbit/s
+     - 12,079,596 to 67,108,864
+
+Any symbol rate in these ranges can be programmed, and the SRRC roll-off is 0.35 or 0.5 for
+either modulation. The demodulator leaves the phase ambiguity (two-fold for BPSK, four-fold for
+QPSK) to the command decoder, which resolves it by differential coding or by its frame sync.
+
+QPSK starts at 180 ksym/s rather than 64 ksym/s, because the fourth-power search cannot find a
+slower QPSK carrier reliably. With the carrier near plus or minus 200 kHz at 6.8 dB Eb/N0, a
+search finds a 64 ksym/s QPSK carrier in at most 3% of searches, because cross terms of signal
+and noise in the fourth power outgrow the line. The model reaches a detection probability of 0.99
+at every carrier from 177.8 ksym/s, so we set the limit at 180 ksym/s.
+
+BPSK keeps its lower limit of 16 ksym/s. At 16 ksym/s one search finds the carrier with a
+probability of at least 0.79 at the worst carrier, against 0.99 from 20 ksym/s. Searches are
+independent and a failed one is repeated at once, so three searches find it with 0.99, which
+costs about 34 ms more than one. We keep 16 ksym/s, because the retries cost only time, and a
+limit raised to 20 ksym/s would give up rates without changing what a search can promise above
+it.
+
+Signal path
+~~~~~~~~~~~
+
+rbx_sctc takes the channel's 8 Msps AGC output, the stream that the carrier PLL wipes off. Every
+filter from the derotation to the matched filter has unity gain for the signal, so at the symbol
+instant a noise-free symbol reads its amplitude on the AGC output. Amplitudes in this section are
+therefore in AGC-output LSB. Rs is the symbol rate and k the number of halfbands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - stage
+     - output rate
+     - operation
+   * - derotation
+     - 8 Msps
+     - Multiplies by the conjugate of the unit's own 40-bit carrier NCO phasor. The NCO has the
+       carrier PLL's frequency-word format (2^40 per 64 MHz), advances every clock and is
+       sampled on the 8 Msps strobe.
+   * - halfband cascade
+     - 8 Msps / 2^k
+     - k halfband decimators by two, k from 0 to 6, with one multiplier per rail for the whole
+       cascade.
+   * - low-pass FIR
+     - 8 Msps / 2^k
+     - Fixed, 19 taps, passband to 0.19 and stopband from 0.40 of its input rate, DC gain
+       exactly one. The taps are in the numerics section.
+   * - Farrow interpolator
+     - 4 Rs
+     - Driven by the symbol NCO and the timing loop. It never makes more than one output per
+       input.
+   * - SRRC matched filter
+     - 2 Rs
+     - 49 taps at 4 samples a symbol (plus or minus 6 symbols) for the committed roll-off,
+       computed only at the symbol instant and half a symbol from it.
+   * - timing loop
+     - Rs
+     - Gardner detector, second-order loop.
+   * - Costas loop and FLL
+     - Rs
+     - Decision-directed phase detector, FLL discriminator for pull-in, third-order loop.
+   * - lock, amplitude, Eb/N0
+     - Rs
+     - On the symbol-instant outputs I and Q.
+   * - soft bits
+     - Rs (BPSK), 2 Rs (QPSK)
+     - As section Soft bits, in-phase bit first.
+
+The FIR is there because a halfband is only 6 dB down at a quarter of its input rate, which is
+where the interpolator folds noise onto the signal when the ratio of input rate to symbol rate is
+near 8. Without it the matched filter's noise rises by up to 1.86 dB, and with it by at most
+0.01 dB at every ratio and timing phase (numerics section, Fixed low-pass FIR).
+
+Symbol word
+~~~~~~~~~~~
+
+SYM_FREQ is the symbol rate as an unsigned 32-bit word at 2^32 per 64 MHz, so 1 Msym/s is
+0x04000000 and one LSB is 0.0149 sym/s. The unit derives two settings from the active word, with
+no register field of their own: the halfband count k of its signal path and the prefilter step of
+the search.
+
+k is the number of the six constants C0 to C5 below that are greater than the word. The
+programmed ratio r = 8 Msps / (2^k Rs) = 2^29 / (2^k SYM_FREQ) then lies in
+4.0016 < r <= 8.0032, with each constant Cj the smallest word at which r <= 8.0032 holds for
+k = j, that is 2^29 / (8.0032 2^j) rounded up. The bands carry this margin so that a received
+rate 200 ppm off the programmed one never asks the interpolator for more than one output per
+input. Ratios just above 8 are what the FIR covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 34 28
+
+   * - k
+     - constant (lowest word of the band)
+     - symbol rates
+     - Farrow input rate
+   * - 0
+     - C0 = 67,082,032 (0x03FF9730)
+     - 999,600.2 sym/s to 1 Msym/s
+     - 8 Msps
+   * - 1
+     - C1 = 33,541,016 (0x01FFCB98)
+     - 499,800.1 to 999,600.2 sym/s
+     - 4 Msps
+   * - 2
+     - C2 = 16,770,508 (0x00FFE5CC)
+     - 249,900.0 to 499,800.1 sym/s
+     - 2 Msps
+   * - 3
+     - C3 = 8,385,254 (0x007FF2E6)
+     - 124,950.0 to 249,900.0 sym/s
+     - 1 Msps
+   * - 4
+     - C4 = 4,192,627 (0x003FF973)
+     - 62,475.0 to 124,950.0 sym/s
+     - 500 ksps
+   * - 5
+     - C5 = 2,096,314 (0x001FFCBA)
+     - 31,237.5 to 62,475.0 sym/s
+     - 250 ksps
+   * - 6
+     - (below C5)
+     - 16,000 to 31,237.5 sym/s
+     - 125 ksps
+
+For example 999,900 sym/s (word 67,102,153) is not below C0, so k is 0 and r is 8.0008. Had it
+taken k = 1, r would have been 4.0004, and a received rate 200 ppm fast (ratio 3.9996) would have
+asked for more outputs than inputs and slipped a symbol every 2.5 ms.
+
+The search prefilter is the narrowest of three steps B with B >= 200 kHz + 0.75 Rs, which passes
+the whole signal at either roll-off and any Doppler in plus or minus 200 kHz. The table gives
+the steps as ranges of the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - prefilter
+     - SYM_FREQ
+     - symbol rates
+   * - plus or minus 250 kHz
+     - up to 4,473,924 (0x00444444)
+     - up to 66,666.7 sym/s (BPSK only)
+   * - plus or minus 500 kHz
+     - 4,473,925 to 26,843,545 (0x01999999)
+     - up to 400,000 sym/s
+   * - plus or minus 1 MHz
+     - 26,843,546 and above
+     - above 400,000 sym/s
+
+Acquisition
+~~~~~~~~~~~
+
+The FFT search cannot see a suppressed carrier, so in this mode the acquisition unit transforms
+the M-th power of the prefiltered signal (M = 2 for BPSK, 4 for QPSK), which has a line at M
+times the carrier offset. The prefilter works on the 8 Msps AGC output. The power is taken at
+the lowest of 2, 4 or 8 Msps at which its spectrum does not fold onto the line, then low-passed to
+plus or minus M x 250 kHz and decimated to M x 500 ksps. The transform, its RAMs and the peak
+search are those of the carrier search. A bin is M x 488.28 Hz of the power's spectrum, which is
+488.28125 Hz of carrier, so bins -410 to +410 still cover plus or minus 200 kHz, PEAK_BIN reads
+in carrier terms and the hand-over word is exactly the bin times 2^23, loaded into rbx_sctc's
+carrier NCO. A block lasts 1.024 ms for BPSK and 0.512 ms for QPSK, against about 0.35 ms to
+transform it, so no block is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - prefilter
+     - power taken at, BPSK
+     - power taken at, QPSK
+     - FFT input
+   * - plus or minus 250 kHz
+     - 2 Msps
+     - 4 Msps
+     - M x 500 ksps
+   * - plus or minus 500 kHz
+     - 2 Msps
+     - 4 Msps
+     - M x 500 ksps
+   * - plus or minus 1 MHz
+     - 4 Msps
+     - 8 Msps
+     - M x 500 ksps
+
+The acquisition unit takes its mode from rbx_sctc's active EN and MOD and its prefilter step from
+rbx_sctc's active SYM_FREQ, never from a field of its own, so the two units cannot disagree.
+While SCTC is enabled it serves rbx_sctc alone. It takes BLOCKS and THRESH from the SCTC group's
+SEARCH word, ignores its own CTRL, BLOCKS and THRESH, and takes commits of its own group on the
+next clock. rbx_sctc starts every search and starts another at once after a failed one. A carrier
+search in progress when SCTC becomes enabled is abandoned without acq_done. An M-th power search
+in progress when SCTC becomes disabled, or when a commit changes the modulation, the prefilter
+step or the search settings, is abandoned in the same way, and rbx_sctc then starts a new search
+if it is still enabled. The acquisition status words, ACQ_DONE and ACQ_FAIL report the
+searches of both modes.
+
+Each mode needs its own threshold, because the M-th power of band-limited noise has a spectrum
+that peaks at zero frequency (the SCTC register section gives the values for 16 blocks). A
+detection counts when the peak lies within one bin of the carrier, which the FLL then pulls in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure, 6.8 dB Eb/N0, carrier anywhere in plus or minus 200 kHz
+     - value
+   * - detection in one search of 16 blocks
+     - 0.99 for BPSK from 20 ksym/s and QPSK from 180 ksym/s, up to 1 Msym/s
+   * - detection in one search of 8 blocks
+     - 0.99 for BPSK from 25 ksym/s and QPSK from 222 ksym/s, up to 1 Msym/s
+   * - detection for BPSK from 16 to 20 ksym/s, 16 blocks
+     - at least 0.79 in one search, 0.99 within three searches (50.2 ms)
+   * - search time, 16 blocks
+     - 16.73 ms for BPSK, 8.54 ms for QPSK
+   * - search time, 8 blocks
+     - 8.54 ms for BPSK, 4.44 ms for QPSK
+   * - false detection on noise alone, 16 blocks at the thresholds of the SCTC register section
+     - at most 2.5% of searches
+   * - symbol lock on noise alone
+     - not stated yet, to be measured on the RTL at the recommended lock settings
+   * - time from hand-over to symbol lock
+     - not stated yet, to be measured on the RTL
+
+Each probability of 0.99 is the one-sided 95% lower bound of a point with no miss in 300 trials.
+A false detection hands a wrong frequency to the FLL, and only the symbol-lock test or the
+timeout can then reject it.
+
+Sequencer
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 44 34
+
+   * - STATE
+     - name
+     - operation
+     - next
+   * - 0
+     - idle
+     - EN is clear or the channel is held. The NCOs stop at phase zero.
+     - 1 when EN is set
+   * - 1
+     - search
+     - The loops are stopped and the acquisition unit searches. With PRESET_EN the search is
+       skipped.
+     - 2 on a found peak or at once with PRESET_EN, another search after a failed one
+   * - 2
+     - FLL pull-in
+     - The frequency integrator starts from the hand-over word (or PRESET) and the rate
+       integrator from zero. The FLL drives the frequency integrator for 2^FLL_LEN symbols, and
+       the timing loop runs.
+     - 3 after 2^FLL_LEN symbols, 1 on the timeout
+   * - 3
+     - lock
+     - The Costas and timing loops are closed and lock windows are counted.
+     - 4 after LOCK_CNT passing windows in a row, 1 on the timeout
+   * - 4
+     - track
+     - Symbol lock. ``tc_lock`` is high and soft bits enter the outputs.
+     - 1 after LOSS_CNT failing windows in a row
+
+TIMEOUT counts from the hand-over and runs in states 2 and 3. Its expiry raises evt_timeout
+(FLAGS.SCTC_TIMEOUT). The entry into state 4 raises evt_lock (FLAGS.SCTC_LOCK), and the loss of
+lock raises evt_loss (FLAGS.SCTC_LOSS). Every return to state 1 clears the loops, so each
+pull-in starts from the nominal symbol word and the hand-over word of its own search.
+
+Loops
+~~~~~
+
+The Costas detector is decision directed, sign(I) Q for BPSK and sign(I) Q - sign(Q) I for QPSK.
+The QPSK detector locks with the symbols on the diagonals. It is divided by the amplitude estimate, so it is close to
+the sine of the phase error. The loop filter is third order, so the 10 kHz/s Doppler ramp leaves
+no steady error, and its integrators hold the frequency word and its rate, so a commit of new
+coefficients is bumpless. Its bandwidth must be at most 0.5% of the symbol rate, because about ten
+symbols of filter delay sit inside the loop. The FLL discriminator is the phase advance between
+consecutive symbol-instant outputs with the modulation removed by the M-th power, divided by M,
+which spans plus or minus Rs / 2M. The timing detector is Gardner's at two samples a symbol,
+divided by the amplitude estimate. It works on both rails until state 3 and from there on the
+in-phase rail alone for BPSK. The timing loop pulls in a symbol-rate offset of up to plus or minus
+200 ppm from the programmed word, of which Doppler takes plus or minus 100 ppm. All loops update
+once a symbol and take their coefficients at a symbol boundary.
+
+The table gives the loop ranges in Hz for a Costas loop at its 0.5% limit and a timing loop at
+the recommended 0.1%. The lock-in range of a second-order loop of damping 0.707 at the same
+bandwidth is given for comparison. The FLL range covers the one-bin hand-over error (488 Hz) by a
+factor of 8 or more at every rate. At these bandwidths the Costas jitter costs at most 0.025 dB
+and the timing jitter below 0.1 dB (numerics section, Loops).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 16 14 14 16
+
+   * - modulation
+     - symbol rate
+     - Costas B_L
+     - lock-in, second order
+     - FLL range
+     - timing B_L
+     - timing pull-in
+   * - BPSK
+     - 16 ksym/s
+     - 80
+     - 34
+     - 4,000
+     - 16
+     - 3.2
+   * - BPSK
+     - 20 ksym/s
+     - 100
+     - 42
+     - 5,000
+     - 20
+     - 4
+   * - BPSK
+     - 250 ksym/s
+     - 1,250
+     - 531
+     - 62,500
+     - 250
+     - 50
+   * - BPSK
+     - 1 Msym/s
+     - 5,000
+     - 2,122
+     - 250,000
+     - 1,000
+     - 200
+   * - QPSK
+     - 180 ksym/s
+     - 900
+     - 382
+     - 22,500
+     - 180
+     - 36
+   * - QPSK
+     - 250 ksym/s
+     - 1,250
+     - 531
+     - 31,250
+     - 250
+     - 50
+   * - QPSK
+     - 1 Msym/s
+     - 5,000
+     - 2,122
+     - 125,000
+     - 1,000
+     - 200
+
+Symbol lock and Eb/N0
+~~~~~~~~~~~~~~~~~~~~~
+
+Symbol lock works on windows of 2^LOCK_WIN symbols. A window passes when it passes a coherence
+test and an amplitude floor. The coherence test compares the sum of I^2 - Q^2 with THR times the
+sum of I^2 + Q^2 for BPSK, and the fourth-power form, the sum of 4 I^2 Q^2 - (I^2 - Q^2)^2
+against THR times the sum of (I^2 + Q^2)^2, for QPSK. Both sides are equal for noise-free symbols
+in lock, and the left side averages zero on noise. A loop that tracks noise can still bias the
+test upward, which is why a window also needs the symbol power above a floor, as the carrier
+lock does. The floor compares the symbol power from the amplitude estimate with the input power
+of the window in a bandwidth of the symbol rate, so that it acts like an Es/N0 floor at any rate
+(the SCTC register section gives the test). LOCK_CNT passing windows in a row declare symbol lock
+and LOSS_CNT failing windows in a row end it. ``tc_lock`` is symbol lock while SCTC is enabled, high
+from the clock after the window that declares it and low from the clock after the window that ends
+it.
+
+The probability that noise alone declares symbol lock is not stated yet. The lock detector is not
+in the model, and the figure will be measured on the RTL at the recommended settings and then
+stated here, with the mean time between false locks that LOCK_CNT gives.
+
+The amplitude estimate follows the rail magnitude, abs(I) for BPSK and (abs(I) + abs(Q)) / 2 for
+QPSK. The Eb/N0 estimate is that of the telecommand demodulator, taken over 2^EBN0_WIN bits, with
+each bit's rail value (I for BPSK, I and Q for QPSK) as the dump D. Each QPSK rail carries half the
+symbol energy, so the same formula gives Eb/N0 for both modulations, with the bias and spread of
+that demodulator's table for ideal dumps.
+
+Outputs
+~~~~~~~
+
+A soft bit is the rail value at the symbol instant over the amplitude estimate, in the format of
+section Soft bits. BPSK gives one bit a symbol from I. QPSK gives two, I first and Q in the next
+clock. A positive soft bit means a positive rail value, and ``tc_bit`` is 1 for it.
+
+The telecommand output stage (FIFO, stream output register and serial stage) is shared by the
+two demodulators. It takes bits from rbx_sctc while the active EN of the SCTC group is set, and
+from rbx_tcd otherwise. Every rule of sections AXI4-Stream and FIFO and Channel reset holds for
+either source. A bit of rbx_sctc that finds the FIFO full is dropped, counted in the SCTC DROPS
+word and raises FLAGS.SCTC_FIFO_OVF, and it is still sent on the serial output and counted in
+the SCTC BITS word. At 2 Mbit/s the 16-entry FIFO covers 8 us of backpressure. The telecommand demodulator's
+FIFO status word gives the fill in both modes.
+
+The serial stage follows a bit clock at the bit rate, made from the symbol NCO of rbx_sctc with
+bit boundaries at its symbol boundaries and, for QPSK, also half a symbol later, delayed by a
+fixed number of clocks so that each bit is decided before its boundary. ``tc_clk`` rises at
+mid-bit and falls at the bit boundary, and ``tc_bit`` takes each bit in the clock after the
+boundary that starts it, so the bits are evenly spaced at the bit rate up to 2 Mbit/s. In normal
+running each high and low phase of ``tc_clk`` is half a bit within one clock. At 2 Mbit/s
+``tc_bit`` is stable from at least 14 clocks (219 ns) before to at least 16 clocks (250 ns) after
+each rising edge of ``tc_clk``, and for about half a bit on either side at lower rates. There is
+exactly one rising edge of ``tc_clk`` for each bit that entered the outputs, except for bits
+dropped by a channel reset or by a mode change under the rules of section Channel reset.
+
+Mode changes
+~~~~~~~~~~~~
+
+A commit of the SCTC group is a mode change when it sets or clears EN, or, while EN stays set,
+changes MOD, ROLLOFF or the halfband count k. A mode change takes rbx_sctc back to state 1 (or 0
+when EN clears) with empty loops, and symbol lock falls without evt_loss. The unit takes a commit
+that sets or clears EN in the clock after the pending bit sets, and any other commit at a symbol
+boundary.
+
+At the outputs every mode change behaves as a loss of bit lock followed by a new lock:
+
+- ``tc_lock`` is low from the clock after the take.
+- The serial stage finishes the bits that entered it before the take (for QPSK both bits of the
+  last symbol) with the last bit's phase lengths, by the rules of a channel hold in section
+  Channel reset, and then keeps both outputs low.
+- Bits already in the FIFO drain, with ``tc_tvalid`` held until each is taken.
+- A symbol decided in the clock of the take still enters whole (its Q bit in the next clock).
+  No later bit of the old mode or source enters the outputs.
+- The first bit of the new mode enters once its source has declared lock (symbol lock of rbx_sctc
+  or bit lock of rbx_tcd) and the serial stage has finished, at a bit boundary of the new source
+  with ``tc_clk`` low.
+
+A commit that keeps EN, MOD, ROLLOFF and k is not a mode change. It is taken at a symbol boundary
+and the loops keep their integrators, so new coefficients, lock settings or a new symbol word
+within the same band keep symbol lock and the bit stream whenever the signal still fits them, for
+example a word moved well within the timing loop's pull-in. A new prefilter step or new search
+settings apply from the next search, and a search in progress restarts with them.
+
+A commit that clears TCD.EN cuts the serial bit as section Serial output gives only while rbx_tcd
+is the source after the take. When the same clock also takes an SCTC commit that sets EN, the
+bits finish as at any other mode change.
+
+Carrier PLL and reference
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier PLL does not run in the suppressed-carrier mode. On the take of an SCTC commit that
+sets EN, a carrier PLL in pull-in or lock returns to its search state (1) as after a loss of lock,
+but without evt_loss, and its lock falls. While SCTC is enabled it stays in state 1 and makes no
+acquisition request, also after a commit of its own group that sets its EN. It requests a search
+in the clock after SCTC is disabled, if its EN is set. The channel is therefore never in carrier
+lock for the reference selection while SCTC is enabled, and it gives the downlink no coherent
+reference. The automatic policy moves the reference away from it, and a fixed policy that names
+it leaves the downlink as on loss of lock. Ranging and coherent turnaround stay residual-carrier
+functions. rbx_tcd sees the carrier lock low and holds its loops, as section Start-up and carrier
+drop gives. rbx_meas still takes the carrier PLL's fields, so the Doppler and Doppler rate of the
+suppressed carrier are read from the FREQ and RATE status words of rbx_sctc.
+
+Commit check
+~~~~~~~~~~~~
+
+The symbol word and the modulation are checked as a pair when COMMIT is written with bit 12 set,
+and not on each shadow write, so that software can write the two words in either order. A check
+on each write would refuse, for example, QPSK written while the word still holds 16 ksym/s on the
+way from 16 ksym/s BPSK to 250 ksym/s QPSK. A COMMIT write whose SCTC
+shadow holds a word outside its modulation's range gets PSLVERR, and no group of that write
+becomes pending. The check applies whatever EN holds, and the reset configuration passes it.
+
+Reset
+~~~~~
+
+rbx_sctc is one of the channel's receiver units. After ``rst_n`` alone it loads its committed
+copy in the channel's reload clock, so a committed configuration with EN set starts a new search
+without a commit, and the output stage takes its source from the reloaded EN. After ``presetn``
+alone the SCTC group is back at its reset configuration, so after the reload rbx_sctc is idle,
+the source is rbx_tcd and the carrier PLL is no longer held. While the channel is held by its
+reset bit rbx_sctc is held with it, and the output stage finishes and releases as section Channel
+reset gives, for either source. A pending SCTC commit is cancelled by either reset, and one made
+while the channel is held is taken on the next clock.
+
 Register access
 ---------------
 
@@ -899,8 +1406,15 @@ channel); with ``CHANNELS = 1`` every one of them is refused.
      - CHANNELS = 2
      - CHANNELS = 2
      - 11
-   * - 0xD to 0xF
+   * - 0xD
      - 0xD00
+     - rbx_sctc
+     - yes
+     - yes
+     - yes
+     - 12
+   * - 0xE to 0xF
+     - 0xE00
      - reserved
      - no
      - no
@@ -914,7 +1428,9 @@ reads back its shadow copy with all 32 bits as written, so reserved bits inside 
 word read as written and software should write them as zero. Status words are read-only and read
 live, that is, the value the unit drives in the access-phase clock.
 
-A block of a unit that is absent from the build is reserved as a whole.
+A block of a unit that is absent from the build is reserved as a whole. Block 0xD, COMMIT bit 12
+and FLAGS bits 23 to 27 belong to the suppressed-carrier mode, which is not built yet, and until it
+is they behave as reserved.
 
 Refused transfers
 ~~~~~~~~~~~~~~~~~
@@ -929,7 +1445,7 @@ matter.
 
    * - case
      - applies to
-   * - address in block 0xD to 0xF, in block 0xC with ``CHANNELS = 1``, in the block of a unit absent
+   * - address in block 0xE to 0xF, in block 0xC with ``CHANNELS = 1``, in the block of a unit absent
        from the build, or a reserved word of channel 1's pages (all of them with ``CHANNELS = 1``)
      - reads and writes
    * - reserved offset in block 0 or in a unit block
@@ -951,6 +1467,9 @@ matter.
    * - COMMIT written with the carrier PLL bit set while the carrier shadow's K1 pair lies outside
        K1_track / 4 <= K1_wide <= 4^8 K1_track (no group becomes pending)
      - writes
+   * - COMMIT written with the SCTC bit set while the SCTC shadow's SYM_FREQ lies outside the range
+       of its MOD (no group becomes pending)
+     - writes
    * - write to COMMIT while the core domain is in reset
      - writes
    * - reference POLICY written with MODE (bits 1:0) of 3 (the old value is kept)
@@ -970,16 +1489,18 @@ of a group exist. The shadow copy is what software writes and reads back. The co
 in the register file, holds the values that the unit was last given. The active copy inside the
 unit is what it runs with. Word 0 of every group is the unit's CTRL word, with bit 0 (EN) enabling
 the unit. A group of all zeros leaves its unit disabled and quiet, and every group resets to this
-state, except the XNCO group, whose M and N words reset to 240 and 221, and the carrier PLL group,
+state, except the XNCO group, whose M and N words reset to 240 and 221, the carrier PLL group,
 whose LOCK, LOCK_COUNT, FLOOR and HANDOVER words reset to the values in its register section (the
-loop stays disabled).
+loop stays disabled), and the SCTC group, whose SYM_FREQ and SEARCH words reset to a legal setting
+for BPSK at 1 Msym/s (the demodulator stays disabled).
 
 Software changes a unit's settings in three steps:
 
 1. Write any number of words of the group's shadow copy, in any order.
 2. Write 1 to the group's bit in COMMIT. The pending bit of the group sets on the edge that ends
-   the write and reads as 1 from the next clock on. The carrier PLL group's K1 pair is checked
-   here, and a refused COMMIT makes no group pending.
+   the write and reads as 1 from the next clock on. The carrier PLL group's K1 pair and the SCTC
+   group's symbol word and modulation are checked here, and a refused COMMIT makes no group
+   pending.
 3. Poll COMMIT until the bit reads 0, or simply go on. Shadow writes to the group are refused
    while the bit is 1.
 
@@ -1111,6 +1632,8 @@ Errors
      - PSLVERR, old value kept
    * - COMMIT of the carrier PLL group with its K1 pair out of range
      - PSLVERR, nothing becomes pending, the committed copy and the unit keep their settings
+   * - COMMIT of the SCTC group with its symbol word outside its modulation's range
+     - PSLVERR, nothing becomes pending, the committed copy and the unit keep their settings
    * - COMMIT write while the core domain is in reset
      - PSLVERR, nothing becomes pending
    * - APB access to the block of a unit absent from the build
@@ -1132,6 +1655,13 @@ Errors
      - soft bit dropped and counted, FLAGS.TCD_FIFO_OVF
    * - loss of bit lock
      - ``tc_lock`` low, no new soft bits (queued bits drain), FLAGS.TCD_LOSS
+   * - suppressed-carrier search finds no peak above the threshold
+     - FLAGS.ACQ_FAIL, rbx_sctc starts another search
+   * - symbol lock timeout or loss of symbol lock
+     - FLAGS.SCTC_TIMEOUT or SCTC_LOSS, ``tc_lock`` low, no new soft bits (queued bits drain),
+       and rbx_sctc starts a new search
+   * - telecommand FIFO full with rbx_sctc as the source
+     - soft bit dropped and counted in the SCTC DROPS word, FLAGS.SCTC_FIFO_OVF
    * - snapshot latch (PPS or software) before the SEQ word of the previous snapshot was read
      - new snapshot taken, SEQ.LOST set, FLAGS.MEAS_OVERRUN
 
@@ -1192,6 +1722,34 @@ The table gives the outcome wherever two requests meet on one register or resour
      - Everything is reset at once. The units reload the reset configuration.
    * - events in the clock the register-file domain enters reset
      - Lost.
+   * - COMMIT write setting the SCTC bit with an illegal SCTC pair, together with other groups'
+       bits
+     - Refused with PSLVERR. No group of the write becomes pending, whatever the other groups
+       hold.
+   * - COMMIT write setting both the carrier PLL and the SCTC bits with one of the two checks
+       failing
+     - Refused with PSLVERR, and neither group becomes pending.
+   * - SCTC commit that sets EN taken in the clock of acq_done of a carrier search
+     - The result reaches the carrier PLL on that edge, and the PLL returns to its search state in
+       the next clock, as for any SCTC enable.
+   * - SCTC commit that clears EN, or changes MOD or the prefilter step, taken in the clock of
+       acq_done of an M-th power search
+     - The take wins. The result is discarded and is not loaded into either NCO, though the
+       acquisition status words and ACQ_DONE or ACQ_FAIL still report it.
+   * - SCTC mode change taken in the clock in which rbx_sctc ends a lock window
+     - The take wins. The window is discarded with no event, and ``tc_lock`` is low from the next
+       clock, as at any mode change.
+   * - SCTC mode change taken in the clock in which a symbol is decided
+     - The symbol enters the outputs whole, the QPSK Q bit in the next clock, as the last of the
+       old mode.
+   * - SCTC commit that sets EN taken in the same clock as a TCD commit that clears EN
+     - The source becomes rbx_sctc, and the serial stage finishes its bits as at a mode change
+       rather than cutting them.
+   * - carrier PLL commit while SCTC is enabled
+     - Taken on the next clock. The PLL stays in its search state with no request until SCTC is
+       disabled.
+   * - acquisition commit while SCTC is enabled
+     - Taken on the next clock. The new words apply to carrier searches after SCTC is disabled.
 
 .. include:: registers/ddc.rst
 
@@ -1214,3 +1772,5 @@ The table gives the outcome wherever two requests meet on one register or resour
 .. include:: registers/dlmod.rst
 
 .. include:: registers/meas.rst
+
+.. include:: registers/sctc.rst

@@ -162,7 +162,8 @@ Status words
    * - 40
      - FIFO
      - 4:0
-     - Soft bits now in the FIFO (0 to 16).
+     - Soft bits now in the FIFO (0 to 16). The FIFO is shared with the suppressed-carrier
+       demodulator, so this word gives its fill in both modes.
    * - 41
      - AMPLITUDE
      - 23:0
