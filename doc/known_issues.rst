@@ -61,6 +61,14 @@ Features not built yet
        mutants
        of the channel leave out the lines that no draw can take (see Weaknesses).
 
+   * - Suppressed-carrier telecommand
+     - Specified ahead of its RTL in the interface specification (section Suppressed-carrier
+       telecommand) and its register section, and not built. Neither rbx_sctc nor the M-th power
+       search in rbx_acq exists, so block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as
+       reserved, and the C register header does not name them yet. Its figures come from the
+       NumPy model alone, and the probability of symbol lock on noise alone and the time from
+       hand-over to symbol lock are not stated yet.
+
 Failing tests
 -------------
 
