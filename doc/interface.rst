@@ -1009,7 +1009,7 @@ if it is still enabled. The acquisition status words, ACQ_DONE and ACQ_FAIL repo
 searches of both modes.
 
 Each mode needs its own threshold, because the M-th power of band-limited noise has a spectrum
-that peaks at zero frequency (the SCTC register section gives the values for 16 blocks). A
+that peaks at zero frequency (the SCTC register section gives the values for 16 and 8 blocks). A
 detection counts when the peak lies within one bin of the carrier, which the FLL then pulls in.
 
 .. list-table::
@@ -1028,7 +1028,8 @@ detection counts when the peak lies within one bin of the carrier, which the FLL
      - 16.73 ms for BPSK, 8.54 ms for QPSK
    * - search time, 8 blocks
      - 8.54 ms for BPSK, 4.44 ms for QPSK
-   * - false detection on noise alone, 16 blocks at the thresholds of the SCTC register section
+   * - false detection on noise alone, 16 or 8 blocks at the thresholds of the SCTC register
+       section
      - at most 2.5% of searches
    * - symbol lock on noise alone
      - not stated yet, to be measured on the RTL at the recommended lock settings
@@ -1191,8 +1192,8 @@ that demodulator's table for ideal dumps.
 Outputs
 ~~~~~~~
 
-A soft bit is the rail value at the symbol instant over the amplitude estimate, in the format of
-section Soft bits. BPSK gives one bit a symbol from I. QPSK gives two, I first and Q in the next
+A soft bit is the rail value at the symbol instant over the amplitude estimate, times 8, rounded
+and limited as in section Soft bits, so a noise-free symbol reads about plus or minus 8. BPSK gives one bit a symbol from I. QPSK gives two, I first and Q in the next
 clock. A positive soft bit means a positive rail value, and ``tc_bit`` is 1 for it.
 
 The telecommand output stage (FIFO, stream output register and serial stage) is shared by the

@@ -278,39 +278,40 @@ AMP_FLOOR.
 evt_sat is raised when a loop integrator, a proportional term, the FLL term or an NCO word hits
 its limit. evt_fifo_ovf is raised for each bit of this unit that is dropped.
 
-For the search, the numerics section gives T for 16 blocks in each mode. A single threshold
-for all modes does not work, because the M-th power of band-limited noise peaks at zero
-frequency, and the carrier search's 2.42 would detect noise alone in 82% of BPSK searches on the
-narrowest prefilter. QPSK never uses the narrowest prefilter.
+The search thresholds come from the numerics section for 16 blocks and from the same model run
+(``make sctc-model``) for 8 blocks. Each gives a false detection on noise alone in at most 2.5% of
+searches. A single threshold for all modes does not work, because the M-th power of band-limited
+noise peaks at zero frequency, and the carrier search's 2.42 would detect noise alone in 82% of
+BPSK searches on the narrowest prefilter. QPSK never uses the narrowest prefilter.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 26 26
+   :widths: 12 32 28 28
 
    * - MOD
      - prefilter (symbol rates)
-     - T
-     - THRESH
+     - THRESH, 16 blocks
+     - THRESH, 8 blocks
    * - BPSK
      - 250 kHz (up to 66,667 sym/s)
-     - 3.262
-     - 0x0343
+     - 0x0343 (3.262)
+     - 0x0445 (4.270)
    * - BPSK
      - 500 kHz (to 400,000 sym/s)
-     - 2.656
-     - 0x02A8
+     - 0x02A8 (2.656)
+     - 0x0381 (3.504)
    * - BPSK
      - 1 MHz (above 400,000 sym/s)
-     - 2.480
-     - 0x027B
+     - 0x027B (2.480)
+     - 0x034C (3.297)
    * - QPSK
      - 500 kHz (180,000 to 400,000 sym/s)
-     - 2.770
-     - 0x02C5
+     - 0x02C5 (2.770)
+     - 0x03A8 (3.656)
    * - QPSK
      - 1 MHz (above 400,000 sym/s)
-     - 2.477
-     - 0x027A
+     - 0x027A (2.477)
+     - 0x034B (3.293)
 
 We recommend a Costas bandwidth of at most 0.5% of the symbol rate and a timing loop of 0.1%. The
 coefficient formulas and the recommended lock settings will be given with the RTL.
