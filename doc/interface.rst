@@ -818,6 +818,12 @@ Any symbol rate in these ranges can be programmed, and the SRRC roll-off is 0.35
 either modulation. The demodulator leaves the phase ambiguity (two-fold for BPSK, four-fold for
 QPSK) to the command decoder, which resolves it by differential coding or by its frame sync.
 
+The modulation must be set to that of the link, because the demodulator does not detect it. With
+BPSK set for a QPSK signal the square has no line, so the searches fail (FLAGS.ACQ_FAIL) or hand
+over noise that the timeout rejects. With QPSK set for a BPSK signal the fourth power has a line,
+and the Costas loop can lock with the BPSK symbols on a diagonal, where they pass the QPSK lock
+test. Each BPSK symbol then gives two bits, equal or opposite.
+
 QPSK starts at 180 ksym/s rather than 64 ksym/s, because the fourth-power search cannot find a
 slower QPSK carrier reliably. With the carrier near plus or minus 200 kHz at 6.8 dB Eb/N0, a
 search finds a 64 ksym/s QPSK carrier in at most 3% of searches, because cross terms of signal
