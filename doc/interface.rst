@@ -1063,8 +1063,8 @@ Sequencer
      - 1 when EN is set
    * - 1
      - search
-     - The loops are stopped and the acquisition unit searches. With PRESET_EN the search is
-       skipped.
+     - The loops are stopped, the symbol NCO runs at the nominal word and the acquisition unit
+       searches. With PRESET_EN the search is skipped.
      - 2 on a found peak or at once with PRESET_EN, another search after a failed one
    * - 2
      - FLL pull-in
