@@ -18,8 +18,8 @@ Every configuration word resets to zero except SYM_FREQ (0x04000000, 1 Msym/s) a
 demodulator set for BPSK at 1 Msym/s with roll-off 0.35, which is a legal pair, so that software
 that commits every group once after reset is never refused. The SEARCH value is the threshold of
 that mode (BPSK on the 1 MHz prefilter). A commit that sets EN from 0 starts with empty loops and
-clears the counters of status words 39 to 41 and 44. The lock settings have no analysed defaults
-yet, so software must write words 4 to 13 before it enables the demodulator.
+clears the counters of status words 39 to 41 and 44. The loop and lock settings have no
+analysed defaults yet, so software writes words 4 to 13 before it enables the demodulator.
 
 Configuration words
 -------------------
