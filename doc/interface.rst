@@ -1089,14 +1089,14 @@ pull-in starts from the nominal symbol word and the hand-over word of its own se
 Loops
 ~~~~~
 
-The Costas detector is decision directed, sign(I) Q for BPSK and sign(I) Q - sign(Q) I for QPSK.
-The QPSK detector locks with the symbols on the diagonals. It is divided by the amplitude estimate, so it is close to
-the sine of the phase error. The loop filter is third order, so the 10 kHz/s Doppler ramp leaves
-no steady error, and its integrators hold the frequency word and its rate, so a commit of new
-coefficients is bumpless. Its bandwidth must be at most 0.5% of the symbol rate, because about ten
-symbols of filter delay sit inside the loop. The FLL discriminator is the phase advance between
-consecutive symbol-instant outputs with the modulation removed by the M-th power, divided by M,
-which spans plus or minus Rs / 2M. The timing detector is Gardner's at two samples a symbol,
+The Costas detector is decision directed, sign(I) Q for BPSK and sign(I) Q - sign(Q) I for QPSK. The
+QPSK detector locks with the symbols on the diagonals. It is divided by the amplitude estimate, so
+it is close to the sine of the phase error. The loop filter is third order, so the 10 kHz/s Doppler
+ramp leaves no steady error, and its integrators hold the frequency word and its rate, so a commit
+of new coefficients is bumpless. Its bandwidth must be at most 0.5% of the symbol rate, because
+about ten symbols of filter delay sit inside the loop. The FLL discriminator is the phase advance
+between consecutive symbol-instant outputs with the modulation removed by the M-th power, divided by
+M, which spans plus or minus Rs / 2M. The timing detector is Gardner's at two samples a symbol,
 divided by the amplitude estimate. It works on both rails until state 3 and from there on the
 in-phase rail alone for BPSK. The timing loop pulls in a symbol-rate offset of up to plus or minus
 200 ppm from the programmed word, of which Doppler takes plus or minus 100 ppm. All loops update
@@ -1198,17 +1198,18 @@ that demodulator's table for ideal dumps.
 Outputs
 ~~~~~~~
 
-A soft bit is the rail value at the symbol instant over the amplitude estimate, times 8, rounded
-and limited as in section Soft bits, so a noise-free symbol reads about plus or minus 8. BPSK gives one bit a symbol from I. QPSK gives two, I first and Q in the next
-clock. A positive soft bit means a positive rail value, and ``tc_bit`` is 1 for it.
+A soft bit is the rail value at the symbol instant over the amplitude estimate, times 8, rounded and
+limited as in section Soft bits, so a noise-free symbol reads about plus or minus 8. BPSK gives one
+bit a symbol from I. QPSK gives two, I first and Q in the next clock. A positive soft bit means a
+positive rail value, and ``tc_bit`` is 1 for it.
 
-The telecommand output stage (FIFO, stream output register and serial stage) is shared by the
-two demodulators. It takes bits from rbx_sctc while the active EN of the SCTC group is set, and
-from rbx_tcd otherwise. Every rule of sections AXI4-Stream and FIFO and Channel reset holds for
-either source. A bit of rbx_sctc that finds the FIFO full is dropped, counted in the SCTC DROPS
-word and raises FLAGS.SCTC_FIFO_OVF, and it is still sent on the serial output and counted in
-the SCTC BITS word. At 2 Mbit/s the 16-entry FIFO covers 8 us of backpressure. The telecommand demodulator's
-FIFO status word gives the fill in both modes.
+The telecommand output stage (FIFO, stream output register and serial stage) is shared by the two
+demodulators. It takes bits from rbx_sctc while the active EN of the SCTC group is set, and from
+rbx_tcd otherwise. Every rule of sections AXI4-Stream and FIFO and Channel reset holds for either
+source. A bit of rbx_sctc that finds the FIFO full is dropped, counted in the SCTC DROPS word and
+raises FLAGS.SCTC_FIFO_OVF, and it is still sent on the serial output and counted in the SCTC BITS
+word. At 2 Mbit/s the 16-entry FIFO covers 8 us of backpressure. The telecommand demodulator's FIFO
+status word gives the fill in both modes.
 
 The serial stage follows a bit clock at the bit rate, made from the symbol NCO of rbx_sctc with
 bit boundaries at its symbol boundaries and, for QPSK, also half a symbol later, delayed by a
