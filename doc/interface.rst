@@ -499,12 +499,11 @@ Channel 1's registers
 ~~~~~~~~~~~~~~~~~~~~~
 
 Channel 1's receiver registers are a copy of channel 0's pages at an offset of 0x1000, so one
-driver serves either channel through a base address: its DDC, AGC, acquisition, carrier PLL,
-telecommand and suppressed-carrier blocks at 0x1100, 0x1200, 0x1300, 0x1400, 0x1600 and 0x1D00,
-with the words, fields, reset values and refusals of channel 0's, and in block 0 its COMMIT
-(0x1004), FLAGS (0x1008), IRQ_EN (0x100C) and IRQ_STATUS (0x1010), with channel 0's bit positions
-for its groups (0, 1, 2, 3, 5 and 12) and flags (0 to 13 and 23 to 27). Other bits of these four
-words read 0 and ignore writes. ``irq`` is
+driver serves either channel through a base address: its DDC, AGC, acquisition, carrier PLL and
+telecommand blocks at 0x1100, 0x1200, 0x1300, 0x1400 and 0x1600, with the words, fields, reset
+values and refusals of channel 0's, and in block 0 its COMMIT (0x1004), FLAGS (0x1008), IRQ_EN
+(0x100C) and IRQ_STATUS (0x1010), with channel 0's bit positions for its groups (0, 1, 2, 3
+and 5) and flags (0 to 13). Other bits of these four words read 0 and ignore writes. ``irq`` is
 high while either channel's IRQ_STATUS, or channel 0's REF_CHANGE, is not zero. Every other word
 with ``paddr[12]`` set is reserved. With ``CHANNELS = 1`` every word with ``paddr[12]`` set is
 refused, and so is block 0xC.
@@ -780,7 +779,9 @@ integrators.
 Suppressed-carrier telecommand
 ------------------------------
 
-This mode is specified ahead of its RTL and is not built yet, and the known issues list it.
+This mode is specified ahead of its RTL and is not built yet, and the known issues list it. The
+rest of this specification describes the block as built, without the mode, and subsection
+Changes to the rest of the block when built lists what the mode will change there.
 
 High-rate command links drop the residual carrier and put SRRC-filtered BPSK or QPSK symbols
 directly on the carrier. Each uplink channel has a second telecommand demodulator for them,
@@ -1291,6 +1292,113 @@ reset bit rbx_sctc is held with it, and the output stage finishes and releases a
 reset gives, for either source. A pending SCTC commit is cancelled by either reset, and one made
 while the channel is held is taken on the next clock.
 
+Changes to the rest of the block when built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until the mode is built, block 0xD (0xD00, and 0x1D00 for channel 1), COMMIT bit 12 and FLAGS
+bits 23 to 27 are reserved and answer as section Register access gives. Once its RTL exists, the
+following parts of this specification will change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - part
+     - change when built
+   * - register map
+     - Block 0xD (0xD00) will hold rbx_sctc in all three builds, with commit group bit 12. Only
+       blocks 0xE and 0xF will stay reserved and be refused.
+   * - channel 1's registers
+     - Channel 1's copy of the block will be at 0x1D00. Its COMMIT will take group bit 12 and its
+       FLAGS, IRQ_EN and IRQ_STATUS bits 23 to 27, at channel 0's positions, and a COMMIT of
+       channel 1 with bit 12 set will be refused when channel 1's own SCTC pair is illegal.
+   * - COMMIT
+     - Bit 12 (SCTC) will request and show commits of the SCTC group. Bits 31:13 will read as 0
+       and ignore writes.
+   * - FLAGS, IRQ_EN and IRQ_STATUS
+     - Bits 23 to 27 will hold the flags in the table below. Bits 31:28 will read as 0 and ignore
+       writes. ACQ_DONE will also report a peak handed to rbx_sctc.
+   * - configuration groups and commit
+     - The SCTC group will reset to a disabled demodulator set for BPSK at 1 Msym/s (its SYM_FREQ
+       and SEARCH words are not zero). Step 2 of a commit will check its symbol word and
+       modulation as well as the carrier PLL group's K1 pair.
+   * - refused transfers and errors
+     - A COMMIT written with bit 12 set while the SCTC shadow's SYM_FREQ lies outside the range of
+       its MOD will get PSLVERR. No group of the write becomes pending, and the committed copy and
+       the unit keep their settings.
+   * - errors
+     - A failed suppressed-carrier search will set FLAGS.ACQ_FAIL, and rbx_sctc will start another. A
+       symbol lock timeout or loss will set SCTC_TIMEOUT or SCTC_LOSS, take ``tc_lock`` low, stop
+       new soft bits (queued bits drain) and start a new search. A soft bit of rbx_sctc that finds
+       the FIFO full will be dropped, counted in the SCTC DROPS word and set SCTC_FIFO_OVF.
+   * - acquisition registers
+     - While SCTC's EN is set the unit will serve rbx_sctc, as subsection Acquisition above gives.
+       Its own configuration words are then unused and its commits are taken on the next clock.
+       Its status words and flags will report the searches of both modes, with PEAK_BIN in carrier
+       terms in both.
+   * - telecommand registers
+     - The FIFO status word (word 40) will give the fill of the shared FIFO in both modes.
+   * - collisions
+     - The rows of the second table below will be added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - bit
+     - flag
+     - set when
+   * - 23
+     - SCTC_LOCK
+     - rbx_sctc declares symbol lock
+   * - 24
+     - SCTC_LOSS
+     - rbx_sctc loses symbol lock
+   * - 25
+     - SCTC_TIMEOUT
+     - rbx_sctc has no symbol lock within the timeout after a hand-over
+   * - 26
+     - SCTC_FIFO_OVF
+     - a soft bit of rbx_sctc finds the FIFO full and is dropped
+   * - 27
+     - SCTC_SAT
+     - a loop accumulator of rbx_sctc reaches its limit
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - COMMIT write setting the SCTC bit with an illegal SCTC pair, together with other groups'
+       bits
+     - Refused with PSLVERR. No group of the write becomes pending, whatever the other groups
+       hold.
+   * - COMMIT write setting both the carrier PLL and the SCTC bits with one of the two checks
+       failing
+     - Refused with PSLVERR, and neither group becomes pending.
+   * - SCTC commit that sets EN taken in the clock of acq_done of a carrier search
+     - The result reaches the carrier PLL on that edge, and the PLL returns to its search state in
+       the next clock, as for any SCTC enable.
+   * - SCTC commit that clears EN, or changes MOD or the prefilter step, taken in the clock of
+       acq_done of an M-th power search
+     - The take wins. The result is discarded and is not loaded into either NCO, though the
+       acquisition status words and ACQ_DONE or ACQ_FAIL still report it.
+   * - SCTC mode change taken in the clock in which rbx_sctc ends a lock window
+     - The take wins. The window is discarded with no event, and ``tc_lock`` is low from the next
+       clock, as at any mode change.
+   * - SCTC mode change taken in the clock in which a symbol is decided
+     - The symbol enters the outputs whole, the QPSK Q bit in the next clock, as the last of the
+       old mode.
+   * - SCTC commit that sets EN taken in the same clock as a TCD commit that clears EN
+     - The source becomes rbx_sctc, and the serial stage finishes its bits as at a mode change
+       rather than cutting them.
+   * - carrier PLL commit while SCTC is enabled
+     - Taken on the next clock. The PLL stays in its search state with no request until SCTC is
+       disabled.
+   * - acquisition commit while SCTC is enabled
+     - Taken on the next clock. The new words apply to carrier searches after SCTC is disabled.
+
 Register access
 ---------------
 
@@ -1414,15 +1522,8 @@ channel); with ``CHANNELS = 1`` every one of them is refused.
      - CHANNELS = 2
      - CHANNELS = 2
      - 11
-   * - 0xD
+   * - 0xD to 0xF
      - 0xD00
-     - rbx_sctc
-     - yes
-     - yes
-     - yes
-     - 12
-   * - 0xE to 0xF
-     - 0xE00
      - reserved
      - no
      - no
@@ -1436,9 +1537,7 @@ reads back its shadow copy with all 32 bits as written, so reserved bits inside 
 word read as written and software should write them as zero. Status words are read-only and read
 live, that is, the value the unit drives in the access-phase clock.
 
-A block of a unit that is absent from the build is reserved as a whole. Block 0xD, COMMIT bit 12
-and FLAGS bits 23 to 27 belong to the suppressed-carrier mode, which is not built yet, and until it
-is they behave as reserved.
+A block of a unit that is absent from the build is reserved as a whole.
 
 Refused transfers
 ~~~~~~~~~~~~~~~~~
@@ -1453,7 +1552,7 @@ matter.
 
    * - case
      - applies to
-   * - address in block 0xE to 0xF, in block 0xC with ``CHANNELS = 1``, in the block of a unit absent
+   * - address in block 0xD to 0xF, in block 0xC with ``CHANNELS = 1``, in the block of a unit absent
        from the build, or a reserved word of channel 1's pages (all of them with ``CHANNELS = 1``)
      - reads and writes
    * - reserved offset in block 0 or in a unit block
@@ -1475,9 +1574,6 @@ matter.
    * - COMMIT written with the carrier PLL bit set while the carrier shadow's K1 pair lies outside
        K1_track / 4 <= K1_wide <= 4^8 K1_track (no group becomes pending)
      - writes
-   * - COMMIT written with the SCTC bit set while the SCTC shadow's SYM_FREQ lies outside the range
-       of its MOD (no group becomes pending)
-     - writes
    * - write to COMMIT while the core domain is in reset
      - writes
    * - reference POLICY written with MODE (bits 1:0) of 3 (the old value is kept)
@@ -1497,18 +1593,16 @@ of a group exist. The shadow copy is what software writes and reads back. The co
 in the register file, holds the values that the unit was last given. The active copy inside the
 unit is what it runs with. Word 0 of every group is the unit's CTRL word, with bit 0 (EN) enabling
 the unit. A group of all zeros leaves its unit disabled and quiet, and every group resets to this
-state, except the XNCO group, whose M and N words reset to 240 and 221, the carrier PLL group,
+state, except the XNCO group, whose M and N words reset to 240 and 221, and the carrier PLL group,
 whose LOCK, LOCK_COUNT, FLOOR and HANDOVER words reset to the values in its register section (the
-loop stays disabled), and the SCTC group, whose SYM_FREQ and SEARCH words reset to a legal setting
-for BPSK at 1 Msym/s (the demodulator stays disabled).
+loop stays disabled).
 
 Software changes a unit's settings in three steps:
 
 1. Write any number of words of the group's shadow copy, in any order.
 2. Write 1 to the group's bit in COMMIT. The pending bit of the group sets on the edge that ends
-   the write and reads as 1 from the next clock on. The carrier PLL group's K1 pair and the SCTC
-   group's symbol word and modulation are checked here, and a refused COMMIT makes no group
-   pending.
+   the write and reads as 1 from the next clock on. The carrier PLL group's K1 pair is checked
+   here, and a refused COMMIT makes no group pending.
 3. Poll COMMIT until the bit reads 0, or simply go on. Shadow writes to the group are refused
    while the bit is 1.
 
@@ -1640,8 +1734,6 @@ Errors
      - PSLVERR, old value kept
    * - COMMIT of the carrier PLL group with its K1 pair out of range
      - PSLVERR, nothing becomes pending, the committed copy and the unit keep their settings
-   * - COMMIT of the SCTC group with its symbol word outside its modulation's range
-     - PSLVERR, nothing becomes pending, the committed copy and the unit keep their settings
    * - COMMIT write while the core domain is in reset
      - PSLVERR, nothing becomes pending
    * - APB access to the block of a unit absent from the build
@@ -1663,13 +1755,6 @@ Errors
      - soft bit dropped and counted, FLAGS.TCD_FIFO_OVF
    * - loss of bit lock
      - ``tc_lock`` low, no new soft bits (queued bits drain), FLAGS.TCD_LOSS
-   * - suppressed-carrier search finds no peak above the threshold
-     - FLAGS.ACQ_FAIL, rbx_sctc starts another search
-   * - symbol lock timeout or loss of symbol lock
-     - FLAGS.SCTC_TIMEOUT or SCTC_LOSS, ``tc_lock`` low, no new soft bits (queued bits drain),
-       and rbx_sctc starts a new search
-   * - telecommand FIFO full with rbx_sctc as the source
-     - soft bit dropped and counted in the SCTC DROPS word, FLAGS.SCTC_FIFO_OVF
    * - snapshot latch (PPS or software) before the SEQ word of the previous snapshot was read
      - new snapshot taken, SEQ.LOST set, FLAGS.MEAS_OVERRUN
 
@@ -1730,34 +1815,6 @@ The table gives the outcome wherever two requests meet on one register or resour
      - Everything is reset at once. The units reload the reset configuration.
    * - events in the clock the register-file domain enters reset
      - Lost.
-   * - COMMIT write setting the SCTC bit with an illegal SCTC pair, together with other groups'
-       bits
-     - Refused with PSLVERR. No group of the write becomes pending, whatever the other groups
-       hold.
-   * - COMMIT write setting both the carrier PLL and the SCTC bits with one of the two checks
-       failing
-     - Refused with PSLVERR, and neither group becomes pending.
-   * - SCTC commit that sets EN taken in the clock of acq_done of a carrier search
-     - The result reaches the carrier PLL on that edge, and the PLL returns to its search state in
-       the next clock, as for any SCTC enable.
-   * - SCTC commit that clears EN, or changes MOD or the prefilter step, taken in the clock of
-       acq_done of an M-th power search
-     - The take wins. The result is discarded and is not loaded into either NCO, though the
-       acquisition status words and ACQ_DONE or ACQ_FAIL still report it.
-   * - SCTC mode change taken in the clock in which rbx_sctc ends a lock window
-     - The take wins. The window is discarded with no event, and ``tc_lock`` is low from the next
-       clock, as at any mode change.
-   * - SCTC mode change taken in the clock in which a symbol is decided
-     - The symbol enters the outputs whole, the QPSK Q bit in the next clock, as the last of the
-       old mode.
-   * - SCTC commit that sets EN taken in the same clock as a TCD commit that clears EN
-     - The source becomes rbx_sctc, and the serial stage finishes its bits as at a mode change
-       rather than cutting them.
-   * - carrier PLL commit while SCTC is enabled
-     - Taken on the next clock. The PLL stays in its search state with no request until SCTC is
-       disabled.
-   * - acquisition commit while SCTC is enabled
-     - Taken on the next clock. The new words apply to carrier searches after SCTC is disabled.
 
 .. include:: registers/ddc.rst
 

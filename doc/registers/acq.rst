@@ -27,12 +27,6 @@ Clearing EN stops a search at once, without acq_done. acq_start is ignored while
 
 The acq_valid strobes must be at least 32 clocks apart. At 500 ksps they are 128 clocks apart.
 
-While the SCTC group's EN is set, the unit serves the suppressed-carrier demodulator instead and
-takes its mode, blocks and threshold from that group. Its own configuration words are then
-unused, and it takes their commits on the next clock. The interface specification, section
-Suppressed-carrier telecommand, gives the M-th power search. Its status words and flags report
-the searches of both modes, and PEAK_BIN is in carrier terms in both.
-
 Configuration words
 -------------------
 

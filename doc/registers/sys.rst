@@ -135,19 +135,16 @@ Bit g of COMMIT belongs to commit group g, whose unit block is block g + 1.
    * - 11
      - REF
      - reference selection (block 0xC), with ``CHANNELS = 2`` only
-   * - 12
-     - SCTC
-     - rbx_sctc, the suppressed-carrier telecommand demodulator
 
 Writing 0 to a bit has no effect, so a pending commit cannot be withdrawn by software. Bits of
-groups whose unit is absent from the build, bit 11 with ``CHANNELS = 1``, and bits 31:13 are
+groups whose unit is absent from the build, bit 11 with ``CHANNELS = 1``, and bits 31:12 are
 ignored on writes and read as 0. A write to COMMIT while the core domain is in reset is refused
 with PSLVERR and sets nothing.
 
 FLAGS and IRQ_EN
 ~~~~~~~~~~~~~~~~
 
-FLAGS, IRQ_EN and IRQ_STATUS use the same bit positions. Bits 31:28 read as 0 and ignore writes,
+FLAGS, IRQ_EN and IRQ_STATUS use the same bit positions. Bits 31:23 read as 0 and ignore writes,
 and so does bit 22 with ``CHANNELS = 1``. A flag of a unit that is absent from the build never
 sets.
 
@@ -166,8 +163,7 @@ sets.
      - rbx_agc: a loop accumulator or the gain word reached its limit
    * - 2
      - ACQ_DONE
-     - rbx_acq: a peak was found and handed to the carrier PLL, or to rbx_sctc in the
-       suppressed-carrier mode
+     - rbx_acq: a peak was found and handed to the carrier PLL
    * - 3
      - ACQ_FAIL
      - rbx_acq: no peak above the threshold after the set number of blocks
@@ -228,21 +224,6 @@ sets.
    * - 22
      - REF_CHANGE
      - reference selection: the active reference changed (``CHANNELS = 2`` only)
-   * - 23
-     - SCTC_LOCK
-     - rbx_sctc: symbol lock declared
-   * - 24
-     - SCTC_LOSS
-     - rbx_sctc: symbol lock lost
-   * - 25
-     - SCTC_TIMEOUT
-     - rbx_sctc: no symbol lock within the timeout after a hand-over
-   * - 26
-     - SCTC_FIFO_OVF
-     - rbx_sctc: a soft bit found the FIFO full and was dropped
-   * - 27
-     - SCTC_SAT
-     - rbx_sctc: a loop accumulator reached its limit
 
 CHAN_RESET
 ~~~~~~~~~~
@@ -276,19 +257,18 @@ set is refused.
      - COMMIT
      - RW
      - 0
-     - Bits 0 (DDC), 1 (AGC), 2 (ACQ), 3 (CPLL), 5 (TCD) and 12 (SCTC) request and show commits
-       of channel 1's groups. Other bits read 0 and ignore writes.
+     - Bits 0 (DDC), 1 (AGC), 2 (ACQ), 3 (CPLL) and 5 (TCD) request and show commits of channel
+       1's groups. Other bits read 0 and ignore writes.
    * - 0x1008
      - FLAGS
      - RW1C
      - 0
-     - Channel 1's receiver flags, bits 0 to 13 and 23 to 27 as in channel 0's FLAGS. Other bits
-       read 0.
+     - Channel 1's receiver flags, bits 0 to 13 as in channel 0's FLAGS. Bits 31:14 read 0.
    * - 0x100C
      - IRQ_EN
      - RW
      - 0
-     - Interrupt enable of channel 1's flags, bits 13:0 and 27:23.
+     - Interrupt enable of channel 1's flags, bits 13:0.
    * - 0x1010
      - IRQ_STATUS
      - RO
@@ -297,8 +277,7 @@ set is refused.
 
 Channel 1's COMMIT follows the rules of channel 0's. It is refused while the core domain is in
 reset, and a COMMIT with bit 3 set is refused when the K1 pair of channel 1's own carrier shadow is
-out of range, whatever channel 0's pair holds, and one with bit 12 set when channel 1's own SCTC
-pair is illegal. ``irq`` is high while either channel's IRQ_STATUS is
+out of range, whatever channel 0's pair holds. ``irq`` is high while either channel's IRQ_STATUS is
 not zero. For example, software enables channel 1's carrier lock interrupt by writing 0x10 to
 0x100C and clears the flag by writing 0x10 to 0x1008.
 

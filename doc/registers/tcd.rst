@@ -162,8 +162,7 @@ Status words
    * - 40
      - FIFO
      - 4:0
-     - Soft bits now in the FIFO (0 to 16). The FIFO is shared with the suppressed-carrier
-       demodulator, so this word gives its fill in both modes.
+     - Soft bits now in the FIFO (0 to 16).
    * - 41
      - AMPLITUDE
      - 23:0
