@@ -62,10 +62,12 @@ Features not built yet
        of the channel leave out the lines that no draw can take (see Weaknesses).
 
    * - Suppressed-carrier telecommand
-     - Specified ahead of its RTL in the interface specification (section Suppressed-carrier
-       telecommand) and its register section, and not built. Neither rbx_sctc nor the M-th power
-       search in rbx_acq exists, so block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as
-       reserved, and the C register header does not name them yet. Its figures come from the
+     - Specified ahead of its RTL and not built. The interface specification's section
+       Suppressed-carrier telecommand, its register section and the register include
+       ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Neither
+       rbx_sctc nor the M-th power search in rbx_acq exists, and the include is in no file list, so
+       block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
+       header does not name them yet. Its figures come from the
        NumPy model alone, and the probability of symbol lock on noise alone and the time from
        hand-over to symbol lock are not stated yet.
 

@@ -1,9 +1,9 @@
 Suppressed-carrier demodulator registers
 ========================================
 
-These registers are specified ahead of the RTL of the suppressed-carrier mode, which is not built
-yet. Until it is, block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved (see the
-known issues).
+This group is specified ahead of its RTL and is not built, so its addresses (block 0xD, and
+0x1D00 for channel 1) are reserved today and answer as section Register access gives for reserved
+addresses.
 
 The suppressed-carrier demodulator block sits at block 0xD of the register map (0xD00, and 0x1D00
 for channel 1 with ``CHANNELS = 2``), in every build. Configuration words 0 to 14 belong to commit
