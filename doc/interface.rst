@@ -1327,10 +1327,11 @@ following parts of this specification will change.
        its MOD will get PSLVERR. No group of the write becomes pending, and the committed copy and
        the unit keep their settings.
    * - errors
-     - A failed suppressed-carrier search will set FLAGS.ACQ_FAIL, and rbx_sctc will start another. A
-       symbol lock timeout or loss will set SCTC_TIMEOUT or SCTC_LOSS, take ``tc_lock`` low, stop
-       new soft bits (queued bits drain) and start a new search. A soft bit of rbx_sctc that finds
-       the FIFO full will be dropped, counted in the SCTC DROPS word and set SCTC_FIFO_OVF.
+     - A failed suppressed-carrier search will set FLAGS.ACQ_FAIL, and rbx_sctc will start
+       another. A symbol lock timeout or loss will set SCTC_TIMEOUT or SCTC_LOSS, take ``tc_lock``
+       low, stop new soft bits (queued bits drain) and start a new search. A soft bit of rbx_sctc
+       that finds the FIFO full will be dropped, counted in the SCTC DROPS word and set
+       SCTC_FIFO_OVF.
    * - acquisition registers
      - While SCTC's EN is set the unit will serve rbx_sctc, as subsection Acquisition above gives.
        Its own configuration words are then unused and its commits are taken on the next clock.
