@@ -1,0 +1,29 @@
+// Suppressed-carrier telecommand front end: widths and constants
+
+// streams
+localparam integer RBX_SCTC_IQ_W = 16;
+localparam integer RBX_SCTC_FRAC_W = 2;
+localparam integer RBX_SCTC_FILT_W = RBX_SCTC_IQ_W + RBX_SCTC_FRAC_W;
+
+// symbol word and decimation
+localparam integer RBX_SCTC_SYM_W = 32;
+localparam integer RBX_SCTC_K_W = 3;
+localparam integer RBX_SCTC_K_MAX = 6;
+
+// Lower band edges of the symbol word. Rs = word x 64 MHz / 2^32 and r = 2^29 / (2^k word), so
+// band k holds the words from ceil(2^29 / (8.0032 x 2^k)) up to the edge of band k - 1.
+localparam [31:0] RBX_SCTC_KEDGE_0 = 32'd67082032;
+localparam [31:0] RBX_SCTC_KEDGE_1 = 32'd33541016;
+localparam [31:0] RBX_SCTC_KEDGE_2 = 32'd16770508;
+localparam [31:0] RBX_SCTC_KEDGE_3 = 32'd8385254;
+localparam [31:0] RBX_SCTC_KEDGE_4 = 32'd4192627;
+localparam [31:0] RBX_SCTC_KEDGE_5 = 32'd2096314;
+
+// halfband cascade: the DDC's HB1, four side coefficients in units of 2^-17
+localparam integer RBX_SCTC_HB_COUNT = 4;
+localparam integer RBX_SCTC_HB_COEF_W = 18;
+localparam integer RBX_SCTC_HB_COEF_FRAC = 17;
+
+// low-pass FIR, 19 taps in units of 2^-10
+localparam integer RBX_SCTC_LPF_TAPS = 19;
+localparam integer RBX_SCTC_LPF_FRAC = 10;
