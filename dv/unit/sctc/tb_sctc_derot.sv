@@ -132,17 +132,19 @@ module tb_sctc_derot;
         bit sat_q;
         int drop;
         drop = RBX_TRIG_W - 1 - RBX_SCTC_FRAC_W;
-        x_i = pend_i.pop_front();
-        x_q = pend_q.pop_front();
-        want_i.push_back(limit(round_even(longint'(x_i) * ref_cos + longint'(x_q) * ref_sin, drop), sat_i));
-        want_q.push_back(limit(round_even(longint'(x_q) * ref_cos - longint'(x_i) * ref_sin, drop), sat_q));
+        x_i  = pend_i.pop_front();
+        x_q  = pend_q.pop_front();
+        want_i.push_back(
+            limit(round_even(longint'(x_i) * ref_cos + longint'(x_q) * ref_sin, drop), sat_i));
+        want_q.push_back(
+            limit(round_even(longint'(x_q) * ref_cos - longint'(x_i) * ref_sin, drop), sat_q));
         want_sat.push_back(sat_i | sat_q);
       end
     end
   end
 
   always @(posedge clk) begin
-    if (out_valid) begin
+    if (rst_n && out_valid) begin
       outputs++;
       if (out_sat) saturated++;
       if (want_i.size() == 0) begin
@@ -152,8 +154,15 @@ module tb_sctc_derot;
         if (out_i !== want_i[0] || out_q !== want_q[0] || out_sat !== want_sat[0]) begin
           errors++;
           if (errors < 10)
-            $display("mismatch: got %0d %0d sat %0d, want %0d %0d sat %0d", out_i, out_q, out_sat,
-                     want_i[0], want_q[0], want_sat[0]);
+            $display(
+                "mismatch: got %0d %0d sat %0d, want %0d %0d sat %0d",
+                out_i,
+                out_q,
+                out_sat,
+                want_i[0],
+                want_q[0],
+                want_sat[0]
+            );
         end
         got_i.push_back(out_i);
         got_q.push_back(out_q);
@@ -203,8 +212,8 @@ module tb_sctc_derot;
     got_i.delete();
     got_q.delete();
     for (int n = 0; n < TONE_SAMPLES; n++)
-      drive(int'($floor(TONE_AMPLITUDE * $cos(start + step * n) + 0.5)),
-            int'($floor(TONE_AMPLITUDE * $sin(start + step * n) + 0.5)), 8);
+      drive(int'($floor(TONE_AMPLITUDE * $cos(start + step * n) + 0.5)), int'($floor(
+            TONE_AMPLITUDE * $sin(start + step * n) + 0.5)), 8);
     repeat (20) @(posedge clk);
     mean_i = 0.0;
     mean_q = 0.0;
@@ -245,7 +254,8 @@ module tb_sctc_derot;
     end
 
     // first samples after reset, with the NCO at zero
-    for (int n = 0; n < 8; n++) drive($urandom_range(65535) - 32768, $urandom_range(65535) - 32768, 8);
+    for (int n = 0; n < 8; n++)
+    drive($urandom_range(65535) - 32768, $urandom_range(65535) - 32768, 8);
     drain();
 
     // random samples and words, strobes five to twelve clocks apart

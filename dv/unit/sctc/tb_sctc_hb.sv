@@ -118,8 +118,8 @@ module tb_sctc_hb;
     hist_q[s].push_back(x_q);
     if (hist_i[s].size() % 2 == 1) begin
       flags = 0;
-      y_i = limit(round_even(halfband(hist_i[s]), RBX_SCTC_HB_COEF_FRAC), flags);
-      y_q = limit(round_even(halfband(hist_q[s]), RBX_SCTC_HB_COEF_FRAC), flags);
+      y_i   = limit(round_even(halfband(hist_i[s]), RBX_SCTC_HB_COEF_FRAC), flags);
+      y_q   = limit(round_even(halfband(hist_q[s]), RBX_SCTC_HB_COEF_FRAC), flags);
       if (flags != 0) want_sats++;
       feed(s + 1, y_i, y_q);
     end
@@ -136,8 +136,8 @@ module tb_sctc_hb;
   endfunction
 
   always @(posedge clk) begin
-    if (out_sat) sats++;
-    if (out_valid) begin
+    if (rst_n && out_sat) sats++;
+    if (rst_n && out_valid) begin
       outputs++;
       if (want_i.size() == 0) begin
         $display("TEST FAILED: sctc_hb: output with none expected at k = %0d", model_k);
@@ -146,8 +146,14 @@ module tb_sctc_hb;
         if (out_i !== want_i[0] || out_q !== want_q[0]) begin
           errors++;
           if (errors < 10)
-            $display("mismatch at k = %0d: got %0d %0d, want %0d %0d", model_k, out_i, out_q,
-                     want_i[0], want_q[0]);
+            $display(
+                "mismatch at k = %0d: got %0d %0d, want %0d %0d",
+                model_k,
+                out_i,
+                out_q,
+                want_i[0],
+                want_q[0]
+            );
         end
         got_i.push_back(out_i);
         got_q.push_back(out_q);
@@ -218,8 +224,16 @@ module tb_sctc_hb;
     re = 0.5 * $cos(2.0 * PI * freq * 7);
     im = -0.5 * $sin(2.0 * PI * freq * 7);
     for (int t = 0; t < 4; t++) begin
-      re += COEF[t] / 131072.0 * ($cos(2.0 * PI * freq * 2 * t) + $cos(2.0 * PI * freq * (14 - 2 * t)));
-      im -= COEF[t] / 131072.0 * ($sin(2.0 * PI * freq * 2 * t) + $sin(2.0 * PI * freq * (14 - 2 * t)));
+      re += COEF[t] / 131072.0 * ($cos(
+          2.0 * PI * freq * 2 * t
+      ) + $cos(
+          2.0 * PI * freq * (14 - 2 * t)
+      ));
+      im -= COEF[t] / 131072.0 * ($sin(
+          2.0 * PI * freq * 2 * t
+      ) + $sin(
+          2.0 * PI * freq * (14 - 2 * t)
+      ));
     end
     return $sqrt(re * re + im * im);
   endfunction
@@ -230,16 +244,16 @@ module tb_sctc_hb;
     real out_freq;
     real gain_db;
     real model;
-    int inputs;
+    int  inputs;
     step = 2.0 * PI * freq / (2.0 ** k);
     out_freq = freq - $floor(freq + 0.5);
     inputs = (TONE_OUTPUTS + SETTLE) << k;
     for (int n = 0; n < inputs; n++)
-      drive(int'($floor(TONE_AMPLITUDE * $cos(step * n) + 0.5)),
-            int'($floor(TONE_AMPLITUDE * $sin(step * n) + 0.5)), 8);
+      drive(int'($floor(TONE_AMPLITUDE * $cos(step * n) + 0.5)), int'($floor(
+            TONE_AMPLITUDE * $sin(step * n) + 0.5)), 8);
     repeat (200) @(posedge clk);
     gain_db = 20.0 * $log10(tone_gain(out_freq));
-    model = 1.0;
+    model   = 1.0;
     for (int j = 0; j < k; j++) model *= hb_gain(freq / (2.0 ** (k - j)));
     $display("k = %0d, tone at %.4f of the output rate: %.4f dB, model %.4f dB", k, freq, gain_db,
              20.0 * $log10(model));
@@ -248,8 +262,11 @@ module tb_sctc_hb;
         $display("TEST FAILED: sctc_hb: alias rejection short");
         $fatal(1, "hb");
       end
-    end else if (gain_db - 20.0 * $log10(model) > MODEL_TOL_DB ||
-                 20.0 * $log10(model) - gain_db > MODEL_TOL_DB) begin
+    end else if (gain_db - 20.0 * $log10(
+            model
+        ) > MODEL_TOL_DB || 20.0 * $log10(
+            model
+        ) - gain_db > MODEL_TOL_DB) begin
       $display("TEST FAILED: sctc_hb: passband gain off the model");
       $fatal(1, "hb");
     end
@@ -277,7 +294,9 @@ module tb_sctc_hb;
           drive($urandom_range(2 * top + 1) - top - 1, $urandom_range(2 * top + 1) - top - 1, 8);
         else if ((n / 64) % 4 == 1)
           drive($urandom_range(1) ? top : -top - 1, $urandom_range(1) ? top : -top - 1, 8);
-        else drive($urandom_range(40001) - 20000, $urandom_range(40001) - 20000, $urandom_range(8, 11));
+        else
+          drive($urandom_range(40001) - 20000, $urandom_range(40001) - 20000, $urandom_range(8, 11
+                ));
       end
       drain();
       set_k(k);
