@@ -1,10 +1,12 @@
 Suppressed-carrier telecommand numerics
 =======================================
 
-The suppressed-carrier mode is not built yet. Neither rbx_sctc nor the M-th power search in
-rbx_acq exists in the RTL, and every figure in this section comes from the floating-point model
+The suppressed-carrier mode is not built yet. Of rbx_sctc only the front end (derotation,
+halfband cascade and low-pass FIR) exists in the RTL, as modules with unit testbenches that no
+build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
+describes that front end. Every other figure in this section comes from the floating-point model
 in ``dv/model`` (``sctc_model.py``, ``sctc_acq.py`` and ``sctc_mf.py``, with ``sctc_common.py``),
-which ``make sctc-model`` runs into ``build/model/``. No figure here has been measured on RTL.
+which ``make sctc-model`` runs into ``build/model/``, and has not been measured on RTL.
 We use the model to fix what the specification has to state before the RTL is written: the
 prefilter steps of the search and how the symbol rate selects them, the search threshold for each
 mode, the detection probability and time that a search can promise, the lowest QPSK rate, the
@@ -366,10 +368,10 @@ Fixed low-pass FIR
 When the ratio r of the input rate to the symbol rate is near 8, the Farrow interpolator halves
 the rate, and the noise between 0.406 and 0.5 of its input rate folds onto the matched filter's
 band. At the DDC output that band is only 2.1 dB below the noise at zero frequency (the DDC's
-halfbands cross there), and after a halfband of the unit it is 2.4 to 2.6 dB below. The unit's
-halfbands are not designed yet, so the model stands in the DDC's 15-tap HB1, whose passband edge
-(3/32 of its input rate) is exactly the widest signal edge of 0.75 Rs at r = 4, where the
-halfband's input rate is 8 Rs.
+halfbands cross there), and after a halfband of the unit it is 2.4 to 2.6 dB below. The model
+uses the DDC's 15-tap HB1 for the unit's halfbands, as the RTL does. Its passband edge (3/32 of
+its input rate) is exactly the widest signal edge of 0.75 Rs at r = 4, where the halfband's input
+rate is 8 Rs.
 
 The FIR is an equiripple design of 19 taps with its passband to 0.19 and its stopband from 0.40
 of its input rate. Each tap is rounded to at most three signed powers of two down to 2^-10, and
@@ -632,6 +634,285 @@ What the model leaves out
 
 The model is floating point throughout. It has no Doppler rate in the search (10 kHz/s moves the
 carrier by 160 Hz over a 16-block BPSK search, a third of a bin), no phase noise, and none of
-the FLL, the pull-in of the loops, the lock detector or the sequencer. The prefilters, the
-low-pass after the power and the unit's halfbands are stand-ins for filters that are not designed
-yet. Each of these needs its own figure once the RTL exists.
+the FLL, the pull-in of the loops, the lock detector or the sequencer. The prefilters and the
+low-pass after the power are stand-ins for filters that are not designed yet. Each of these needs
+its own figure once the RTL exists.
+
+RTL
+---
+
+The front end of rbx_sctc is built as four modules in ``rtl/units``, with their widths and
+constants in ``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no
+Farrow interpolator, matched filter, timing or carrier loop, lock detector, soft-bit output,
+sequencer or register logic, and neither rbx_rx nor any build includes these modules. They are
+checked by unit testbenches only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - input
+     - output
+     - function
+   * - ``rbx_sctc_derot``
+     - 16-bit I/Q at 8 Msps, 40-bit frequency word
+     - 18-bit I/Q at 8 Msps
+     - carrier NCO and complex multiply by its conjugate phasor
+   * - ``rbx_sctc_hbcascade``
+     - 18-bit I/Q at 8 Msps, k
+     - 18-bit I/Q at 8 / 2^k Msps
+     - k halfband decimators by two, k from 0 to 6
+   * - ``rbx_sctc_lpf``
+     - 18-bit I/Q at the cascade's output rate
+     - 18-bit I/Q at the same rate
+     - fixed 19-tap low-pass FIR
+   * - ``rbx_sctc_krate``
+     - 32-bit symbol word
+     - k
+     - band of the symbol word, combinational
+
+From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
+the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
+stays a quarter of an input LSB.
+
+Symbol word and halfband count
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The symbol NCO adds the 32-bit symbol word to its phase every clock and a symbol ends at each
+wrap, so Rs = word x 64 MHz / 2^32, and 1 Msym/s is the word 2^26. After k halfbands the ratio of
+the sample rate to the symbol rate is r = 8 Msps / (2^k Rs) = 2^29 / (2^k word). The band of k
+holds the words with 4.0016 < r <= 8.0032, and the lower edge of each band is the upper edge of
+the next, so ``rbx_sctc_krate`` compares the word with the six lower edges ceil(2^29 / (8.0032 x
+2^k)) for k from 0 to 5 and counts the edges that the word lies below. A word above band 0 gives
+k = 0 and one below band 5 gives 6. Such words fall outside every format, and the register checks
+must keep them out.
+
+.. list-table:: Symbol word bands
+   :header-rows: 1
+
+   * - k
+     - words
+     - symbol rates
+   * - 0
+     - 67,082,032 to 134,164,062
+     - 999,600 to 1,999,200 sym/s
+   * - 1
+     - 33,541,016 to 67,082,031
+     - 499,800 to 999,600 sym/s
+   * - 2
+     - 16,770,508 to 33,541,015
+     - 249,900 to 499,800 sym/s
+   * - 3
+     - 8,385,254 to 16,770,507
+     - 124,950 to 249,900 sym/s
+   * - 4
+     - 4,192,627 to 8,385,253
+     - 62,475 to 124,950 sym/s
+   * - 5
+     - 2,096,314 to 4,192,626
+     - 31,237.5 to 62,475 sym/s
+   * - 6
+     - 1,048,157 to 2,096,313
+     - 15,618.8 to 31,237.5 sym/s
+
+So 1 Msym/s runs at k = 0 with r = 8, and 16 ksym/s at k = 6 with r = 7.8125.
+
+Derotation
+^^^^^^^^^^
+
+The carrier NCO has the carrier PLL's word format: the 40-bit phase adds the frequency word every
+clock, so the carrier frequency is word x 64 MHz / 2^40 in two's complement. The phase adds the
+word held before each clock edge, and a word presented with ``freq_load`` takes effect from the
+next edge. The input strobe samples the phase of its own clock, whose top 20 bits go to the shared
+sin/cos unit (``rbx_sincos``). The sample is multiplied by cos - j sin on one pipelined multiplier
+over four clocks, as in the carrier PLL's wipe-off, and the pair sums I cos + Q sin and
+Q cos - I sin are rounded to 18 bits. A tone at the word's frequency therefore leaves at zero
+frequency with 4 x 32767/32768 times its input amplitude in output units. The output comes
+13 clocks after the input strobe, and the strobes must be at least five clocks apart.
+
+Halfband cascade
+^^^^^^^^^^^^^^^^
+
+Every stage is the DDC's HB1 (15 taps, centre tap one half, DC gain exactly one), whose side
+coefficients come from the DDC's coefficient table (``rbx_ddc_hb_rom``), so nothing new is
+generated. The passband must hold the SRRC signal up to (1 + 0.5) Rs / 2 = 0.75 Rs at the lowest
+ratio r = 4.0016, and the last stage's input rate is then 2 r Rs, which puts the signal edge at
+0.0937 of that rate. HB1's passband edge is 3/32 = 0.09375. On decimation the band from 0.4063 to
+0.5 of the input rate folds onto the signal, and HB1 rejects it by 90.0 dB. Earlier stages see
+the signal at a smaller fraction of their rate and have more margin. The noise between the signal
+edge and the folding band is not protected here, because the FIR below removes it.
+
+.. list-table:: HB1 side coefficients, in units of 2^-17
+   :header-rows: 1
+
+   * - taps
+     - value
+   * - 0, 14
+     - -297
+   * - 2, 12
+     - 2,133
+   * - 4, 10
+     - -8,742
+   * - 6, 8
+     - 39,674
+   * - 7
+     - 65,536 (one half)
+
+Sample 0 after reset or a change of k is an even sample of every stage. Each even sample of a
+stage makes one output from the 15 newest samples of that stage, with the centre tap on the
+seventh sample back. The stages share one engine with one multiplier per rail. An even sample
+marks its stage pending, and the engine takes the lowest pending stage, multiplies its four
+pre-added pairs on four consecutive clocks, adds the centre tap, rounds and hands the result to
+the next stage, or to the output from stage k - 1. An output of the first stage is due every
+16 clocks and one of stage s every 2^(s+4) clocks, so the engine is busy less than half the time,
+and a stage is taken up well before its next even sample can change its delay line. The testbench
+checks every output of every k bit for bit, which it could not if a pending stage were ever
+overrun. The input strobes must be at least eight clocks apart, which the 8 Msps stream gives.
+
+A change of k empties every stage and drops the work in flight, and the cascade then starts as
+after reset. The input strobe in the clock of the change is dropped. After reset the cascade
+holds k = 0 until the first clock, so with k above 0 a strobe in that first clock is dropped too.
+With k = 0 the input passes through in one clock. The first output of stage 0 comes 11 clocks
+after its even input.
+
+.. list-table:: Cascade response, k halfbands, frequencies as fractions of the output rate 8 / 2^k Msps
+   :header-rows: 1
+
+   * - k
+     - passband to 0.1874 (0.75 Rs at r = 4.0016)
+     - worst alias into plus or minus 0.1874
+   * - 1
+     - within 0.0003 dB
+     - 90.0 dB
+   * - 2
+     - within 0.0004 dB
+     - 90.0 dB
+   * - 3
+     - within 0.0005 dB
+     - 91.9 dB
+   * - 4
+     - within 0.0006 dB
+     - 93.2 dB
+   * - 5
+     - within 0.0006 dB
+     - 93.2 dB
+   * - 6
+     - within 0.0006 dB
+     - 93.6 dB
+
+Low-pass FIR
+^^^^^^^^^^^^
+
+``rbx_sctc_lpf`` runs the 19 taps of the table above at the rate of its input strobe. Each rail
+pre-adds its nine symmetric pairs, forms each tap product from the signed powers of two of the
+table, and sums the ten products in two registered levels, which is 30 adders a rail and no
+multiplier. The output comes 6 clocks after the input strobe. The rejection is smallest at half
+the rate, 48.16 dB, which the table above rounds to 48.2 dB.
+
+Rounding points
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - mode and position
+     - added error
+     - range
+   * - NCO phase to the sin/cos table
+     - truncation, 40 to 20 bits
+     - none in the mean, because the table is read half a phase LSB late
+     - whole cycle
+   * - sin and cos
+     - the shared unit's convergent rounding
+     - at most 0.62 LSB of 32767
+     - plus or minus 32767
+   * - derotator pair sums
+     - convergent, 13 bits of the 33-bit sum
+     - 0.29 LSB rms of the 18-bit word (0.07 input LSB)
+     - saturated to 18 bits
+   * - each halfband output
+     - convergent, 17 bits of the 39-bit accumulator
+     - 0.29 LSB rms of the 18-bit word
+     - saturated to 18 bits
+   * - FIR output
+     - convergent, 10 bits of the 30-bit sum
+     - 0.29 LSB rms of the 18-bit word
+     - saturated to 18 bits
+
+Only the phase is truncated, and its bias is cancelled in the table, so no truncation bias can
+reach a loop. At k = 6 the eight rounding points from the derotator to the FIR add at most
+0.82 LSB rms of the 18-bit word (0.2 input LSB), even before the later stages filter the noise of
+the earlier ones, which is far below the noise that the AGC holds on the stream.
+
+.. list-table:: Word widths, two's complement including the sign
+   :header-rows: 1
+
+   * - quantity
+     - width
+   * - derotator input, output
+     - 16, 18 (2 fraction bits)
+   * - carrier phase and frequency word, table phase
+     - 40, 20
+   * - derotator product, pair sum
+     - 32, 33
+   * - halfband pair sum, coefficient, product, accumulator
+     - 19, 18 (17 fraction bits), 37, 39
+   * - FIR pair sum, tap product and sum
+     - 19, 30 (10 fraction bits)
+   * - stage outputs
+     - 18
+
+Saturation
+^^^^^^^^^^
+
+Each module has an ``out_sat`` pulse. The derotator saturates only where the input magnitude
+exceeds the full scale of one rail, which a 16-bit sample can reach at its corners. The sum of
+the magnitudes of the halfband taps is 1.245 and that of the FIR taps is 1.598, so a halfband can
+saturate from about 0.80 and the FIR from about 0.63 of full scale, on inputs that follow the
+signs of the taps. The cascade pulses ``out_sat`` for a saturated result of any stage, in the
+clock in which the result is handed on. The AGC holds the stream far enough below full scale
+that none of this happens in normal operation, and each testbench provokes it on purpose.
+
+Verification
+^^^^^^^^^^^^
+
+Each testbench holds an integer model written from this section and compares every output bit
+for bit, the saturation flags included. The derotator's model takes its sin and cos from a second
+instance of the shared unit, which has its own tests. Each testbench starts from reset, checks
+that nothing leaves before the first input, and resets once in mid-stream. The figures below
+were measured in the simulator and in Verilator with the same results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - figure
+     - limit
+     - measured
+   * - ``sctc_derot``
+     - 3,000 random full-scale samples under random frequency words; tones at +150.15 kHz,
+       -200 kHz and 1 Hz with the word of their frequency
+     - largest distance of an output from its mean, amplitude of the mean
+     - 2 input LSB, 4 x 32767/32768 x A within 1 input LSB
+     - 1.1 input LSB
+   * - ``sctc_hb``
+     - for each k, 200 random outputs with full-scale runs and strobes 8 to 11 clocks apart;
+       tones at 0.1874 and -0.1 of the output rate, at 0.8126 and at 2^(k-1) - 0.1874 (worst
+       alias of the last and first stage); a change of k with work in flight
+     - passband gain against the response of the taps, alias rejection
+     - 0.01 dB, 88 dB (90.0 dB less the measurement error of the rounded output)
+     - within 0.0005 dB, 91.4 dB at least
+   * - ``sctc_lpf``
+     - impulse, 3,000 random samples at random spacing, a sign pattern that saturates, tones at
+       0 to 0.19 and 0.40 to 0.5 of the rate
+     - impulse response, passband ripple, stopband rejection
+     - the taps exactly, 0.032 dB, 48.1 dB
+     - exact, 0.028 dB, 48.18 dB at 0.5
+   * - ``sctc_krate``
+     - words from three below to three above each band edge, the outer edges, the format rates
+       and 20,000 random words
+     - k against the band rule on r computed in floating point
+     - exact
+     - exact
