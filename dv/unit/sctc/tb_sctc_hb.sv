@@ -317,6 +317,7 @@ module tb_sctc_hb;
     for (int n = 0; n < 300; n++) drive($urandom_range(40001) - 20000, 3000, 8);
     drive(1000, 1000, 3);
     set_k(2);
+    repeat (3) @(posedge clk);
     for (int n = 0; n < 200; n++) drive($urandom_range(40001) - 20000, -3000, 8);
     drain();
 
