@@ -765,9 +765,9 @@ marks its stage pending, and the engine takes the lowest pending stage, multipli
 pre-added pairs on four consecutive clocks, adds the centre tap, rounds and hands the result to
 the next stage, or to the output from stage k - 1. An output of the first stage is due every
 16 clocks and one of stage s every 2^(s+4) clocks, so the engine is busy less than half the time,
-and a stage is taken up well before its next even sample can change its delay line. The testbench
-checks every output of every k bit for bit, which it could not if a pending stage were ever
-overrun. The input strobes must be at least eight clocks apart, which the 8 Msps stream gives.
+and a stage is taken up well before its next even sample can change its delay line. A bound
+assertion checks that no even sample ever reaches a stage whose output is pending or being
+computed. The input strobes must be at least eight clocks apart, which the 8 Msps stream gives.
 
 A change of k empties every stage and drops the work in flight, and the cascade then starts as
 after reset. The input strobe in the clock of the change is dropped. After reset the cascade
@@ -880,8 +880,10 @@ Verification
 Each testbench holds an integer model written from this section and compares every output bit
 for bit, the saturation flags included. The derotator's model takes its sin and cos from a second
 instance of the shared unit, which has its own tests. Each testbench starts from reset, checks
-that nothing leaves before the first input, and resets once in mid-stream. The figures below
-were measured in the simulator and in Verilator with the same results.
+that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
+(``dv/chk/rbx_sctc_derot_chk.sv`` and ``dv/chk/rbx_sctc_hb_chk.sv``) check the strobe spacing of
+both modules, the derotator's latency and the cascade's schedule. The measured column gives the
+worse of the simulator and Verilator, which differ only in the random samples.
 
 .. list-table::
    :header-rows: 1
@@ -896,14 +898,14 @@ were measured in the simulator and in Verilator with the same results.
        -200 kHz and 1 Hz with the word of their frequency
      - largest distance of an output from its mean, amplitude of the mean
      - 2 input LSB, 4 x 32767/32768 x A within 1 input LSB
-     - 1.1 input LSB
+     - 1.13 input LSB
    * - ``sctc_hb``
      - for each k, 200 random outputs with full-scale runs and strobes 8 to 11 clocks apart;
        tones at 0.1874 and -0.1 of the output rate, at 0.8126 and at 2^(k-1) - 0.1874 (worst
        alias of the last and first stage); a change of k with work in flight
      - passband gain against the response of the taps, alias rejection
      - 0.01 dB, 88 dB (90.0 dB less the measurement error of the rounded output)
-     - within 0.0005 dB, 91.4 dB at least
+     - within 0.0001 dB, 91.4 dB at least
    * - ``sctc_lpf``
      - impulse, 3,000 random samples at random spacing, a sign pattern that saturates, tones at
        0 to 0.19 and 0.40 to 0.5 of the rate
