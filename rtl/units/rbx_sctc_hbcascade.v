@@ -99,87 +99,87 @@ module rbx_sctc_hbcascade (
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      wire stage_valid;
-      wire [W-1:0] stage_i;
-      wire [W-1:0] stage_q;
+      wire hb_line_valid;
+      wire [W-1:0] hb_line_i;
+      wire [W-1:0] hb_line_q;
 
       if (stage == 0) begin : g_first
-        assign stage_valid = in_valid & (hb_k_q != {K_W{1'b0}}) & ~hb_clear;
-        assign stage_i = in_i;
-        assign stage_q = in_q;
+        assign hb_line_valid = in_valid & (hb_k_q != {K_W{1'b0}}) & ~hb_clear;
+        assign hb_line_i = in_i;
+        assign hb_line_q = in_q;
       end else begin : g_next
-        assign stage_valid = hb_result_on & (hb_result_next == stage[K_W-1:0]) &
+        assign hb_line_valid = hb_result_on & (hb_result_next == stage[K_W-1:0]) &
             (hb_result_next < hb_k_q);
-        assign stage_i = hb_result_i_q;
-        assign stage_q = hb_result_q_q;
+        assign hb_line_i = hb_result_i_q;
+        assign hb_line_q = hb_result_q_q;
       end
 
       // delay lines, newest sample in word 0
-      reg [W-1:0] stage_even_i[0:TAPS_EVEN-1];
-      reg [W-1:0] stage_even_q[0:TAPS_EVEN-1];
-      reg [W-1:0] stage_odd_i[0:COUNT-1];
-      reg [W-1:0] stage_odd_q[0:COUNT-1];
-      reg [W-1:0] stage_centre_i_q;
-      reg [W-1:0] stage_centre_q_q;
-      reg stage_next_even_q;
+      reg [W-1:0] hb_line_even_i_q[0:TAPS_EVEN-1];
+      reg [W-1:0] hb_line_even_q_q[0:TAPS_EVEN-1];
+      reg [W-1:0] hb_line_odd_i_q[0:COUNT-1];
+      reg [W-1:0] hb_line_odd_q_q[0:COUNT-1];
+      reg [W-1:0] hb_line_centre_i_q;
+      reg [W-1:0] hb_line_centre_q_q;
+      reg hb_line_next_even_q;
       integer n;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (n = 0; n < TAPS_EVEN; n = n + 1) begin
-            stage_even_i[n] <= {W{1'b0}};
-            stage_even_q[n] <= {W{1'b0}};
+            hb_line_even_i_q[n] <= {W{1'b0}};
+            hb_line_even_q_q[n] <= {W{1'b0}};
           end
           for (n = 0; n < COUNT; n = n + 1) begin
-            stage_odd_i[n] <= {W{1'b0}};
-            stage_odd_q[n] <= {W{1'b0}};
+            hb_line_odd_i_q[n] <= {W{1'b0}};
+            hb_line_odd_q_q[n] <= {W{1'b0}};
           end
-          stage_centre_i_q  <= {W{1'b0}};
-          stage_centre_q_q  <= {W{1'b0}};
-          stage_next_even_q <= 1'b1;
+          hb_line_centre_i_q  <= {W{1'b0}};
+          hb_line_centre_q_q  <= {W{1'b0}};
+          hb_line_next_even_q <= 1'b1;
         end else if (hb_clear) begin
           for (n = 0; n < TAPS_EVEN; n = n + 1) begin
-            stage_even_i[n] <= {W{1'b0}};
-            stage_even_q[n] <= {W{1'b0}};
+            hb_line_even_i_q[n] <= {W{1'b0}};
+            hb_line_even_q_q[n] <= {W{1'b0}};
           end
           for (n = 0; n < COUNT; n = n + 1) begin
-            stage_odd_i[n] <= {W{1'b0}};
-            stage_odd_q[n] <= {W{1'b0}};
+            hb_line_odd_i_q[n] <= {W{1'b0}};
+            hb_line_odd_q_q[n] <= {W{1'b0}};
           end
-          stage_centre_i_q  <= {W{1'b0}};
-          stage_centre_q_q  <= {W{1'b0}};
-          stage_next_even_q <= 1'b1;
-        end else if (stage_valid) begin
-          stage_next_even_q <= ~stage_next_even_q;
-          if (stage_next_even_q) begin
-            stage_even_i[0]  <= stage_i;
-            stage_even_q[0]  <= stage_q;
-            stage_centre_i_q <= stage_odd_i[COUNT-1];
-            stage_centre_q_q <= stage_odd_q[COUNT-1];
+          hb_line_centre_i_q  <= {W{1'b0}};
+          hb_line_centre_q_q  <= {W{1'b0}};
+          hb_line_next_even_q <= 1'b1;
+        end else if (hb_line_valid) begin
+          hb_line_next_even_q <= ~hb_line_next_even_q;
+          if (hb_line_next_even_q) begin
+            hb_line_even_i_q[0] <= hb_line_i;
+            hb_line_even_q_q[0] <= hb_line_q;
+            hb_line_centre_i_q  <= hb_line_odd_i_q[COUNT-1];
+            hb_line_centre_q_q  <= hb_line_odd_q_q[COUNT-1];
             for (n = 1; n < TAPS_EVEN; n = n + 1) begin
-              stage_even_i[n] <= stage_even_i[n-1];
-              stage_even_q[n] <= stage_even_q[n-1];
+              hb_line_even_i_q[n] <= hb_line_even_i_q[n-1];
+              hb_line_even_q_q[n] <= hb_line_even_q_q[n-1];
             end
           end else begin
-            stage_odd_i[0] <= stage_i;
-            stage_odd_q[0] <= stage_q;
+            hb_line_odd_i_q[0] <= hb_line_i;
+            hb_line_odd_q_q[0] <= hb_line_q;
             for (n = 1; n < COUNT; n = n + 1) begin
-              stage_odd_i[n] <= stage_odd_i[n-1];
-              stage_odd_q[n] <= stage_odd_q[n-1];
+              hb_line_odd_i_q[n] <= hb_line_odd_i_q[n-1];
+              hb_line_odd_q_q[n] <= hb_line_odd_q_q[n-1];
             end
           end
         end
       end
 
-      assign hb_arrive_even[stage] = stage_valid & stage_next_even_q;
+      assign hb_arrive_even[stage] = hb_line_valid & hb_line_next_even_q;
 
       // pair of the current slot
-      assign hb_near_i[stage*W+:W] = stage_even_i[hb_near_index];
-      assign hb_near_q[stage*W+:W] = stage_even_q[hb_near_index];
-      assign hb_far_i[stage*W+:W] = stage_even_i[hb_far_index];
-      assign hb_far_q[stage*W+:W] = stage_even_q[hb_far_index];
-      assign hb_centre_i[stage*W+:W] = stage_centre_i_q;
-      assign hb_centre_q[stage*W+:W] = stage_centre_q_q;
+      assign hb_near_i[stage*W+:W] = hb_line_even_i_q[hb_near_index];
+      assign hb_near_q[stage*W+:W] = hb_line_even_q_q[hb_near_index];
+      assign hb_far_i[stage*W+:W] = hb_line_even_i_q[hb_far_index];
+      assign hb_far_q[stage*W+:W] = hb_line_even_q_q[hb_far_index];
+      assign hb_centre_i[stage*W+:W] = hb_line_centre_i_q;
+      assign hb_centre_q[stage*W+:W] = hb_line_centre_q_q;
     end
   endgenerate
 
