@@ -65,8 +65,11 @@ Features not built yet
    * - Suppressed-carrier telecommand
      - Specified ahead of its RTL and not built. The interface specification's section
        Suppressed-carrier telecommand, its register section and the register include
-       ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Neither
-       rbx_sctc nor the M-th power search in rbx_acq exists, and the include is in no file list, so
+       ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
+       only the front end is written (derotation, halfband cascade, the fixed low-pass FIR and the
+       choice of k from the symbol word, ``rbx_sctc_*.v``), with unit benches (``sctc_*``) and in no
+       file list of a build. The rest of rbx_sctc, the M-th power search in rbx_acq, the shared
+       output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the
        NumPy model alone, and the probability of symbol lock on noise alone and the time from
