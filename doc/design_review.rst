@@ -417,8 +417,8 @@ Second uplink channel
 
 The plan for a second uplink channel was reviewed the same way before its design began (rows 50 to 53), and the
 channel was then built with those fixes. Rows 54 to 59 are the faults that its own tests and benches found while it was
-built, and rows 60 to 62 those found while it was closed (proofs, mutants, figures on channel 1). Rows 60 and 62 are not
-fixed in this release and stand in the known issues.
+built, and rows 60 to 62 those found while it was closed (proofs, mutants, figures on channel 1). Rows 60 and 62 were
+not fixed in release 1.1 and are fixed now, together with row 63, a fault of release 1.1's channel reset.
 
 .. list-table::
    :header-rows: 1
@@ -534,11 +534,87 @@ fixed in this release and stand in the known issues.
      - ``dual_hold_other``.
    * - 62
      - Ranging at 2 Mchip/s and zero Doppler, reference on channel 1 after a switch, channel 1's antenna 3 ns further
-       along the path (a release 1.0 fault that the switch tests showed). The mean turnaround delay is 3.9 ns over the nominal plus the path, and a sub-clock path on
-       channel 0 alone moves it by +4.3 to -5.9 ns. At -200 and +200 kHz the same switch reads -0.08 and -0.12 ns.
+       along the path (a release 1.0 fault that the switch tests showed). The mean turnaround delay is 3.9 ns over the
+       nominal plus the path, and a sub-clock path on channel 0 alone moves it by +4.3 to -5.9 ns. At -200 and
+       +200 kHz the same switch reads -0.08 and -0.12 ns.
      - high
-     - None in this release. The regeneration puts each chip edge in one interpolated sample, and the PM of that step
-       on the real fs/4 carrier folds an image back around the carrier, which moves the edge that a receiver sees by
-       up to half a clock with the sub-clock edge position and the carrier phase. A band-limited edge over 4 to 8
-       clocks is the fix, with a longer nominal delay.
-     - ``dual_fade_switch_0`` (fails, listed), ``dual_fade_switch_m200k`` and ``dual_fade_switch_p200k`` (pass).
+     - Fixed. The regeneration put each chip edge in one interpolated sample, and the PM of that step on the real
+       fs/4 carrier folds an image back around the carrier, which moved the edge that a receiver sees by up to half a
+       clock with the sub-clock edge position and the carrier phase. Each edge is now the integral of a raised-cosine
+       pulse over 12 clocks from a table, placed to 2^-12 clock. The NumPy model puts the edge's share within
+       0.04 ns at every arrival and carrier phase from 0.1 to 1.5 rad, and the nominal delay grew to 158.5 clocks.
+     - ``make rgen-edge-model``, ``rgen`` and ``rgen_props`` (unit), the ``rgen`` proof, ``rng_arrival_*``,
+       ``rng_delay_sub_*`` and ``rng_phase_sweep``, ``dual_fade_switch_0`` and ``dual_fade_switch_0_q``, and in
+       ``make rng-delay-full`` the sweeps of 32 arrival phases at two carrier phases and two chip rates.
+   * - 63
+     - The channel reset net was the AND of the core reset and the channel's hold flop. It can glitch when both
+       change on one edge, and ``tc_clk`` showed a runt of 17 clocks at 32 kbit/s when a first bit's clock rose on
+       the edge that set the hold.
+     - medium
+     - The channel reset net is the output of a flop in a reset wrapper (``rbx_chan_rst``), cleared by the core
+       reset and otherwise clocked from the bit, which releases one clock after the core reset. ``tc_bit`` and
+       ``tc_clk`` are plain flops, every ``tc_clk`` phase lasts at least half a symbol, and a bit that has risen
+       always finishes.
+     - ``tcd_out_hold`` (proof of the pulse widths and the reset flop), ``tcd_out_hold_sweep`` (a hold at each of
+       40 clocks of a bit, released 1 to 42 clocks later), ``rx_hold``, ``dual_hold_offsets``,
+       ``dual_chan_reset``.
+
+Suppressed-carrier telecommand, regenerated chip edge and channel reset
+-----------------------------------------------------------------------
+
+The plan for suppressed-carrier telecommand, the band-limited chip edge and the channel reset flop was reviewed the
+same way before their design began. It found no fault in the chip edge (a raised-cosine step over 8 clocks has a
+null at fs/2), and the model later took the step to 12 clocks (row 62). Only the channel reset (row 65) is built.
+The suppressed-carrier mode is specified and modelled, and of its RTL only the front end of ``rbx_sctc`` exists, so
+rows 64 and 66 to 68 name the model runs and unit benches that cover them so far and the tests still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64
+     - QPSK at 1 Msym/s, roll-off 0.35, 6.8 dB Eb/N0, carrier at +200 kHz, fourth power after a fixed plus or minus
+       250 kHz prefilter. The prefilter cuts the parts whose fourth power makes the line, which sinks into the noise,
+       so only QPSK up to about 125 ksym/s is found across plus or minus 200 kHz.
+     - high
+     - The prefilter passes 200 kHz + (1 + roll-off) Rs / 2 from three steps chosen from the symbol word, and the
+       power is taken at a rate at which it does not fold onto the line. The model also showed 64 ksym/s QPSK found
+       in at most 3% of searches near plus or minus 200 kHz, so QPSK starts at 180 ksym/s.
+     - ``make sctc-model`` (detection 1.000 at 250 ksym/s and 1 Msym/s for every carrier, 0.000 with the fixed
+       prefilter). Not built: the top-level acquisition tests at 6.8 dB.
+   * - 65
+     - The channel reset becomes a flop set by the core reset. The core reset ends, every unit takes its one-clock
+       load, but the channel flop still holds the units in reset during the load, so both channels start disabled
+       while the registers show them committed, and no later load comes.
+     - high
+     - Each channel's units load on the first clock after the channel's own reset net releases, whether the core
+       reset or the bit released it, never on the core's reload pulse.
+     - ``dual_reset_relock`` (rst_n alone in mid-traffic, then a release of channel 1's bit, both channels relock and
+       deliver commands with no commit), ``rx_hold``.
+   * - 66
+     - k checked against the symbol word on each shadow write. From 1 Msym/s (k 0) to 16 ksym/s (k 6), writing either
+       first mismatches the other, so both writes are refused, and checking k alone lets the word move octaves under
+       a stale k.
+     - high
+     - k is no register field. The unit derives it from the committed symbol word by six constants, and the word and
+       the modulation are checked as a pair when the commit bit is written.
+     - ``sctc_krate`` (k at words on either side of every band edge). Not built: the register check and its test.
+   * - 67
+     - 1 Msym/s, k 0, the Farrow going from 8 to 4 samples a symbol. Noise from 3.25 to 4 MHz folds onto the signal,
+       and the matched filter's noise rises by up to 1.8 dB.
+     - high
+     - A fixed 19-tap low-pass FIR (passband to 0.19, stopband from 0.40 of its input rate, shift-and-add) sits
+       before the Farrow.
+     - ``make sctc-model`` (1.86 dB without the FIR, 0.01 dB with it), ``sctc_lpf`` (taps and response). Not built:
+       the loss at BER 1e-3.
+   * - 68
+     - A programmed 999,900 sym/s selects k 1 with a ratio of 4.0004, and a received rate 200 ppm fast needs more than
+       one interpolator output per input, so timing never locks. The same happens below every band edge.
+     - medium
+     - The bands carry a margin, 4.0016 < r <= 8.0032.
+     - ``sctc_krate``. Not built: timing lock at words just inside each band edge, 200 ppm fast and slow.
