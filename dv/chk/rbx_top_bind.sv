@@ -82,3 +82,48 @@ bind rbx_meas rbx_meas_chk #(
     .evt_latch  (evt_latch),
     .evt_overrun(evt_overrun)
 );
+
+// serial and stream outputs of each channel, at the ports
+bind rbx_top rbx_tc_serial_chk #(
+    .CHANNEL(0)
+) u_tc_serial_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .presetn  (presetn),
+    .paddr    (paddr),
+    .psel     (psel),
+    .penable  (penable),
+    .pwrite   (pwrite),
+    .pwdata   (pwdata),
+    .pstrb    (pstrb),
+    .pready   (pready),
+    .pslverr  (pslverr),
+    .tc_tdata (tc_tdata),
+    .tc_tvalid(tc_tvalid),
+    .tc_tready(tc_tready),
+    .tc_bit   (tc_bit),
+    .tc_clk   (tc_clk),
+    .tc_lock  (tc_lock)
+);
+
+bind rbx_top rbx_tc_serial_chk #(
+    .CHANNEL(1)
+) u_tc1_serial_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .presetn  (presetn),
+    .paddr    (paddr),
+    .psel     (psel),
+    .penable  (penable),
+    .pwrite   (pwrite),
+    .pwdata   (pwdata),
+    .pstrb    (pstrb),
+    .pready   (pready),
+    .pslverr  (pslverr),
+    .tc_tdata (tc1_tdata),
+    .tc_tvalid(tc1_tvalid),
+    .tc_tready(tc1_tready),
+    .tc_bit   (tc1_bit),
+    .tc_clk   (tc1_clk),
+    .tc_lock  (tc1_lock)
+);

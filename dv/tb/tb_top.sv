@@ -260,6 +260,9 @@ module tb_top;
     checker_errors = u_dut.u_turnaround_chk.fail_count + u_dut.u_sat_chk.fail_count +
         u_dut.u_sat1_chk.fail_count + u_dut.u_rgen_chk.fail_count + u_apb.protocol_errors +
         u_tc.protocol_errors + u_tc1.protocol_errors;
+`ifdef RBX_TC_SERIAL_CHK
+    checker_errors += u_dut.u_tc_serial_chk.fail_count + u_dut.u_tc1_serial_chk.fail_count;
+`endif
     if (checker_errors != 0) fail($sformatf("%0d checker or protocol errors", checker_errors));
     if (channel1_busy != 0) fail($sformatf("channel 1 outputs not zero in %0d clocks", channel1_busy));
     if (soft_errors != 0) fail($sformatf("%0d checks failed", soft_errors));

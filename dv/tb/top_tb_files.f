@@ -2,7 +2,9 @@
 dv/chk/rbx_cordic_chk.sv
 dv/chk/rbx_tcd_chk.sv
 dv/chk/rbx_meas_chk.sv
+dv/chk/rbx_tc_serial_chk.sv
 dv/chk/rbx_top_bind.sv
++define+RBX_TC_SERIAL_CHK
 dv/chk/rbx_ref_chk.sv
 dv/formal/rbx_tcd_out_props.sv
 dv/formal/rbx_tcd_out_bind.sv
