@@ -1,5 +1,4 @@
-// Telecommand outputs of one channel at the top-level ports: serial pulse widths, tc_bit timing
-// and the AXI4-Stream rules
+// Serial and stream outputs of one telecommand channel, checked at the top-level ports
 module rbx_tc_serial_chk #(
     parameter int CHANNEL = 0
 ) (
@@ -75,6 +74,11 @@ module rbx_tc_serial_chk #(
     return (2.0 ** RBX_NCO_W) / $itor(word) / 2.0;
   endfunction
 
+  function automatic bit faster(input logic [39:0] word, input logic [39:0] other);
+    if (half_period(word) == 0.0) return 1'b0;
+    return half_period(other) == 0.0 || half_period(word) < half_period(other);
+  endfunction
+
   always @(posedge clk) begin
     clock_count <= clock_count + 1;
     if (!presetn) sym_shadow <= '0;
@@ -83,11 +87,9 @@ module rbx_tc_serial_chk #(
       if (paddr[11:8] == RBX_BLK_TCD && word_index == 6'(RBX_TCD_W_SYM_FREQ_LO))
         sym_shadow[31:0] <= merge_strobes(sym_shadow[31:0], pwdata, pstrb);
       if (paddr[11:8] == RBX_BLK_TCD && word_index == 6'(RBX_TCD_W_SYM_FREQ_HI))
-        sym_shadow[39:32] <= merge_strobes({24'd0, sym_shadow[39:32]}, pwdata, pstrb) & 8'hFF;
+        sym_shadow[39:32] <= 8'(merge_strobes({24'd0, sym_shadow[39:32]}, pwdata, pstrb));
       if (paddr[11:0] == RBX_SYS_COMMIT && pwdata[RBX_GRP_TCD]) begin
-        if (!(reset_since_request && half_period(sym_word_last) > 0.0 &&
-              (half_period(sym_word_new) == 0.0 ||
-               half_period(sym_word_last) < half_period(sym_word_new))))
+        if (!(reset_since_request && faster(sym_word_last, sym_word_new)))
           sym_word_last <= sym_word_new;
         sym_word_new <= sym_shadow;
         reset_since_request <= 1'b0;
@@ -117,20 +119,20 @@ module rbx_tc_serial_chk #(
   // The interface specification gives 14 us before and 15 us after the rising edge at 32 kbit/s
   // and about half a symbol at lower rates, so the 32 kbit/s figures scale with the period.
   assign setup_min = $rtoi(2.0 * half_clocks * 14.0 / 31.25);
-  assign hold_min = $rtoi(2.0 * half_clocks * 15.0 / 31.25);
+  assign hold_min  = $rtoi(2.0 * half_clocks * 15.0 / 31.25);
 
   // A commit that clears EN or leaves the settings out of range parks the outputs at once, so
   // it may cut a high phase short and move tc_bit with tc_clk.
-  wire parking = commit_seen && (clock_count - commit_clock <= EXEMPT_CLOCKS);
+  wire  parking = commit_seen && (clock_count - commit_clock <= longint'(EXEMPT_CLOCKS));
 
   // run lengths of tc_clk and of tc_bit, in clocks; a run that saw a core reset is not measured
   logic clk_level_q = 1'b0;
-  int clk_run_q = 0;
-  bit clk_run_valid_q = 1'b0;
-  int bit_run_q = 0;
-  bit bit_run_valid_q = 1'b0;
-  int since_rise_q = 0;
-  bit rise_seen_q = 1'b0;
+  int   clk_run_q = 0;
+  bit   clk_run_valid_q = 1'b0;
+  int   bit_run_q = 0;
+  bit   bit_run_valid_q = 1'b0;
+  int   since_rise_q = 0;
+  bit   rise_seen_q = 1'b0;
   logic bit_level_q = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -219,16 +221,16 @@ module rbx_tc_serial_chk #(
   assert property (clk_rise |-> !bit_change && (!bit_run_valid_q || bit_run_q >= setup_min))
   else begin
     fail_count++;
-    $error("rbx_tc_serial_chk %0d: tc_bit stable %0d clocks before the rise, %0d needed",
-           CHANNEL, $sampled(bit_run_q), $sampled(setup_min));
+    $error("rbx_tc_serial_chk %0d: tc_bit stable %0d clocks before the rise, %0d needed", CHANNEL,
+           $sampled(bit_run_q), $sampled(setup_min));
   end
 
   bit_hold :
   assert property (bit_change && rise_seen_q && !parking |-> since_rise_q >= hold_min)
   else begin
     fail_count++;
-    $error("rbx_tc_serial_chk %0d: tc_bit changed %0d clocks after the rise, %0d needed",
-           CHANNEL, $sampled(since_rise_q), $sampled(hold_min));
+    $error("rbx_tc_serial_chk %0d: tc_bit changed %0d clocks after the rise, %0d needed", CHANNEL,
+           $sampled(since_rise_q), $sampled(hold_min));
   end
 
   // AXI4-Stream
@@ -282,8 +284,16 @@ module rbx_tc_serial_chk #(
   cover property (tc_tvalid && !tc_tready ##1 tc_tvalid && tc_tready);
 
   final
-    $display("rbx_tc_serial_chk %0d: %0d rises, %0d high and %0d low phases checked (shortest %0d and %0d clocks), %0d stalls ended in a transfer, %0d failures",
-             CHANNEL, rises, high_checked, low_checked, shortest_high, shortest_low, stalls_done,
-             fail_count);
+    $display(
+        "rbx_tc_serial_chk %0d: %0d rises, %0d high and %0d low phases checked (shortest %0d and %0d clocks), %0d stalls ended in a transfer, %0d failures",
+        CHANNEL,
+        rises,
+        high_checked,
+        low_checked,
+        shortest_high,
+        shortest_low,
+        stalls_done,
+        fail_count
+    );
 
 endmodule

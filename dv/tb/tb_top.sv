@@ -818,12 +818,14 @@ module tb_top;
   `include "dual_lock_cmd.svh"
   `include "dual_pages.svh"
   `include "dual_ref.svh"
+  `include "dual_reset_relock.svh"
   `RBX_TEST_IF(test_name == "dual_lock_cmd" || test_name == "dual_lock_cmd_regen", test_dual_lock_cmd())
   `RBX_TEST_IF(test_name == "dual_pages" || test_name == "dual_pages_one", test_dual_pages())
   `RBX_TEST("dual_step_20db", test_dual_step_20db())
   `RBX_TEST("dual_startup_blocked", test_dual_startup_blocked())
   `RBX_TEST("dual_both_loss", test_dual_both_loss())
   `RBX_TEST("dual_relock_stays", test_dual_relock_stays())
+  `RBX_TEST("dual_reset_relock", test_dual_reset_relock())
 `endif
 `ifdef RBX_TC_LOCK_TESTS
   // bits under lock from the first, and the carrier taken away while commands flow
@@ -864,12 +866,14 @@ module tb_top;
   `include "ref_switch_common.svh"
   `include "dual_switch.svh"
   `include "dual_chan_reset.svh"
+  `include "dual_hold_offsets.svh"
   `RBX_TEST_IF(fade_switch_point(test_name), test_dual_fade_switch(fade_switch_doppler_hz))
   `RBX_TEST("dual_fixed_switch", test_dual_fixed_switch())
   `RBX_TEST("dual_switch_rows", test_dual_switch_rows())
   `RBX_TEST("dual_commits_after_switch", test_dual_commits_after_switch())
   `RBX_TEST("dual_hold_other", test_dual_hold_other())
   `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
+  `RBX_TEST("dual_hold_offsets", test_dual_hold_offsets())
 `endif
 `ifdef RBX_SWITCH_TRANSP_TESTS
   `include "transp_common.svh"
