@@ -14,8 +14,14 @@ register initialization, both with assertions on, and passes only when it prints
 Each test has a cycle watchdog. Assertions sit in bound checkers in ``dv/chk/`` and in the unit folders: the exact M/N relation
 (``rbx_turnaround_chk``), no saturation event while the carrier is locked (``rbx_sat_chk``), the APB protocol
 (``rbx_apb_chk``), the commit handshake (``rbx_regs_chk``), the carrier loop's apply timing and reset quiet (``rbx_cpll_chk``),
-and no regenerated chip gained or lost in code lock (``rbx_rgen_chk``, bound in the regeneration unit test and at the
-top level, where every test adds its failures to the verdict).
+no regenerated chip gained or lost in code lock (``rbx_rgen_chk``, bound in the regeneration unit test and at the
+top level, where every test adds its failures to the verdict), and the telecommand outputs of each channel at the
+top-level ports (``rbx_tc_serial_chk``). That checker takes the committed symbol rate from the APB writes to the
+channel's telecommand group and asserts that every high and low phase of ``tc_clk`` lasts at least half a bit period
+(0.5 % and one clock allowed for the DTTL, and a high phase cut by a commit that parks the outputs excepted), that
+``tc_bit`` changes only while ``tc_clk`` is low and is stable for the times of the interface specification around
+each rising edge, and that ``tc_tvalid`` never falls and ``tc_tdata`` never changes while a beat waits for
+``tc_tready``. It counts the phases it checked, which the channel reset tests compare with the command decoder.
 
 The statistical targets need seconds of signal. The carrier phase error is therefore measured on a bench of ``rbx_cpll`` fed
 at 8 Msps with the generator's baseband through a model of the DDC response. ``make test`` runs it at a short length, where
@@ -382,6 +388,26 @@ Test plan
        first clock after the release, channel 1's COMMIT in the next access and taken within a symbol, and both
        channels relocking and delivering bits that match the sent ones on both interfaces
      - ``dual_chan_reset``
+   * - channel holds at ten offsets within one serial bit at 32 kbit/s (command receiver), five rounds of one hold
+       on each channel and a release of both: the write placed 3 to 1960 clocks after a fall of ``tc_clk``, three
+       of them with TREADY low from four bits before the hold until 1,500 clocks into it. For each hold
+       ``tc_lock`` low from the clock after the write and through the hold, one rise of ``tc_clk`` at most after
+       the write and within a bit of it, every rise followed by its fall, the offered beat taken and no other,
+       then ``tc_clk``, ``tc_bit`` and TVALID low, and after the release neither a beat nor a serial edge until
+       bit lock is back. Then a release 150 clocks into the hold on each channel, one before the rise of a
+       loaded bit and one in a high phase, and the first bit after the new lock held between its load and its
+       rise, which must be dropped with ``tc_clk`` and ``tc_bit`` low from the clock after the write. The
+       serial output checker runs throughout, and both interfaces are compared with the sent bits
+     - ``dual_hold_offsets``
+   * - the channel loads after the core reset and after a channel release (regenerative, two channels): both
+       channels committed with carrier and telecommand, in bit lock and delivering, then ``rst_n`` alone for 7
+       clocks with ``presetn`` high and no commit after it. An APB read in the first clock after the pin rises
+       returns channel 1's SYM_FREQ_LO with no wait state, every DDC, carrier and telecommand configuration word
+       of both channels reads the committed value with COMMIT at 0, and both channels relock and deliver 100
+       bits. Channel 1's CHAN_RESET bit is then set for 3,000 clocks and cleared in mid-traffic: channel 1
+       relocks with no commit while channel 0 keeps bit lock and delivers. Both interfaces of both channels
+       are compared with the sent bits (no drop, no error, 2 and 3 locks)
+     - ``dual_reset_relock``
    * - reference switch in the transparent build, two channels: channel 0's antenna blocked under the automatic
        policy, the switch checked as in ``dual_fade_switch``, and the delay after it the nominal plus the 3 ns path
        difference within 2 ns
