@@ -1,5 +1,5 @@
 // dual_hold_offsets: a channel hold at ten offsets within one serial bit at 32 kbit/s, some with
-// the stream held by backpressure, and releases while the held bit still finishes (about 3.5e6
+// the stream held by backpressure, and releases while the held bit still finishes (about 5.2e6
 // clocks)
 
 localparam int HOLD_OFFSETS = 10;
@@ -124,8 +124,9 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
   wait_clocks(2 * period);
 
   // The bit in flight and the offered beat, then nothing. Without backpressure a bit was loaded
-  // and waits for its rise when a beat was taken in the low phase before the write, and we
-  // expect that bit to finish even when the release comes before its rise.
+  // and waits for its rise when a beat was taken in the low phase before the write. The interface
+  // specification does not say what a release does to a bit that is still finishing. Its beat
+  // has gone out, so we expect it to finish with a full clock as if the hold went on.
   check(chan_lock_fall[channel] == t + 1, $sformatf("%s: tc_lock low from clock %0d, the write in %0d",
                                                     what, chan_lock_fall[channel], t));
   hold_events(channel, rises, falls, takes, lock_rises);

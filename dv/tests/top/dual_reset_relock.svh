@@ -1,5 +1,5 @@
 // dual_reset_relock: both channels relock from their committed groups after rst_n alone and after
-// a release of one channel's CHAN_RESET bit, with no commit after either (about 2.5e6 clocks)
+// a release of one channel's CHAN_RESET bit, with no commit after either (about 2.7e6 clocks)
 
 localparam longint unsigned RELOCK_BIT_LOCK_MAX = 1_500_000;
 localparam int RELOCK_BITS = 100;
