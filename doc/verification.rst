@@ -535,6 +535,9 @@ runs that stay out of CI are these.
        the other fades. The next two would each add a Verilator build of about five minutes. ``dual_hold_other``
        takes 34 CPU seconds in Verilator and was added when CI was already near its limit. ``dual_fixed_switch``, ``dual_switch_rows``
        and ``dual_commits_after_switch`` run the switch in Verilator in CI.
+   * - Verilator runs of ``dual_reset_relock`` and ``dual_hold_offsets``
+     - 2.7 and 5.2 M clocks, 24 and 75 CPU seconds in the simulator, which runs them in CI. Each relock of a
+       channel costs about half a million clocks, and Verilator would take several times as long.
    * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
    * - Simulator runs of ``gate_dual_switch`` and ``gate_dual_tc``
