@@ -2,31 +2,67 @@ Chip regeneration numerics
 ==========================
 
 In the regenerative build rbx_rgen sends the DLL's composite chip on at 64 MHz as rng_data, with
-+2047 for a +1 chip and -2047 for a -1 chip. The DLL's outputs reach rng_data after a fixed delay of
-RBX_RGEN_LAT = 5 clocks, whatever the chip rate or Doppler, so the turnaround delay holds still.
-Without code lock (or with EN clear) rng_data is zero and rng_enable is low.
++2047 for a +1 chip and -2047 for a -1 chip, and turns every chip transition into a band-limited
+step over 12 clocks. The DLL's outputs reach rng_data after a fixed delay of RBX_RGEN_LAT = 14
+clocks, whatever the chip rate or Doppler, so the turnaround delay holds still. Without code lock
+(or with EN clear) rng_data is zero and rng_enable is low.
 
 Edge clocks
 -----------
 
-In a clock where a chip ends, the output is the mean of the old and the new chip over the clock
-interval that ends at that clock. The NCO phase just after the wrap, divided by the frequency word
-that produced the wrap, is the time since the edge in clocks,
+The downlink is a real signal at fs/4, so the DAC output also carries the mirror image of the PM
+spectrum. Whatever a chip edge has near fs/2 folds onto the carrier, and with a sharp edge this
+moves the edge that a receiver measures by up to half a clock, depending on where the edge falls
+within its clock. We therefore shape every transition as the raised-cosine step
 
 .. code-block:: text
 
-   alpha = phase / F                    (0 <= alpha < 1)
-   rng   = round(new x (2 alpha - 1) x 2047)
+   S(x) = 1/2 + x/L + sin(2 pi x / L) / (2 pi)      for -L/2 <= x <= L/2, L = 12
 
-so an edge a quarter of a clock before the sampling clock gives rng = -1024 for a rising chip.
-The mean over the interval keeps the edge time, and the box it applies is the same for every sample,
-so it only adds half a clock to the fixed delay. Without edges in the clock the output is the chip
-value.
+with x in clocks from the edge instant. Its slope is a Hann pulse of 12 clocks, which has nulls at
+every multiple of 5.33 MHz from 10.67 MHz on, fs/2 among them, and falls by 18 dB an octave between
+them. The numerics section on the turnaround delay gives the model behind the choice of L. The step is centred on the edge instant,
+so it adds no delay of its own beyond the clocks that the output must wait for it.
+
+The NCO phase just after the wrap, divided by the frequency word that produced the wrap, is the
+time alpha from the edge to the clock in which the DLL reports the chip end (clock t). The edge
+instant is t - alpha, and the step reaches from sample t - 6 to sample t + 5,
+
+.. code-block:: text
+
+   rng(t - 6 + k) = new x 2047 x (2 S(k - 6 + alpha) - 1)      k = 0 .. 11
+
+For example, a rising edge a quarter of a clock before clock t (alpha = 0.25) gives -2047, -2017,
+-1881, -1584, -1114, -505, 170, 823, 1370, 1755, 1967 and 2040 for k = 0 to 11. Every other sample is the chip value. A chip
+that keeps its value has no edge. Windows cannot overlap while a chip lasts 12 clocks or more, and at
+the specification's rates it lasts at least 32, so at most one edge is shaped at a time. A new edge
+inside a window restarts the window, which only codes faster than 5.33 Mchip/s can cause.
 
 The reciprocal 2^56 / F comes from rbx_divu (1 bit a clock, 58 clocks a division), which is
 restarted as soon as it finishes, so the loop's small frequency updates reach it within about 120
 clocks. After a large commit of the nominal chip rate the edges of that first stretch are off
 until the reciprocal catches up.
+
+The step comes from a constant table, ``rbx_rgen_edge_rom``, written by
+``dv/model/gen_rgen_edge.py``. It holds (2 S - 1) x 2047 x 2^3 at 32 points a clock across the 12
+clocks (384 entries of 15 bits), each with the 9-bit slope to the next point. The window step k and
+the top 5 bits of alpha pick the entry, and the low 7 bits interpolate along the slope,
+
+.. code-block:: text
+
+   rng = round((value x 2^7 + slope x low) / 2^10)
+
+in which the product is exact and the one rounding is half to even. The generator takes L, the
+shape, the points per clock and the guard bits as arguments, prints the error figures below and
+refuses to write a table that the constants of ``rbx_rgen_regs.vh`` do not match.
+
+An area error of e LSB clocks moves a step of height 4094 LSB by e / 4094 clock, which is how the
+figures below turn sample errors into edge shifts. Linear interpolation between 32 points a clock
+leaves at most (2 pi / 12^2) / (8 x 32^2) = 5.3e-6 of the step height (0.02 LSB), and the entries
+are rounded to 1/16 LSB. Together they stay within 0.07 LSB a sample and move no edge by more than
+1.0 ps at any of the 4096 fractions. The rounding to the 12 bits of rng_data then adds up to 0.5
+LSB a sample, which moves an edge by at most 11.8 ps (3.9 ps rms over the fractions). That part is
+set by the width of rng_data: 64 points a clock or a fourth guard bit leave it near 12 ps.
 
 .. list-table::
    :header-rows: 1
@@ -48,13 +84,28 @@ until the reciprocal catches up.
      - truncation
      - below 3.8 ps, mean 1.9 ps fixed
      - 0 to 4095
-   * - rng = (2 alpha - 1) x 2047 / 4096
+   * - table entry (2 S - 1) x 2047 x 8
+     - half even, in the generator
+     - 1/16 LSB
+     - -16376 to 16376
+   * - interpolation between 32 points a clock
+     - linear
+     - 0.07 LSB with the entries, 1.0 ps on an edge
+     - slope 0 to 171
+   * - rng = (value x 2^7 + slope x low) / 2^10
      - half even
-     - 0.5 LSB
-     - -2047 to 2046
+     - 0.5 LSB, 11.8 ps on an edge
+     - -2047 to 2047
 
 The truncations shorten alpha by half an LSB on average, which is a fixed 1.9 ps shift of every
 edge and cannot move with Doppler.
+
+The gate (rng_enable) follows code lock and EN only at samples outside an edge window. Inside a
+window it keeps its value, so an edge is either sent whole or muted whole, and a change of lock
+that falls inside one takes effect at the first sample after it, at most 12 clocks late. The
+regenerated signal therefore never stops or starts part way through a step. EN also stops edges
+from entering the pipeline, so an edge whose chip end comes after EN was cleared is not shaped,
+and the samples before it keep the old chip until the gate closes.
 
 Pipeline
 --------
@@ -70,43 +121,78 @@ Pipeline
      - inputs registered, previous chip kept, phase and reciprocal in the multiplier's input
        registers
    * - t + 2 to t + 4
-     - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1)
-   * - t + 5
-     - rng_data, rng_enable and the chip count registered
+     - phase times reciprocal in rbx_mul (four stages in all, the first at t + 1), alpha
+   * - t + 5 to t + 16
+     - edge window, step k in clock t + 5 + k with the table index registered
+   * - t + 6 + k
+     - table point registered, slope and low bits of alpha in the slope multiplier's input
+       registers
+   * - t + 7 + k
+     - slope product (rbx_mul, two stages)
+   * - t + 8 + k
+     - rng_data of sample t - 6 + k
+   * - n + 14
+     - for any sample n, rng_data, rng_enable and the chip count registered
 
-The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count minus the
-DLL's chip count from 5 clocks earlier stays constant in code lock. The bound checker
-rbx_rgen_chk asserts that.
+The chip, the chip end and the gate of each sample are delayed alongside to meet the window at the
+output. The chip count advances with each chip end that leaves the pipeline, so rgen_chip_count
+minus the DLL's chip count from 14 clocks earlier stays constant in code lock. The bound checker
+rbx_rgen_chk asserts that on every clock in lock.
+
+The earlier design sent one interpolated sample per edge, the mean of the two chips over the clock
+that ends at the sample, which put its output half a clock behind its 5 pipeline clocks. The
+shaped step is centred on its sample, so the unit's share of the turnaround grows from 5.5 to
+14 clocks.
 
 Measured
 --------
 
-tb_rgen drives the unit from a model NCO at 1.99, 1.23 and 0.12 Mchip/s with loop-like frequency
-steps and compares every output with the formula above, 5 clocks later. Over 77000 samples with
-about 830 edge clocks the largest edge error was 1 LSB, the delay was 5 clocks throughout, muting
-followed code lock within the same delay, and the chip-count checker never fired.
+tb_rgen drives the unit from a model NCO at 1.9876, 1.2345, 0.1235, 2.0 and 7.99 Mchip/s, with
+loop-like frequency steps at the first rate, and compares every output sample with the step above
+evaluated in real arithmetic at the exact edge time of the model NCO, 14 clocks later. At 7.99
+Mchip/s each window starts in the clock after the last one ends. The gate is modelled by the rule
+above, with 300 changes of code lock at random clocks. Edges within 125 clocks of a large rate
+change are left out, because the reciprocal needs the division in flight and one more to catch up.
+In the simulator, over 94,100 checked samples, with 13,649 samples inside 1,082 whole edges that
+cover all 32 ranges of alpha in steps of 1/32 clock, the largest error was 0.69 LSB against a bound
+of 1 LSB (alpha 0.2, table and interpolation 0.07, rounding 0.5). The edges moved by -1.9 ps on
+average, which is the alpha truncation, and by 12.0 ps at most, against a limit of 20 ps in the
+test. On 360 samples inside an edge the lock differed from the gate, which held to the end of the
+edge. Verilator draws other chips and gives 1,107 edges, 0.69 LSB and 14.4 ps. The delay was 14
+clocks throughout and the chip-count checker never fired. The test takes about 95,000 clocks.
+
+At the top level the turnaround delay read 158.523 clocks at zero Doppler and 158.495 clocks at
++200 kHz, both at 2 Mchip/s (``rng_delay_0_2m``, ``rng_delay_p200k_2m``), against the nominal of
+158.5 clocks. Over the eight whole-clock arrival steps of ``rng_phase_sweep`` the delay now spans
+0.788 ns (1.598 ns with the one-sample edge), which is the DLL's own part that the numerics section
+on the turnaround delay explains.
+
+In ``make synth-regen`` no endpoint of the edge logic fails before repair. The 31 failing endpoints
+of rbx_rgen are all the reciprocal divider's (-0.311 ns, 56 levels), which the edge did not change.
 
 Transparent build
 -----------------
 
 In the transparent build the phase of the wipe-off output is filtered and scaled instead. The
 I/Q is first interpolated by 4 in two halfbands (31 taps at 16 Msps with a 2 MHz passband, then
-15 taps at 32 Msps), four CORDICs take the angle of every 32 Msps vector in turn, and two
+15 taps at 32 Msps), a pipelined CORDIC takes the angle of every 32 Msps vector, and two
 halfbands (15 taps at 32 Msps, then 31 taps at 16 Msps with a 3 MHz passband) decimate the phase
 back to 8 Msps. Each halfband is rbx_rgen_hb on one multiplier, which takes the pre-added pairs of
 the symmetric arm one slot a clock, so an arm of COUNT coefficients fits the COUNT clocks between
-two of its results. The centre tap is a half and needs no multiply. The coefficients are 18-bit
+two of its results. The centre tap is a half and needs no multiply. The 39- to 43-bit sum is kept
+in two halves, and the carry out of the low half enters the high half a clock later, the last one
+as the sum is taken for rounding, so no carry runs the full width in one clock. The coefficients are 18-bit
 words with 17 fraction bits, designed and quantized like the down-converter's halfbands with an
 exact gain of one at zero frequency.
-rbx_cordic takes the angle in 16 vectoring micro-rotations on 29-bit x and y (ten guard bits below
-the input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle for
-every vector of magnitude 256 or more. The CORDIC is time-shared: two registers pass each vector
-back and forth through one micro-rotation each way, one rotation a clock, so a vector spends 16
-clocks in the ring and two vectors 8 clocks apart share it. A vector takes the register that the
-other one is not about to enter. Its arithmetic and its latency are those of a fully unrolled
-CORDIC, and a vector in every 8 clocks is all the 8 Msps strobe needs (``rbx_cordic_chk`` asserts
-it). Each clock holds one variable shift and one add, where two rotations a clock would have put
-two of each in series. The FIR coefficients are 18-bit words with 17 fraction bits,
+rbx_cordic takes the angle in 16 vectoring micro-rotations on 32-bit x and y (ten guard bits below
+the 19-bit input LSB) and a 22-bit angle sum, so its result lies within 1 LSB of the rounded angle
+for every vector of magnitude 256 or more. The CORDIC is unrolled, with a register after each
+micro-rotation, so a stage holds one add with a fixed shift and a vector can enter in every clock.
+The angle leaves 18 clocks after its vector, and ``rbx_cordic_chk`` asserts that every vector
+leaves as exactly one angle at that time. Four time-shared CORDICs did this job before, each a ring
+of two registers with a variable shift in front of its adders, and missed 64 MHz by up to 4.1 ns
+once the samples had grown to 19 bits. The pipeline gives the same angles in the same clocks, in about
+the same area. The FIR coefficients are 18-bit words with 17 fraction bits,
 generated and checked by ``dv/model/gen_rgen_transp.py``, which also writes the expected tone
 response of the unit test. Their absolute sum is 3.18, so the FIR output stays below 2^16.7
 phase LSB and no FIR word can overflow. The CIC works modulo 2^31 throughout, which is exact
@@ -167,7 +253,7 @@ cycle, as the angle does, so a phase near plus or minus pi wraps there as it wou
    * - t + 24, t + 26, t + 28, t + 30
      - second interpolator's 32 Msps outputs
    * - t + 42 to t + 48
-     - angles, one from each CORDIC, 18 clocks after its vector
+     - angles, each 18 clocks after its vector
    * - t + 54 and t + 58
      - first decimator, 10 clocks after the second angle of each pair
    * - t + 72
@@ -180,13 +266,14 @@ sample in clock t is centred on clock t + 448 (RBX_RGEN_T_DELAY). The FIR centre
 (184 clocks) back, the CIC centre 21 clocks on, and the halfbands add 142 clocks of group delay
 counted from that sample.
 
-tb_rgen_transp checks the angle of every vector that enters a CORDIC against atan2 within 1 LSB,
+tb_rgen_transp checks the angle of every vector that enters the CORDIC against atan2 within 1 LSB,
 every rng_data value against an integer model of the FIR, gain, saturation and CIC driven by the
 unit's 8 Msps phase, and the response to eight tones against the generator's model, which
 includes the halfbands. In the passband (62.5 kHz to 2 MHz, at 0.1 rad) the gains agree with the
 model within 0.11% and the measured delay is 447.996 to 448.008 clocks, and the tones at 3 and
 3.5 MHz (0.25 rad) come out 72.7 and 107.8 dB down. ``tb_cordic_random`` checks 55000 random and corner
-vectors, each 8 clocks or more after the last, whose worst angle error was 1 LSB.
+vectors, three quarters of them in the clock after the last and the rest after a gap of 1 to 9
+clocks, and the worst angle error is 1 LSB.
 
 Delay at the top level
 ----------------------
