@@ -391,15 +391,17 @@ Test plan
        channels relocking and delivering bits that match the sent ones on both interfaces
      - ``dual_chan_reset``
    * - channel holds at ten offsets within one serial bit at 32 kbit/s (command receiver), five rounds of one hold
-       on each channel and a release of both: the write placed 3 to 1960 clocks after a fall of ``tc_clk``, three
+       on each channel and a release of both: the write placed 2 to 1960 clocks after a fall of ``tc_clk``, three
        of them with TREADY low from four bits before the hold until 1,500 clocks into it. For each hold
-       ``tc_lock`` low from the clock after the write and through the hold, one rise of ``tc_clk`` at most after
-       the write and within a bit of it, every rise followed by its fall, the offered beat taken and no other,
-       then ``tc_clk``, ``tc_bit`` and TVALID low, and after the release neither a beat nor a serial edge until
-       bit lock is back. Then a release 150 clocks into the hold on each channel, one before the rise of a
-       loaded bit and one in a high phase, and the first bit after the new lock held between its load and its
-       rise, which must be dropped with ``tc_clk`` and ``tc_bit`` low from the clock after the write. The
-       serial output checker runs throughout, and both interfaces are compared with the sent bits
+       ``tc_lock`` low from the first held clock and through the hold, and one rise of ``tc_clk`` after the write,
+       within a bit of it, exactly when a bit was loaded in the low phase before that clock (without
+       backpressure, where the load shows as a transfer). Every rise is followed by its fall, the offered beat is
+       taken and no other, then ``tc_clk``, ``tc_bit`` and TVALID are low, and after the release neither a beat
+       nor a serial edge comes until bit lock is back. Then a release 150 clocks into the hold on each channel,
+       one before the rise of a loaded bit, which is dropped, and one in a high phase, which falls on its timing,
+       and the first bit after the new lock held between its load and its rise, which must be dropped with
+       ``tc_clk`` low and ``tc_bit`` low from the second held clock. The serial output checker runs throughout,
+       and both interfaces are compared with the sent bits
      - ``dual_hold_offsets``
    * - the channel loads after the core reset and after a channel release (regenerative, two channels): both
        channels committed with carrier and telecommand, in bit lock and delivering, then ``rst_n`` alone for 7

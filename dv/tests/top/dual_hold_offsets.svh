@@ -84,6 +84,7 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
   logic [1:0] bits;
   int n_rises;
   int n_takes;
+  bit dropped;
   string what;
   period = longint'(u_ref.tc_bit_clocks(CHAN_TC_RATE));
   what = $sformatf("channel %0d, offset %0d%s%s", channel, offset, stall ? ", stalled" : "",
@@ -123,12 +124,13 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
   end
   wait_clocks(2 * period);
 
-  // The bit in flight and the offered beat, then nothing. Without backpressure a bit was loaded
-  // and waits for its rise when a beat was taken in the low phase before the write. The interface
-  // specification does not say what a release does to a bit that is still finishing. Its beat
-  // has gone out, so we expect it to finish with a full clock as if the hold went on.
-  check(chan_lock_fall[channel] == t + 1, $sformatf("%s: tc_lock low from clock %0d, the write in %0d",
-                                                    what, chan_lock_fall[channel], t));
+  // The bit in flight and the offered beat, then nothing. The first held clock is the second
+  // after the write. Without backpressure a bit was loaded and waits for its rise when a beat was
+  // taken in the low phase before that clock. It finishes, unless a short hold releases the
+  // channel before its rise, which drops it.
+  check(chan_lock_fall[channel] == t + 2, $sformatf(
+        "%s: tc_lock low from clock %0d, the first held clock after the write in %0d", what,
+        chan_lock_fall[channel], t));
   hold_events(channel, rises, falls, takes, lock_rises);
   n_rises = hold_count(rises, t, longint'(cycle));
   n_takes = hold_count(takes, t, longint'(cycle));
@@ -136,7 +138,7 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
                                 n_rises));
   if (!stall) begin
     int expected;
-    expected = (clk_at_write === 1'b0 && hold_count(takes, fall, t) > 0) ? 1 : 0;
+    expected = (clk_at_write === 1'b0 && hold_count(takes, fall, t + 2) > 0 && !short_hold) ? 1 : 0;
     check(n_rises == expected, $sformatf(
           "%s: %0d rises of tc_clk after the write, %0d expected for the bit in flight", what,
           n_rises, expected));
@@ -156,12 +158,13 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
     check(hold_count(lock_rises, t, longint'(cycle)) == 0, $sformatf("%s: tc_lock low while held",
                                                                      what));
   end
-  if (channel) u_tc1.mark(1'b0);
-  else u_tc.mark(1'b0);
+  dropped = short_hold && clk_at_write === 1'b0 && hold_count(takes, fall, t + 2) > 0;
+  if (channel) u_tc1.mark(dropped);
+  else u_tc.mark(dropped);
 endtask
 
-// After a released: nothing from before the hold, neither a beat nor a serial edge, until bit
-// lock is back, apart from the bit that a short hold left finishing.
+// After a release: nothing from before the hold, neither a beat nor a serial edge, until bit
+// lock is back. A bit still high at the release only falls.
 task automatic hold_relock(input bit channel, input longint t, input longint released,
                            input string what);
   longint rises[$];
@@ -169,31 +172,29 @@ task automatic hold_relock(input bit channel, input longint t, input longint rel
   longint takes[$];
   longint lock_rises[$];
   longint lock;
-  longint finish;
   longint start;
   start = cycle;
   while (chan_tc_lock(channel) !== 1'b1) begin
     wait_clocks(16);
     if (cycle - start > CHAN_TC_BITS_MAX)
-      fail($sformatf("%s: no bit lock within %0d clocks of the released", what, CHAN_TC_BITS_MAX));
+      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, CHAN_TC_BITS_MAX));
   end
   chan_wait_bits(channel, 24, CHAN_TC_BITS_MAX);
   hold_events(channel, rises, falls, takes, lock_rises);
   lock = hold_first(lock_rises, released);
-  finish = t + longint'(u_ref.tc_bit_clocks(CHAN_TC_RATE));
   $display("%s: release in %0d, bit lock in %0d", what, released, lock);
-  check(hold_count(rises, (released > finish) ? released : finish, lock) == 0, $sformatf(
-        "%s: %0d tc_clk rises between the released and the new bit lock", what,
-        hold_count(rises, (released > finish) ? released : finish, lock)));
+  check(hold_count(rises, released, lock) == 0, $sformatf(
+        "%s: %0d tc_clk rises between the release and the new bit lock", what,
+        hold_count(rises, released, lock)));
   check(hold_count(takes, released, lock) == 0, $sformatf(
-        "%s: %0d beats taken between the released and the new bit lock", what,
+        "%s: %0d beats taken between the release and the new bit lock", what,
         hold_count(takes, released, lock)));
 endtask
 
-// The first bit after a released, held between its load and its rise, must be dropped: no bit was
-// clocked since the released, so there is no bit in flight to finish. Nothing from before the hold
-// may come out between the released and the new bit lock either.
-task automatic hold_first_bit(input bit channel, input longint held, input longint released,
+// The first bit after a release, held between its load and its rise, must be dropped: no bit was
+// clocked since the release, so there is no bit in flight to finish. Nothing from before the hold
+// may come out between the release and the new bit lock either.
+task automatic hold_first_bit(input bit channel, input longint released,
                               input string what, output longint t);
   longint rises[$];
   longint falls[$];
@@ -201,19 +202,17 @@ task automatic hold_first_bit(input bit channel, input longint held, input longi
   longint lock_rises[$];
   longint lock;
   longint period;
-  longint finish;
   longint start;
   logic [1:0] bits;
   bit quiet;
   period = longint'(u_ref.tc_bit_clocks(CHAN_TC_RATE));
-  finish = held + period;
   chan_ready(channel, 100);
   start = cycle;
   @(negedge clk);
   while (chan_tc_lock(channel) !== 1'b1) begin
     @(negedge clk);
     if (cycle - start > CHAN_TC_BITS_MAX)
-      fail($sformatf("%s: no bit lock within %0d clocks of the released", what, CHAN_TC_BITS_MAX));
+      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, CHAN_TC_BITS_MAX));
   end
   lock = longint'(cycle);
   while (chan_tvalid(channel) !== 1'b1) @(negedge clk);
@@ -221,23 +220,23 @@ task automatic hold_first_bit(input bit channel, input longint held, input longi
   bits[channel] = 1'b1;
   hold_write(bits, t);
   hold_events(channel, rises, falls, takes, lock_rises);
-  $display("%s: released in %0d, bit lock in %0d, first beat offered in %0d, hold written in %0d",
+  $display("%s: release in %0d, bit lock in %0d, first beat offered in %0d, hold written in %0d",
            what, released, lock, hold_first(takes, lock), t);
-  check(hold_count(rises, (released > finish) ? released : finish, lock) == 0, $sformatf(
-        "%s: %0d tc_clk rises between the released and the new bit lock", what,
-        hold_count(rises, (released > finish) ? released : finish, lock)));
+  check(hold_count(rises, released, lock) == 0, $sformatf(
+        "%s: %0d tc_clk rises between the release and the new bit lock", what,
+        hold_count(rises, released, lock)));
   check(hold_count(takes, released, lock) == 0, $sformatf(
-        "%s: %0d beats taken between the released and the new bit lock", what,
+        "%s: %0d beats taken between the release and the new bit lock", what,
         hold_count(takes, released, lock)));
   check(hold_count(rises, lock, t) == 0, $sformatf("%s: write before the first rise", what));
   quiet = 1'b1;
   for (int k = 0; k < 2 * period; k++) begin
     @(negedge clk);
-    if (hold_clk(channel) !== 1'b0 || (cycle > t + 1 && hold_bit(channel) !== 1'b0)) quiet = 1'b0;
+    if (hold_clk(channel) !== 1'b0 || (cycle > t + 2 && hold_bit(channel) !== 1'b0)) quiet = 1'b0;
   end
   hold_events(channel, rises, falls, takes, lock_rises);
   check(quiet && hold_count(rises, t, longint'(cycle)) == 0, $sformatf(
-        "%s: bit dropped, tc_clk and tc_bit low from the clock after the write (%0d rises after it)",
+        "%s: bit dropped, tc_clk low and tc_bit low from the second held clock (%0d rises after the write)",
         what, hold_count(rises, t, longint'(cycle))));
   if (channel) u_tc1.mark(1'b1);
   else u_tc.mark(1'b1);
@@ -272,17 +271,17 @@ task automatic test_dual_hold_offsets();
   end
 
   // releases while the bit in flight still finishes, channel 0 before the rise of a loaded bit
-  // and channel 1 in the high phase, then the first bit after each released held before its rise
+  // and channel 1 in the high phase, then the first bit after each release held before its rise
   hold_at(1'b0, 400, 1'b0, 1'b1, t[0], released[0]);
   hold_at(1'b1, 1300, 1'b0, 1'b1, t[1], released[1]);
   fork
     begin
       longint t_first;
-      hold_first_bit(1'b0, t[0], released[0], "channel 0, first bit after a short hold", t_first);
+      hold_first_bit(1'b0, released[0], "channel 0, first bit after a short hold", t_first);
     end
     begin
       longint t_first;
-      hold_first_bit(1'b1, t[1], released[1], "channel 1, first bit after a short hold", t_first);
+      hold_first_bit(1'b1, released[1], "channel 1, first bit after a short hold", t_first);
     end
   join
   hold_write(2'b00, release_all);
@@ -296,7 +295,7 @@ task automatic test_dual_hold_offsets();
     check(hold_count(rises, release_all, longint'(cycle)) == 0 &&
               hold_count(takes, release_all, longint'(cycle)) == 0 &&
               hold_count(lock_rises, release_all, longint'(cycle)) == 0, $sformatf(
-          "channel %0d: nothing on the outputs in the 4 bits after the last released", channel));
+          "channel %0d: nothing on the outputs in the 4 bits after the last release", channel));
   end
 
 `ifdef RBX_TC_SERIAL_CHK

@@ -121,6 +121,11 @@ task automatic test_dual_reset_relock();
   relock_regs_check("after the core reset");
 
   // no commit from here on: both channels must lock from the committed groups
+  for (int channel = 0; channel < 2; channel++) begin
+    ref_state_t state;
+    ref_wait_lock(channel, 1'b1, RELOCK_BIT_LOCK_MAX, clocks, state);
+    $display("channel %0d: carrier lock %0d clocks later", channel, clocks);
+  end
   dual_wait_bit_lock(RELOCK_BIT_LOCK_MAX, clocks);
   $display("bit lock on both channels %0d clocks after the core reset", clocks);
   dual_wait_bits(RELOCK_BITS, 1_000_000);
