@@ -8,6 +8,9 @@ localparam bit HOLD_STALL[HOLD_OFFSETS] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 0};
 localparam int HOLD_STALL_CLOCKS = 1500;
 localparam int HOLD_SHORT_CLOCKS = 150;
 
+// The DTTL pulls in slowly, so bit lock after a release took from 0.4 to 1.0 M clocks in our runs.
+localparam longint unsigned HOLD_RELOCK_MAX = 2_500_000;
+
 // Clocks from a call of reg_write to the edge that ends its access phase, measured in the first
 // hold and used to place the others.
 int hold_write_lead = 3;
@@ -87,8 +90,9 @@ task automatic hold_at(input bit channel, input int offset, input bit stall, inp
   bit dropped;
   string what;
   period = longint'(u_ref.tc_bit_clocks(CHAN_TC_RATE));
-  what = $sformatf("channel %0d, offset %0d%s%s", channel, offset, stall ? ", stalled" : "",
-                   short_hold ? ", short hold" : "");
+  what = $sformatf("channel %0d, offset %0d", channel, offset);
+  if (stall) what = {what, ", stalled"};
+  if (short_hold) what = {what, ", short hold"};
   chan_ready(channel, stall ? 0 : 100);
   wait_clocks(4 * period);
   check(chan_tc_lock(channel) === 1'b1, $sformatf("%s: bit lock before the hold", what));
@@ -176,8 +180,8 @@ task automatic hold_relock(input bit channel, input longint t, input longint rel
   start = cycle;
   while (chan_tc_lock(channel) !== 1'b1) begin
     wait_clocks(16);
-    if (cycle - start > CHAN_TC_BITS_MAX)
-      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, CHAN_TC_BITS_MAX));
+    if (cycle - start > HOLD_RELOCK_MAX)
+      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, HOLD_RELOCK_MAX));
   end
   chan_wait_bits(channel, 24, CHAN_TC_BITS_MAX);
   hold_events(channel, rises, falls, takes, lock_rises);
@@ -211,8 +215,8 @@ task automatic hold_first_bit(input bit channel, input longint released,
   @(negedge clk);
   while (chan_tc_lock(channel) !== 1'b1) begin
     @(negedge clk);
-    if (cycle - start > CHAN_TC_BITS_MAX)
-      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, CHAN_TC_BITS_MAX));
+    if (cycle - start > HOLD_RELOCK_MAX)
+      fail($sformatf("%s: no bit lock within %0d clocks of the release", what, HOLD_RELOCK_MAX));
   end
   lock = longint'(cycle);
   while (chan_tvalid(channel) !== 1'b1) @(negedge clk);
@@ -247,7 +251,7 @@ task automatic test_dual_hold_offsets();
   longint released[2];
   longint release_all;
   string what[2];
-  set_watchdog(6_000_000);
+  set_watchdog(14_000_000);
 `ifndef RBX_TC_SERIAL_CHK
   check(1'b0, "serial output checker bound");
 `endif

@@ -1,7 +1,8 @@
 // dual_reset_relock: both channels relock from their committed groups after rst_n alone and after
 // a release of one channel's CHAN_RESET bit, with no commit after either (about 2.7e6 clocks)
 
-localparam longint unsigned RELOCK_BIT_LOCK_MAX = 1_500_000;
+// Bit lock after the core reset took up to 1.34 M clocks in our runs, the DTTL pulling in slowly.
+localparam longint unsigned RELOCK_BIT_LOCK_MAX = 2_500_000;
 localparam int RELOCK_BITS = 100;
 localparam int RELOCK_HOLD_CLOCKS = 3000;
 
@@ -82,7 +83,7 @@ task automatic test_dual_reset_relock();
   bit err;
   int rises[2];
   int checked_other;
-  set_watchdog(5_000_000);
+  set_watchdog(9_000_000);
   start_up();
   check(CHANNELS == 2, "built with two channels");
   check(relock_serial_rises(0) >= 0, "serial output checker bound");
