@@ -19,7 +19,7 @@ include tools/layout.mk
 export JOBS TEST_TIMEOUT
 
 .PHONY: pnr equiv gate-sim
-.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full transp-arrival-model model-check synth tool-versions clean
+.PHONY: help ci check-tools lint elab test test-long coverage mutants mutants-full formal formal-long mutants-draw mutants-equiv bench-cpll bench-tcd transp-delay-full rng-delay-full transp-arrival-model model-check synth tool-versions clean
 .DEFAULT_GOAL := help
 
 help:
@@ -41,6 +41,7 @@ help:
 	@echo "make bench-top-cpll carrier phase error at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
 	@echo "make bench-top-tcd  telecommand loss at 32 kbit/s at full length at the top level, through the AGC (CHANNEL=1: channel 1; outside CI)"
 	@echo "make transp-delay-full  transparent delay at every Doppler and chip rate, 1 s records at 100 kchip/s (outside CI)"
+	@echo "make rng-delay-full  regenerative delay over 32 arrival phases and at every Doppler and chip rate through a sub-clock path (outside CI)"
 	@echo "make transp-arrival-model  transparent delay against arrival phase in the NumPy model, angle at 32 and 8 Msps"
 	@echo "make model-check   generator and loop model against the NumPy model"
 	@echo "make synth         synthesis of each build at the slow corner, area by unit and worst paths (outside CI)"
@@ -213,6 +214,11 @@ transp-delay-full:
 	@mkdir -p $(RESULTS); rm -f $(RESULTS)/transp-delay-full.txt
 	@TEST_LIST=dv/tests/meas_transp_full.list TEST_OUT=$(BUILD_DIR)/transp-delay-full \
 	  RESULTS=$(RESULTS)/transp-delay-full.txt ENGINES=sim TEST_TIMEOUT=14400 dv/tests/run.sh $(TESTS)
+
+rng-delay-full:
+	@mkdir -p $(RESULTS); rm -f $(RESULTS)/rng-delay-full.txt
+	@TEST_LIST=dv/tests/rng_delay_full.list TEST_OUT=$(BUILD_DIR)/rng-delay-full \
+	  RESULTS=$(RESULTS)/rng-delay-full.txt ENGINES=sim TEST_TIMEOUT=14400 dv/tests/run.sh $(TESTS)
 
 transp-arrival-model:
 	@mkdir -p $(BUILD_DIR)/model; rm -f $(BUILD_DIR)/model/transp_arrival.new

@@ -765,7 +765,11 @@ module tb_top;
   `include "rng_loss.svh"
   `include "rng_coh_switch.svh"
   `include "rng_jitter.svh"
+  `include "rng_arrival.svh"
   `RBX_TEST_IF(rng_delay_point(test_name), test_rng_delay(rng_point_doppler_hz, rng_point_rate))
+  `RBX_TEST_IF(rng_delay_sub_point(test_name), test_rng_delay_sub(rng_point_doppler_hz, rng_point_rate))
+  `RBX_TEST_IF(rng_arrival_point(test_name), test_rng_arrival(rng_arrival_rate, rng_arrival_carrier_deg, rng_arrival_first, rng_arrival_count))
+  `RBX_TEST("sfdr_ranging", test_sfdr_ranging())
   `RBX_TEST("rng_phase_sweep", test_rng_phase_sweep())
   `RBX_TEST("rng_code_acq", test_rng_code_acq())
   `RBX_TEST("rng_noise", test_rng_noise())

@@ -1,4 +1,4 @@
-// dual_fade_switch (and its Doppler points), dual_fixed_switch, dual_switch_rows,
+// dual_fade_switch (and its Doppler and path points), dual_fixed_switch, dual_switch_rows,
 // dual_commits_after_switch, dual_hold_other: the reference switch while ranging in the regenerative
 // build with two channels
 
@@ -31,14 +31,15 @@ task automatic switch_check_delay(input real path_ns, input string what);
   real nominal;
   nominal = rng_nominal_clocks;
   rng_measure_delay(rng_record_clocks(), RNG_SEGMENTS, mean_ns, spread_ns);
-  $display("RNG_RESULT %s %s: delay %.3f ns, nominal %.3f ns plus %.1f ns of path", test_name,
+  $display("RNG_RESULT %s %s: delay %.3f ns, nominal %.3f ns plus %.3f ns of path", test_name,
            what, mean_ns, nominal * RNG_CLOCK_NS, path_ns);
   rng_nominal_clocks = nominal + path_ns / RNG_CLOCK_NS;
   rng_check_nominal(mean_ns, what);
   rng_nominal_clocks = nominal;
 endtask
 
-// Doppler of dual_fade_switch (60 kHz) and of dual_fade_switch_m200k, _0 and _p200k
+// Doppler of dual_fade_switch (60 kHz) and of dual_fade_switch_m200k, _0 and _p200k. In
+// dual_fade_switch_0_q channel 1's antenna lies a quarter clock further instead of 3 ns.
 real fade_switch_doppler_hz;
 
 function automatic bit fade_switch_point(input string name);
@@ -47,6 +48,10 @@ function automatic bit fade_switch_point(input string name);
     "dual_fade_switch_m200k": fade_switch_doppler_hz = -200.0e3;
     "dual_fade_switch_0": fade_switch_doppler_hz = 0.0;
     "dual_fade_switch_p200k": fade_switch_doppler_hz = 200.0e3;
+    "dual_fade_switch_0_q": begin
+      fade_switch_doppler_hz = 0.0;
+      switch_path_ns = RNG_CLOCK_NS / 4.0;
+    end
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -93,7 +98,7 @@ task automatic test_dual_fade_switch(input real doppler_hz);
   check(flags[RBX_FLAG_REF_CHANGE], "FLAGS.REF_CHANGE set by the switch");
 
   wait_clocks(rng_settle_clocks());
-  switch_check_delay(SWITCH_PATH_NS, "after the switch");
+  switch_check_delay(switch_path_ns, "after the switch");
   switch_watch = 1'b0;
   rng_check_locked("after the switch");
   switch_ref_check(1'b1, 1, "at the end");

@@ -8,6 +8,8 @@
 // channel 1's antenna sits 3 ns further down the path, with its own carrier phase
 localparam real SWITCH_PATH_NS = 3.0;
 localparam real SWITCH_PATH_RAD = 1.0;
+// channel 1's extra path in use, which a test may set before the start
+real switch_path_ns = SWITCH_PATH_NS;
 
 // The lock floor at its largest passes a window only above a sample SNR of 1/64 at 8 Msps, so a
 // fade of the reference from 83 to 48 dBHz fails every window. The DLL's lock threshold sits at
@@ -118,7 +120,7 @@ task automatic switch_start_now(input real doppler_hz);
   start_up();
   uplink_carrier(RNG_CARRIER_AMP, doppler_hz, 0.0, 999.0);
   rng_uplink_code(rng_chip_rate);
-  u_gen.set_path(1, SWITCH_PATH_NS, SWITCH_PATH_RAD);
+  u_gen.set_path(1, switch_path_ns, SWITCH_PATH_RAD);
   setup = cpll_default(doppler_hz + 100.0);
   setup.track_bl_hz = 300.0;
   setup.track_d = 6;

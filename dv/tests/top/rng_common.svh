@@ -456,6 +456,8 @@ int rng_measure_clocks;
 int rng_measure_segments;
 real rng_measure_mean_ns;
 real rng_measure_spread_ns;
+// segment delays of the last measurement, ns
+real rng_measure_segment_ns[];
 bit rng_measure_req = 1'b0;
 
 always begin
@@ -537,7 +539,24 @@ task automatic rng_measure_delay_now(input int clocks, input int segments, outpu
   end
   mean_ns   = (total - RNG_MONITOR_LAG) * RNG_CLOCK_NS;
   spread_ns = (high - low) * RNG_CLOCK_NS;
+  rng_measure_segment_ns = new[segments];
+  foreach (each[s]) rng_measure_segment_ns[s] = (each[s] - RNG_MONITOR_LAG) * RNG_CLOCK_NS;
 endtask
+
+// standard error of the mean delay from the segment delays of the last measurement
+function automatic real rng_measure_stderr_ns();
+  int  count;
+  real mean;
+  real sum_sq;
+  count = rng_measure_segment_ns.size();
+  if (count < 2) return 1.0e30;
+  mean = 0.0;
+  foreach (rng_measure_segment_ns[s]) mean += rng_measure_segment_ns[s] / count;
+  sum_sq = 0.0;
+  foreach (rng_measure_segment_ns[s])
+  sum_sq += (rng_measure_segment_ns[s] - mean) * (rng_measure_segment_ns[s] - mean);
+  return $sqrt(sum_sq / (count - 1) / count);
+endfunction
 
 task automatic rng_check_nominal(input real mean_ns, input string what);
   if (rng_nominal_clocks == RNG_NOMINAL_UNSET) begin
