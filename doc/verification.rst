@@ -239,6 +239,24 @@ Test plan
      - ``rdll_jitter_q``, ``rdll_jitter_h``, ``rng_jitter_top``, and ``make -C dv/bench/rdll full``
    * - turnaround delay across Doppler, chip rate and arrival phase
      - ``rng_delay_*``, ``rng_phase_sweep`` (the other combinations in ``dv/bench/rdll/full.list``)
+   * - turnaround delay at sub-clock arrival phases: the uplink path of channel 0 stepped by a quarter clock
+       over one 8 Msps sample at zero Doppler, at 2 Mchip/s and 100 kchip/s and at uplink carrier phases of 0 and
+       45 degrees. Every point must lie within 2 ns of the nominal (its delay less the path), with a standard error
+       of its mean of at most 0.2 ns from the 16 segment delays of its record. Four points at 2 Mchip/s (a quarter
+       and three quarters of a clock, both carrier phases) run in ``make test`` and the 32 of each case in
+       ``make rng-delay-full``
+     - ``rng_arrival_2m_p0_q1``, ``rng_arrival_2m_p0_q3``, ``rng_arrival_2m_p45_q1``, ``rng_arrival_2m_p45_q3``,
+       and in ``make rng-delay-full`` ``rng_arrival_2m_*_g*`` and ``rng_arrival_100k_*_g*``
+   * - turnaround delay at every Doppler and chip rate through a path of 0.37 clock, and the regenerated chip
+       count (RGEN COUNT_LO) over the recording against the chips the uplink sent. Each read falls at mid-chip of
+       the uplink code delayed by the nominal less the regeneration and modulator pipelines, so the count must
+       match exactly
+     - ``rng_delay_sub_m200k_2m``, ``rng_delay_sub_0_2m``, ``rng_delay_sub_p200k_2m``, and the other
+       ``rng_delay_sub_*`` in ``make rng-delay-full``
+   * - downlink SFDR with ranging on at 2 Mchip/s and 50 kHz Doppler. The downlink carries the range clock alone,
+       so its spectrum is lines at the carrier plus every multiple of 1 MHz. These are masked like the telemetry
+       lines of ``sfdr_tm``, and every other bin counts against 75 dBc
+     - ``sfdr_ranging``
    * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while ranging
      - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``
    * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
@@ -354,8 +372,9 @@ Test plan
        the delay after the switch is the nominal plus the 3 ns path difference within 2 ns
      - ``dual_fade_switch``
    * - the same fade at -200, 0 and +200 kHz, for the turnaround delay after the automatic switch at 2 Mchip/s
-       (see Turnaround delay after a switch)
-     - ``dual_fade_switch_m200k``, ``dual_fade_switch_0``, ``dual_fade_switch_p200k``
+       (see Turnaround delay after a switch), and at zero Doppler with channel 1's antenna a quarter clock
+       (3.90625 ns) further instead of 3 ns
+     - ``dual_fade_switch_m200k``, ``dual_fade_switch_0``, ``dual_fade_switch_p200k``, ``dual_fade_switch_0_q``
    * - switches of the fixed policy by commit while ranging, channel 0 to 1 and back: each switch two clocks after
        the COMMIT access, EXACT and the DAC phase as above, code lock and the chip count kept, CHANGES 2
      - ``dual_fixed_switch``
@@ -500,16 +519,22 @@ runs that stay out of CI are these.
        in every CI run that the Verilator runs left in CI reach the coverage target.
    * - Verilator runs of ``phase_err_short``, ``rng_jitter_top`` and ``acq_readout_snr20``
      - Measurements of 2.1 to 8.1 M clocks that the simulator makes in CI at a fraction of the cost.
+   * - Verilator runs of the sub-clock delay points of ``make test`` (``rng_arrival_2m_*_q*``,
+       ``rng_delay_sub_*_2m``)
+     - Measurements of about 1 M clocks each at a fixed arrival phase. The Verilator runs of ``rng_delay_*`` cover
+       the same RTL lines.
    * - Verilator runs of ``acq_reacquire``, ``acq_lock_m195k``, ``rng_phase_sweep`` and ``tc_lock_bits_32k_s2``
      - 113 to 343 CPU seconds each. The simulator runs them in CI, and the other acquisition, ranging and telecommand
        lock tests run in Verilator there.
    * - Verilator runs of ``dual_fade_switch``, ``dual_fade_switch_m200k``, ``dual_fade_switch_0``,
-       ``dual_fade_switch_p200k``, ``dual_chan_reset``, ``dual_transp_switch`` and ``dual_hold_other``
+       ``dual_fade_switch_p200k``, ``dual_fade_switch_0_q``, ``dual_chan_reset``, ``dual_transp_switch`` and
+       ``dual_hold_other``
      - ``dual_fade_switch`` takes 66 CPU seconds in Verilator, more than a new run may take in CI, and so would
        the other fades. The next two would each add a Verilator build of about five minutes. ``dual_hold_other``
        takes 34 CPU seconds in Verilator and was added when CI was already near its limit. ``dual_fixed_switch``, ``dual_switch_rows``
        and ``dual_commits_after_switch`` run the switch in Verilator in CI.
-   * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make bench-tcd-4bps``
+   * - ``make pnr``, ``make equiv``, ``make gate-sim``, ``make transp-delay-full``, ``make rng-delay-full``,
+       ``make bench-tcd-4bps``
      - Layout, netlist checks and long measurements of 8 minutes to several hours each.
    * - Simulator runs of ``gate_dual_switch`` and ``gate_dual_tc``
      - The gate-level tests of the two-channel builds on the RTL, 15 CPU seconds each, which check the tests before a
@@ -644,6 +669,9 @@ lies 3 ns further along the path, with 1 rad of carrier phase, so after the swit
 150 clocks plus 3 ns (2346.75 ns) within 2 ns. It is measured ten DLL time constants after the switch, over one
 recording, in the same way as ``rng_delay_*``. Each point takes 28 to 36 CPU seconds in the simulator, so the three
 run in ``make test`` with the other switch tests, and in Verilator only in ``make test-long``.
+``dual_fade_switch_0_q`` repeats the zero-Doppler point with channel 1's antenna a quarter clock (3.90625 ns)
+further, so that the code reaches channel 1 between two clocks, and the delay after the switch must then be the
+nominal plus 3.90625 ns within 2 ns.
 
 Results
 ^^^^^^^

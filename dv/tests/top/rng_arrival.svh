@@ -45,11 +45,12 @@ function automatic bit rng_arrival_point(input string name);
   return 1'b0;
 endfunction
 
-// Record of the arrival points. Sixteen segments give the standard error, and the record is long
-// enough for it to come below RNG_STDERR_MAX_NS at both chip rates. +RNG_RECORD sets it.
+// Record of the arrival points, whose 16 segments give the standard error. With twice the record
+// of rng_delay_* a sub-clock point read 0.17 ns at 2 Mchip/s and 0.24 ns at 100 kchip/s, so we
+// take four and six times it. +RNG_RECORD sets it.
 function automatic int rng_arrival_record_clocks();
   int clocks;
-  clocks = 2 * (rng_record_clocks() - RNG_LAG_MAX - RNG_LAG_MARGIN);
+  clocks = (rng_chip_rate < 300.0e3 ? 6 : 4) * (rng_record_clocks() - RNG_LAG_MAX - RNG_LAG_MARGIN);
   void'($value$plusargs("RNG_RECORD=%d", clocks));
   return clocks + RNG_LAG_MAX + RNG_LAG_MARGIN;
 endfunction
@@ -64,7 +65,7 @@ task automatic rng_arrival_measure(input real path_ns, input string what, output
   delay_ns  = mean_ns - path_ns;
   stderr_ns = rng_measure_stderr_ns();
   $display(
-      "RESULT %s %s: turnaround %.3f ns (%+.3f ns against the nominal %.3f ns), standard error %.3f ns, segments spread %.3f ns",
+      "RESULT %s %s: turnaround %.3f ns (%.3f ns against the nominal %.3f ns), standard error %.3f ns, segments spread %.3f ns",
       test_name, what, delay_ns, delay_ns - rng_nominal_clocks * RNG_CLOCK_NS,
       rng_nominal_clocks * RNG_CLOCK_NS, stderr_ns, spread_ns);
   rng_check_nominal(delay_ns, what);
@@ -215,7 +216,7 @@ task automatic test_rng_delay_sub(input real doppler_hz, input real chip_rate);
   rng_measure_delay(rng_record_clocks(), RNG_SEGMENTS, mean_ns, spread_ns);
   rng_count_read(latency, count_after, chips_after);
   $display(
-      "RESULT %s doppler %.0f Hz rate %.0f chip/s path %.3f ns: turnaround %.3f ns (%+.3f ns against the nominal), standard error %.3f ns, spread %.3f ns over %0d segments",
+      "RESULT %s doppler %.0f Hz rate %.0f chip/s path %.3f ns: turnaround %.3f ns (%.3f ns against the nominal), standard error %.3f ns, spread %.3f ns over %0d segments",
       test_name, doppler_hz, chip_rate, path_ns, mean_ns - path_ns,
       mean_ns - path_ns - rng_nominal_clocks * RNG_CLOCK_NS, rng_measure_stderr_ns(), spread_ns,
       RNG_SEGMENTS);
