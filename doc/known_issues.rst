@@ -15,14 +15,20 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 147 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 149 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
        with the top-level tests (``make mutants-full``) ran once over those 114 rows on the tree before the second
        uplink channel: 92 killed, the 22 equivalent rows surviving every test, none other. M125 to M157, drawn from
-       the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That makes
+       the second channel's logic, ran through ``make mutants-full`` on this tree and all 33 were killed. That made
        125 killed and 22 proved equivalent (M48 only for the range-clock indices that the register file accepts).
+       Since then rows left the table with their lines and new ones were drawn. The shaped chip edge took M97
+       (killed) and added M158 and M160 to M163 (three killed, two equivalent, M159 did not build). The CORDIC
+       pipeline took M101 (equivalent) and M103 to M105 (killed), which leaves two rows on the CORDIC until the next
+       draw. The channel reset flop took eight killed rows of the second channel (M125 to M130 and M151 and M154),
+       and a draw gave M164 to M173 for ``rbx_rx`` and the new ``rbx_chan_rst`` (all ten killed). That makes 126
+       killed and 23 equivalent.
        No row survives without a proof, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
@@ -51,8 +57,9 @@ Features not built yet
        equal to the RTL (under Targets). The transparent build with two channels has not been synthesized or laid
        out. The carrier and telecommand targets were measured once each on channel 1 at the top level. The
        selection rule, the turnaround relation across a switch and the switch rows are proved (``refsel``,
-       ``xnco_switch_step``, ``xnco_switch_return``), and so are the telecommand outputs under a channel reset
-       (``tcd_out_hold``) except after a release during a finishing bit (``tcd_out_release`` fails). The mutants
+       ``xnco_switch_step``, ``xnco_switch_return``), and so are the telecommand outputs and the channel reset flop
+       under a channel reset (``tcd_out_hold``), releases during a finishing bit and the pulse widths included. The
+       mutants
        of the channel leave out the lines that no draw can take (see Weaknesses).
 
 Failing tests
@@ -89,11 +96,11 @@ Failing tests
        right (6.00 ns for a 6 ns path) when measured on the regenerated word before the modulator. The fix is a
        band-limited chip edge (for example a raised-cosine step over 4 to 8 clocks, ±0.24 to ±0.07 ns in a model),
        which adds 2 to 4 clocks to the nominal delay and changes the specification. It is not made in this release.
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10, M93 and M101 were proved on the release 1.0 tree's RTL of the turnaround unit and the CORDIC.
+       at their users. M10 and M93 were proved on the release 1.0 tree's RTL of the turnaround unit.
        M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
@@ -102,20 +109,6 @@ Failing tests
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every
        index the code generator can then be given. No row is waived.
-   * - ``tcd_out_release`` (``make formal``)
-     - Design fault. A channel release while a serial bit still finishes leaves that bit counted as clocked, also
-       when ``out_en``, low in the first clock after the release, cuts it. A bit decided after the release then
-       finishes at the next channel reset on the phases of the bit before the first one, where the specification
-       drops it, because no bit was clocked since the release. The verification plan gives the case clock by clock.
-       The proof stays in ``make formal``, which reports its counterexample as KNOWN, and the RTL is unchanged.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Target
      - Status
    * - Telecommand loss at most 0.5 dB at BER 1e-3
@@ -137,7 +130,7 @@ Targets
        by -5.8 to +7.7 ns (``dual_fade_switch_0`` under Failing tests gives the cause, the one-sample chip edge on
        the real downlink carrier). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
-       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.36 ns, and over one sample of
+       From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
        records give -1.00 to -0.58 ns, the worst -1.00 ns at zero Doppler (standard error 0.06 ns), which leaves 1.0 ns of
        the target. The sweep at 100 kchip/s (``transp_arrival_sweep_100k``) reads -1.19 to -0.11 ns, with a standard
@@ -161,21 +154,26 @@ Targets
        test, the code generator, the measurement latch, the DLL's loop filter and correlators, the Costas and DTTL
        amplitude filters, loop filters, loop multiplier, lock multiplier partial products, NCO phase sums and symbol dump
        rounding of rbx_tcd, the turnaround unit's divider, ratio multiplier and phase carry, the down-converter's
-       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier, the transparent filter's
-       accumulator and the acquisition decision's noise total, multiply step and peak sum were pipelined or
-       restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
+       halfband accumulators and CIC4 comb, the regeneration's edge fraction multiplier and reciprocal divider, the
+       transparent filter's accumulator and the acquisition decision's noise total, multiply step and peak sum were
+       pipelined or restructured, and none of these fails before repair any more (``make synth``). In rbx_cpll the amplitude filter,
        the hand-over sequencer, the false-lock sums, the lock detector and the loop filter's frequency, rate and
        average sums were pipelined or split into halves, which took its failing groups from 25 by depth and 4 by
        fan-out (worst -2.97 ns, 90 levels) to 10 by depth (worst -2.82 ns, 79 levels) in ``make synth-regen``. What
        remains there is the loop filter's product shift with the phase error saturation (up to 79 levels), the high
        half of the word and its rounding (58 levels), the high half of f (61 levels), the rounding carry of the rate
        rescale (56 levels) and the wipe-off dump scaling (58 levels). In rbx_tcd only the final sum of the lock
-       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen, now one quotient bit a clock on a
-       41-bit trial subtraction, still fails by 0.9 ns in ``make synth-regen``. A carry select on its upper half was
-       tried and failed by the same margin. The layout meets timing with them (below), so they cost repair buffers, not
-       the clock. The transparent path's four CORDICs at 32 Msps, added after the release, fail before repair by up to
-       4.10 ns and its decimating halfband by 0.51 ns (``make synth-transp``, rbx_rgen (transparent) under Weaknesses).
-       The transparent build has not been laid out with them.
+       detector's multiplier fails, by 0.38 ns. The reciprocal divider of rbx_rgen failed by 0.31 ns (56 levels) on its
+       41-bit trial subtraction. Its subtraction is now cut after 20 bits, with the low part a clock ahead, and no
+       path of rbx_rgen fails by its depth in ``make synth-regen``. The divider's worst path has +5.19 ns
+       (39 levels). A quarter product of the edge fraction multiplier failed by 0.34 ns (53 levels) on its
+       fan-out in the last run and passed by 0.26 ns in an earlier one. Synthesis also moves paths of units that
+       did not change. Over four runs that differed only in the divider, the build had 196 to 363 failing
+       endpoints (worst -2.18 to -2.92 ns, always in rbx_cpll), rbx_racq's correlation sum and match registers
+       failed by 0.43 to 2.80 ns (59 to 71 levels) and rbx_tcd by 0.19 to 1.96 ns (59 to 72 levels). The layout
+       meets timing with them (below), so they cost repair buffers, not the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release,
+       were pipelined and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under
+       Weaknesses). The transparent build has not been laid out with them.
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
      - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
        since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
@@ -296,16 +294,13 @@ Weaknesses
        bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
        estimate reads 1.4 dB high at 0 dB, as the specification states.
    * - rbx_rx, rbx_tcd_out (channel reset)
-     - The channel reset is the AND of the core reset and the hold bit, two flops of the same clock. It goes low in
-       the first held clock as the specification asks, but when both flops change on one edge with the reset asserted
-       before and after, the gate can open for a moment just after that edge. For the same reason ``tc_clk`` and
-       ``tc_bit`` are gated by hold so that a dropped bit leaves the pins in the first held clock, and ``tc_clk`` can
-       show a runt pulse if the first bit's clock after a reset or release rises on the very edge that sets hold.
-       Neither case was simulated, and timing analysis and the equivalence checker do not judge glitches. The serial
-       stage keeps a 24-bit phase counter and two 24-bit phase lengths on the core reset, about 75 flops a channel,
-       which synthesis has not counted yet. The 15-entry queue behind the stream register gives a synthesis lint
-       warning for the read index past the last entry, which the pointer never reaches. The bounded proof of the
-       output stage covers hold low only, and the hold cases rest on ``tcd_chan_reset`` and ``rx_hold``.
+     - The channel reset is a flop (``rbx_chan_rst``) cleared by the core reset and clocked from the hold bit, and
+       ``tc_clk`` and ``tc_bit`` are flops, so neither can glitch, but the channel and its serial pins now act a
+       clock later than the bit. Timing analysis and the equivalence checker do not judge glitches, so this rests on
+       the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter and two 24-bit phase
+       lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The netlists and
+       the equivalence proofs of the builds predate the flop. The 15-entry queue behind the stream register gives a
+       synthesis lint warning for the read index past the last entry, which the pointer never reaches.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by
@@ -320,13 +315,12 @@ Weaknesses
        at 100 kchip/s with a 100 Hz tracking set), so the specification asks for 50 Hz or narrower below 300 kchip/s,
        which takes about 5.8 M clocks after lock to reach. The gate opens 48 wipe-off samples after lock, so that
        no unlocked phase reaches the filter through the halfbands. The first interpolator passes 2 MHz only, so a 2 MHz
-       ranging tone of 0.25 rad comes out 0.5% low. With the four CORDICs and four halfbands the unit has 45,520 cells
-       (16,583 on the release 1.0 tree) and the transparent build 223,042 (``make synth-transp``). The CORDICs now take
-       19-bit samples, 3 bits wider than before, and their step paths fail before repair by up to 4.10 ns (61 to 70
-       levels), the worst of the build. The decimating halfband's accumulator fails by 0.51 ns and the second
-       interpolator's by 0.04 ns. The layout estimate of that synthesis still gives a worst slack of +0.112 ns. The
-       transparent layout, its equivalence proofs and its gate-level test have not been run since, and their figures
-       are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
+       ranging tone of 0.25 rad comes out 0.5% low. With the pipelined CORDIC and four halfbands the unit has 44,193
+       cells (16,583 on the release 1.0 tree, 45,358 with four time-shared CORDICs) and the transparent build 222,060
+       (``make synth-transp``), and no path of the unit fails before repair. The time-shared CORDICs on 19-bit samples
+       had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. The transparent
+       layout, its equivalence proofs and its gate-level test have not been run since the angle moved to 32 Msps, and
+       their figures are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
@@ -389,9 +383,10 @@ Weaknesses
        two ways there.
    * - mutants of the second uplink channel
      - The draw never takes a line that names ``rst_n`` or a port connection. So no row changes the channel reset
-       ``chan_rst_n = rst_n & ~hold`` of ``rbx_rx``, the reset of its ``hold_q`` or of ``chan_reset_q`` in
-       ``rbx_top``, or the wiring of ``cpll_run`` and the units' ports in ``rbx_rx``. These are covered by
-       ``rx_hold`` and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
+       flop ``rbx_chan_rst``, the reset of ``chan_reset_q`` in ``rbx_top``, or the wiring of ``cpll_run`` and the
+       units' ports in ``rbx_rx``. The rows of ``rbx_rx`` (M125 to M130) left the table when the channel reset
+       became a flop, because their lines changed, and no row was drawn in their place. These parts are covered by
+       ``rx_hold``, the ``tcd_out_hold`` proof and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
        killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
    * - ``dual_hold_other``
@@ -414,8 +409,9 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
-       while ``tc_clk`` is low, and leaves out a release while a bit still finishes (``tcd_out_release``). Its
-       checker runs in the telecommand unit tests and ``rx_hold``, but not in the top-level tests.
+       while ``tc_clk`` is low, and measures the pulse widths against the symbol clock the stage followed rather than
+       against a bit rate. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
+       tests.
    * - reference switch proofs
      - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved
        by induction at full width (``xnco_switch_step``, ``xnco_switch_return``). The proofs replace the ratio unit by

@@ -287,10 +287,11 @@ Test plan
        ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
        ``tcd_lock_4``
    * - channel reset: a stalled beat taken once and the queue flushed, a serial bit finished on the last bit's low and
-       high phase lengths or dropped when no bit was clocked before it, lock low, release and relock, and in the
-       receive chain the reset state in the first held clock, commits taken while held, the reload in the first
-       clock out and ``cpll_run``
-     - ``tcd_chan_reset``, ``rx_hold``
+       high phase lengths or dropped when no bit was clocked before it, a release during a finishing bit, lock low,
+       release and relock, a hold and a release at every clock of a bit with the pulse widths of ``tc_clk``, and in
+       the receive chain the reset flop one clock behind the bit, the reset state in the first held clock, commits
+       taken while held, the channel's own reload after a release and after the core reset, and ``cpll_run``
+     - ``tcd_chan_reset``, ``tcd_release_mid_bit``, ``tcd_out_hold_sweep``, ``rx_hold``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
@@ -303,7 +304,7 @@ Test plan
        build, both channels' carrier fields and the active reference on one latch clock
      - ``meas``, ``meas_channels``, ``meas_pps_p150k``, ``meas_pps_m150k``, ``meas_sw``, ``meas_code_p60k``, ``meas_pps_transp``,
        ``meas_sw_transp``, ``meas_pps_cmdrx``, ``meas_sw_cmdrx``
-   * - transparent turnaround: CORDIC and its input spacing (``rbx_cordic_chk``), filter against its model, delay across
+   * - transparent turnaround: CORDIC latency (``rbx_cordic_chk``), filter against its model, delay across
        Doppler and chip rate, over long records at 100 kchip/s and across one sample of arrival phase, the delay at each
        step of the path, filter response and SFDR at the top level, coherent switch while ranging in both transponder
        builds
@@ -394,9 +395,10 @@ Test plan
        coast through the gap on its carrier aid
      - ``dual_hold_other``
    * - channel reset with commands on both channels (command receiver): the reference held with a beat stalled
-       while the other channel delivers, the reference moving two clocks after the CHAN_RESET access and
-       ``tc_lock`` low from the clock after it, the beat stable until it is taken and TVALID low after, the
-       serial bit in flight rising as long after its load as the bit before it and high as long, a commit in
+       while the other channel delivers, the reference moving three clocks after the CHAN_RESET access and
+       ``tc_lock`` low from the first held clock, two after it, the beat stable until it is taken and TVALID low
+       after, the serial bit in flight rising as long after the last fall as the bit before it and high as long, a
+       commit in
        the hold taken at once; then channel 1 held with its beat stalled through the hold, the beat taken in the
        first clock after the release, channel 1's COMMIT in the next access and taken within a symbol, and both
        channels relocking and delivering bits that match the sent ones on both interfaces
@@ -746,7 +748,7 @@ build, with the load of the other work on the two cores the runs were pinned to.
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
        eight arrival phases at 2 Mchip/s and at 100 kchip/s
-     - -0.41 to +0.36 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
+     - -0.41 to +0.38 ns at the 20 points; at 100 kchip/s over 0.5 s -1.00 to -0.58 ns (-1.00 ns at 0 Hz, standard
        error 0.06 ns); -0.05 to +0.05 ns over one sample of arrival phase at 2 Mchip/s and zero Doppler, -1.19 to
        -0.11 ns at 100 kchip/s (standard error near 2 ns a step)
      - about 40 CPU minutes, 20 min on two jobs at a load average near 30
@@ -772,12 +774,16 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 147 rows. The first 114, at least five for every unit and shared module, were drawn before the second
-uplink channel, and M125 to M157 cover that channel (see below). M35 to M78 were drawn for the measurement
+The table has 149 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+uplink channel, M125 to M157 cover that channel and M158 to M163 the shaped chip edge of regeneration (see
+below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
-count is negative and it does not build. M122 to M124 were drawn later, because the measurement latch, the
+count is negative and it does not build, and M97 when the shaped chip edge replaced the line it changed. M101,
+M103, M104 and M105 left it when the CORDIC's ring was replaced by a pipeline, because their lines are gone
+(``dv/mutants/relocate.py``), so the CORDIC now has two rows until the next draw. M122 to M124 were drawn later,
+because the measurement latch, the
 divider and the multiplier had five rows each.
 
 Every row was run against the test it names with ``make mutants MUTANTS=...``, first on the RTL before the last
@@ -898,9 +904,9 @@ second uplink channel, the rows now split as in this table.
      - 0
      - 0
    * - cordic
-     - 6
-     - 5
-     - 1
+     - 2
+     - 2
+     - 0
      - 0
    * - cpll
      - 10
@@ -958,13 +964,13 @@ second uplink channel, the rows now split as in this table.
      - 0
      - 0
    * - rgen
-     - 6
-     - 5
-     - 1
+     - 10
+     - 7
+     - 3
      - 0
    * - rx
-     - 6
-     - 6
+     - 0
+     - 0
      - 0
      - 0
    * - sincos
@@ -973,8 +979,8 @@ second uplink channel, the rows now split as in this table.
      - 3
      - 0
    * - tcd
-     - 12
      - 10
+     - 8
      - 2
      - 0
    * - top (``rtl/rbx_top.v``)
@@ -988,14 +994,14 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 147
-     - 125
-     - 22
+     - 149
+     - 126
+     - 23
      - 0
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
-M62, M64, M70, M76, M78, M86, M93, M98, M101, M121, M124, see below), and M48 by its eqy proof for the range-clock indices that the
+M62, M64, M70, M76, M78, M86, M93, M98, M121, M124, see below), and M48 by its eqy proof for the range-clock indices that the
 register file accepts. The proofs of M10 and M19 had stopped
 working on it, because the turnaround NCO now instantiates the commit module and the multiplier's blocks are
 named differently, and were brought up to date. The table below gives every row that survives its named test.
@@ -1090,9 +1096,13 @@ named differently, and were brought up to date. The table below gives every row 
      - Filter valid held high while the unit is disabled. The comb stages it enables take zero samples into zero
        state.
      - equivalent (miter)
-   * - M101
-     - cordic
-     - Step counter reset value of the first ring register, loaded with every vector.
+   * - M160
+     - rgen
+     - Reset value of the edge sign pipe, overwritten before the first edge window can reach the output.
+     - equivalent (miter)
+   * - M162
+     - rgen
+     - Wider sign extension of the slope product, cut back to the width of the sum.
      - equivalent (miter)
    * - M112
      - agc
@@ -1135,7 +1145,7 @@ of ``rbx_top`` (``wo_valid``), belongs to the reference multiplexers.
      - M149, M151 to M157
 
 Some lines cannot be drawn, because every draw leaves out lines that name ``rst_n`` and port connections. In
-``rbx_rx`` that is the channel reset ``chan_rst_n = rst_n & ~hold`` and the reset of ``hold_q``, and the wiring of
+``rbx_rx`` that was the channel reset ``chan_rst_n = rst_n & ~hold`` and the reset of ``hold_q``, and the wiring of
 ``cpll_run`` and of each unit's ports. The reset line of ``chan_reset_q`` in ``rbx_top`` is left out for the same
 reason. In ``rbx_rx`` the draw took the reload on release and the five acknowledges under the hold, which are all its
 lines that an operator changes.
@@ -1217,6 +1227,67 @@ with 98 killed and the three equivalent rows reported as KNOWN. The rows of ``rb
 only top-level tests kill them. All 33 new rows also ran against their named tests alone (``make mutants`` with
 the 33 ids, three jobs, 3.0 minutes and 5.6 CPU minutes), and each was killed.
 
+Shaped chip edge
+^^^^^^^^^^^^^^^^
+
+The band-limited chip edge replaced the single-sample edge arithmetic of ``rbx_rgen``. M27 and M99 moved with their
+lines (``dv/mutants/relocate.py``), and M97, whose line is gone, left the table. The draw
+``rgen:rbx_rgen.v:188-321``, the edge window, the table interpolation and the output of the new logic, gave M158 to
+M162. M159 swapped the operands of the alpha saturation into text that does not build, so it left the table too,
+and a second draw of the same lines with MUTANT_MIN=7 gave M163. The table was committed before any row ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Change
+     - Result
+   * - M158
+     - Sign of the shaped edge taken one clock late
+     - killed by ``rgen`` at 7.99 Mchip/s, where the next window starts in the clock after the last one
+   * - M160
+     - Edge sign pipe reset to ones
+     - equivalent (miter, SETTLE 3)
+   * - M161
+     - Edge window never advances
+     - killed by ``rgen``
+   * - M162
+     - Wider sign extension of the slope product
+     - equivalent (miter, SETTLE 0)
+   * - M163
+     - Chip count set to ones while disabled
+     - killed by ``rgen``
+
+``make mutants MUTANTS='M27 M99 M158 M160 M161 M162 M163'`` killed M27 (``rgen``), M99 (``rgen_transp``), M158,
+M161 and M163, and ``dv/mutants/equiv/run.sh`` proved M160 and M162 equivalent from reset in 20.1 and 22.2 CPU
+seconds. The killed rows joined ``dv/mutants/ci.list``, each a run of ``rgen`` of a few seconds.
+
+Channel reset flop
+^^^^^^^^^^^^^^^^^^
+
+The channel reset flop and the new serial stage of release 1.1 changed the lines of eight of these rows, and
+``dv/mutants/relocate.py`` reported them as gone: M125 to M130 in ``rbx_rx`` (the reload and the acknowledges now
+read the flop's outputs) and M151 and M154 in ``rbx_tcd_out`` (the hold branch and the output gate). They left the
+table, M126 left ``dv/mutants/ci.list`` with them, and no rows were drawn in their place. M83, M152 and M153 moved to
+their new lines, and so did M149 and M150 in ``rbx_top``, whose start of a channel reset now follows the held state.
+
+A draw of ``rx`` and ``chan_rst`` (``MUTANT_MIN=6``) then gave M164 to M169 in ``rbx_rx`` (the reload and the
+commit acknowledges of a held channel) and M170 to M173 in ``rbx_chan_rst``, whose four lines with an operator were
+all it could draw. The table was committed before any row ran. ``make mutants`` killed M164 to M169 with
+``rx_hold`` and M170 to M173 with ``tcd_out_hold_sweep``. M170, M171 and M173 first ran the sweep past the wall-clock
+limit, which counts as no kill, so the bench got a cycle watchdog for each case, after which all three fail within
+it. All ten joined ``dv/mutants/ci.list``, each a run of a few seconds, so the CI part now has 109 rows.
+
+Split divider
+^^^^^^^^^^^^^
+
+The split subtraction of ``rbx_divu`` moved M67, M69 to M72 and M123 down with their lines, and the rows of
+``rbx_rgen.v`` by one line (``dv/mutants/relocate.py``). No row's own line changed. The CI rows of both files
+(``make mutants MUTANTS='M67 M69 M71 M123 M27 M99 M158 M161 M163'``) were all killed, the divider's rows by
+``divu_random``. M70 got a fourth miter, at NUM_W 12 with SPLIT_W 3, which proved it equivalent from reset
+as well. No rows were drawn for the new lines of the split.
+
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
 
@@ -1241,7 +1312,7 @@ equality is not inductive. A reset in the middle of a run returns the copies to 
 the two tasks together are an unbounded proof. The script turns undefined bits into free inputs of each copy and
 refuses a module with a latch. A task that runs longer than ``MITER_TIMEOUT`` (900 s) fails as undecided. For M45
 the decision operand is compared only from the second step of the multiply, where it is loaded, for M70 the
-divisor only while the divider is busy, and for M101 each ring register only while its ring slot is live.
+divisor only while the divider is busy.
 
 A datapath register without reset powers up with the same free value in both copies, which is assumed in the
 first clock. ABC would start it at zero instead and prove too little, so such a row runs Bitwuzla alone. A RAM
@@ -1273,9 +1344,9 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - 4 clocks
      - 4.3, 4.6, 6.4 for each row
    * - M70
-     - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL
+     - ``rbx_divu``, default, BITS_PER_CLK 2, BITS_PER_CLK 3 with PARALLEL, NUM_W 12 with SPLIT_W 3
      - 2 clocks
-     - 2.7, 2.9, 5.5
+     - 2.7, 2.9, 5.5, 1.7
    * - M45
      - ``rbx_acq_peak``
      - 2 clocks
@@ -1312,10 +1383,6 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - ``rbx_xnco``
      - 2 clocks
      - 26.6
-   * - M101
-     - ``rbx_cordic``, default, as in the transparent regeneration
-     - 2 clocks
-     - 17.0
    * - M98
      - ``rbx_rgen_transp``, with the comb valid flags in the invariant
      - 2 clocks
@@ -1325,8 +1392,7 @@ CPU minutes together on the release 1.0 tree's RTL. M98 and M121 were run later 
      - 2 clocks
      - 182.2
 
-M10, M93 and M101 ran on the release 1.0 tree's RTL, while the turnaround unit and the CORDIC were being changed
-elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
+M10 and M93 ran on the release 1.0 tree's RTL, while the turnaround unit was being changed elsewhere. ``rbx_xnco_ratio`` shows the M93 remainder on its ``r`` output, so M93 is proved at ``rbx_xnco``, where
 the remainder is compared only while READY is high.
 M86 needs no relation of its own, because the valid pipe that it drives is removed as unread when the module is
 prepared, and the rest of the state is equal.
@@ -1440,19 +1506,21 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - bounded, 24 clocks, enough to fill, overflow and drain the queue. The same checker is bound to ``rbx_tcd_out`` in
        every unit and top-level test.
    * - ``tcd_out_hold``
-     - The same stage with a free channel reset wired as in ``rbx_rx``, and free decisions, lock, ``sym_half``, EN and
-       TREADY. While ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is
-       high only for the beat offered before. A serial bit in progress that was loaded before any bit was clocked since
-       the core reset or the release is low on both pins from the first held clock. Any other bit in progress finishes:
-       ``tc_clk`` rises when the bit has waited the last bit's low phase since its load (in the first held clock if
-       that is already past), stays high for the last bit's high phase, ``tc_bit`` goes low one clock after the fall,
-       and both stay low while the channel is held.
+     - The same stage behind the channel reset flop (``rbx_chan_rst``) as in ``rbx_rx``, with a free channel reset bit
+       and free decisions, lock, ``sym_half``, EN and TREADY. The flop follows the bit one clock late, agrees with its
+       data copy, and gives the reload in exactly the first clock after it releases, also after the core reset. While
+       ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is high only for
+       the beat offered before. From the second held clock the serial pins follow the rules of the interface
+       specification, section Channel reset, clock by clock, through any release as well. Every rise of ``tc_clk`` and
+       every fall under a hold or after a release ends a phase no shorter than the shortest half of the symbol clock
+       that the stage followed, and in normal running ``tc_clk`` rises and falls one clock after ``sym_half``.
      - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. The same
-       checker is bound to ``rbx_tcd_out`` in the telecommand unit tests and ``rx_hold``, where it also asserts the
-       harness's assumption on decisions. ``tcd_chan_reset`` holds the channel while a bit finishes.
+       checkers are bound to ``rbx_tcd_out`` and ``rbx_chan_rst`` in the telecommand unit tests and ``rx_hold``, where
+       the hold checker also asserts the harness's assumption on decisions.
    * - ``tcd_out_release``
-     - ``tcd_out_hold`` with the one case that it leaves out: the channel is released while a bit still finishes.
-     - bounded, 12 clocks. Fails at clock 8, as *Channel reset of the telecommand outputs* below shows.
+     - ``tcd_out_hold`` from the reset, bounded, as a run that reaches a hold, a release during a finishing bit and a
+       second hold without the strengthening invariants of the induction.
+     - bounded, 20 clocks.
    * - ``fifo``
      - ``rbx_fifo`` at depth 4: the count equals pushes less pops, the flags and ``in_ready`` follow the count, and the pop
        with the same number as an arbitrary push returns its word, so nothing is lost, duplicated or reordered.
@@ -1517,20 +1585,24 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        held from the first load after a switch until a commit of M, N or the mode, the next switch, or an apply of a
        word made before the switch.
      - complete proof by induction over one clock, at full width.
-   * - ``divu``, ``mul``
+   * - ``divu``, ``divu_split``, ``mul``
      - ``rbx_divu`` at 11 by 4 bits and 3 bits a clock from side-by-side compares (``PARALLEL``), as the ratio unit
+       uses it, and at one bit a clock with the subtraction cut after 2 bits (``SPLIT_W``), as the chip reciprocal
        uses it: quo den + rem = num and rem < den for the latest start, an all-ones quotient for a zero divisor.
        ``rbx_mul`` at 8 by 5 bits in its four-stage quarter form: the product of the operands four clocks back, and
        ``out_valid`` follows ``in_valid``.
-     - complete proofs by induction over 6 and 5 clocks. ``ratio_parts_props`` runs the same checkers, and
-       ``divu_random`` and ``mul_random`` check other widths.
+     - complete proofs by induction over 6, 16 and 5 clocks. The 16 clocks of ``divu_split`` are more than one
+       division, so a wrong result shows as a counterexample and not only as a failed induction.
+       ``ratio_parts_props`` runs the same checkers on both dividers, and ``divu_random`` and ``mul_random`` check
+       other widths.
    * - ``rgen``
      - The code NCO and generator (``rbx_rdll_gen``) with ``rbx_rgen`` in the regenerative build, all inputs free. While
-       the output is gated on in two clocks, the chip count steps by exactly the carry out of the code NCO's phase plus
-       frequency word six clocks earlier (the chip-end strobe follows the carry by a clock, and the turnaround takes five).
-       A gated output holds plus or minus 2047 for the chip five clocks back except at a chip change, and a muted one
-       holds zero.
-     - complete proof by k-induction over 8 clocks. ``rgen_props`` runs the same checker.
+       enabled, with code lock in the two clocks of a chip end, the chip count steps by exactly the carry out of the
+       code NCO's phase plus frequency word 15 clocks earlier (the chip-end strobe follows the carry by a clock, and the
+       turnaround takes 14). A gated output holds plus or minus 2047 for the chip 14 clocks back outside the 12-clock
+       window of a chip change, stays within plus or minus 2047 inside one, and a muted one holds zero. The gate
+       follows code lock and EN of 14 clocks back outside a window and holds its value inside one.
+     - complete proof by k-induction over 20 clocks. ``rgen_props`` runs the same checker.
    * - ``cpll_seq``
      - ``rbx_cpll_seq`` with free events, false-lock decisions and boundaries. The set in use (wide set, or level k
        with its dump length) changes only in the clock after a dump boundary or while disabled, and each change in lock
@@ -1544,9 +1616,10 @@ Proofs of the invariants
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each of these proofs is complete: it ends in a passed base case and a passed induction step, and any other end (a
-counterexample, a failed induction step or a time-out) fails ``make formal``. The one exception is a proof that
-``dv/tests/known_issues.list`` names as failing (``tcd_out_release``): ``make formal`` reports it as KNOWN when it ends
-in a counterexample, and fails when it passes or ends in any other way, so that the list is kept true. The strengthening invariants that the
+counterexample, a failed induction step or a time-out) fails ``make formal``. A proof that
+``dv/tests/known_issues.list`` names as failing is reported as KNOWN when it ends in a counterexample, and fails
+``make formal`` when it passes or ends in any other way, so that the list is kept true. No proof is listed at present.
+The strengthening invariants that the
 induction needs sit in the harness (``fv_*.sv``) next to the assumptions, read the units' ports and a few plainly named
 registers, and are proved along with the properties. They are not run in simulation.
 
@@ -1581,10 +1654,12 @@ proof also covers the queue of a word that arrives during a run for the word in 
 
 *Chip regeneration.* The harness (``fv_rgen.sv``) feeds ``rbx_rgen`` from the real code NCO with free frequency words,
 phase loads, code selection, configuration and commits. The checker counts chip ends from the NCO's own arithmetic, the
-carry out of phase plus frequency word, and not from the chip-end strobe. Summed over any run of gated clocks, the
-regenerated count grows by exactly the number of NCO overflows six clocks earlier, so no chip is gained or lost. The one
+carry out of phase plus frequency word, and not from the chip-end strobe. Summed over any run of locked clocks, the
+regenerated count grows by exactly the number of NCO overflows 13 clocks earlier, so no chip is gained or lost. The one
 assumption is that code lock is set only while the code NCO runs, as the DLL's tracking state implies. The proof leaves
-out the value at a chip change (the edge interpolation, which ``rgen`` checks) and the transparent build.
+out the values inside an edge beyond their full-scale bound (the shaped step, which ``rgen`` checks) and the transparent
+build. The script maps the edge table to logic after ``prep``, because induction would otherwise start the table's
+memory in any state.
 
 *Stepped hand-over.* The harness (``fv_cpll_seq.sv``) runs the sequencer on its own with free events, boundaries,
 acquisition results and enable. The false-lock decision is free too, with no tie to the detection, so it covers every
@@ -1612,47 +1687,36 @@ counterexample within 8 clocks.
 Channel reset of the telecommand outputs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The harness (``fv_tcd_out_hold.sv``) runs ``rbx_tcd_out`` with a 4-entry queue, drives ``chan_rst_n`` with ``rst_n``
-and not ``hold`` as ``rbx_rx`` does, and leaves every other input free. The checker measures, in running clocks, the
-clocks from a bit's load to the rise of ``tc_clk`` and the clocks for which ``tc_clk`` stays high, and counts a bit as
-clocked when its ``tc_clk`` falls. From the first held clock on it predicts both pins clock by clock and compares. The
-phases are counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
+The harness (``fv_tcd_out_hold.sv``) runs ``rbx_tcd_out`` with a 4-entry queue behind ``rbx_chan_rst``, wired as in
+``rbx_rx``, and leaves the channel reset bit and every other input free. The checker measures, in running clocks, the
+clocks from the symbol boundary that the stage saw to the rise of ``tc_clk`` and the clocks for which ``tc_clk`` stays
+high, and counts a bit as clocked when its ``tc_clk`` falls in running clocks. From the second held clock on, and
+while a bit carried over a release finishes, it predicts both pins clock by clock and compares. The phases are
+counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
+
+The pulse-width check needs no assumption on ``sym_half``. The checker keeps the shortest half of the symbol clock
+that the stage has followed, from the boundary it saw to a rise of ``sym_half`` and over the high phase of a bit in
+normal running, and checks every rise of ``tc_clk``, and every fall that the stage timed itself, against it. A
+separate check ties the normal edges of ``tc_clk`` to the edges of ``sym_half``, so in normal running the phases are
+the halves of the symbol clock, and the shortest one is half a bit at a steady rate. Only a high phase cut by
+``out_en`` is left out.
 
 The harness assumes that a bit is decided only while ``tc_clk`` is low, which the checker asserts in simulation. The
 demodulator keeps it because it decides a bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without
 it a decision in the clock of a fall would leave ``tc_clk`` high over two bits. The strengthening invariants tie the
-checker's stage (waiting, high, tail or idle), counts and measured phases to the serial stage's armed, clock, tail,
-fell and timed flags, its phase count and its stored low and high phases. The induction holds for every phase length,
-so it covers every bit rate and the shortest bit that a free ``sym_half`` allows (one clock low, one high). Planted
-faults in a copy of the unit (a rise one clock early or a fall one clock late under the channel reset, ``tc_bit``
-dropped on the fall, an offered beat dropped, a decision taken while held, the gate for a dropped bit removed) each
-give a counterexample within 20 clocks.
+checker's stage (waiting, high, tail or idle), counts, boundary and carry flags and measured phases to the serial
+stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half. The
+induction holds for every phase length, so it covers every bit rate and the shortest bit that a free ``sym_half``
+allows (one clock low, one high). Planted faults in a copy of the unit each give a counterexample within 8 clocks
+from the reset: a risen first bit dropped by the hold, a finishing high phase one clock short, the new bit admitted
+before a symbol boundary, and the reset flop's data copy held through the core reset.
 
-``tcd_out_hold`` also assumes that no bit is decided after a release that finds a bit still finishing, until a bit
-falls or the channel is held again. ``tcd_out_release`` drops that assumption and fails, because the unit then keeps
-the bit that was finishing counted as clocked. In the block ``out_en`` is low in the first clock after the release,
-which cuts that bit. An example (clocks counted from the core reset):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Clock
-     - Stimulus and outputs
-   * - 1 to 4
-     - Bit A is decided in clock 1, ``tc_clk`` is high in clock 3 and low from clock 4, and bit B is decided in clock 4.
-   * - 5
-     - The channel is held. B finishes.
-   * - 6
-     - The channel is released with ``out_en`` low. ``tc_clk`` of B is high in clock 6 and low from clock 7.
-   * - 7
-     - Bit C is decided. No bit was clocked since the release.
-   * - 8
-     - The channel is held again. Expected: ``tc_bit`` and ``tc_clk`` low from clock 8. Seen: ``tc_bit`` shows C and C
-       finishes on the low and high phases of A.
-
-In the block C needs a new bit lock after the release, so a second channel reset while C waits for its clock is needed
-to see it. If the bit rate was changed while the channel was held, C then finishes on the old rate's phases.
+The release rule closes a fault of release 1.1. A release during a finishing bit left that bit counted as clocked,
+so the first bit decided after the release finished at the next channel reset instead of being dropped. Now a bit
+whose ``tc_clk`` is high at the release finishes and clears the count, a bit that has not risen is dropped, and no
+new bit enters until a symbol boundary has passed with ``tc_clk`` low. ``tcd_release_mid_bit`` shows both cases
+clock by clock in the unit bench, and ``tcd_out_hold_sweep`` runs a hold and a release at every clock of a
+40-clock bit.
 
 Proofs of the reference switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1751,6 +1815,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
      - 3 s, 4 s, 1 s
    * - ``divu``, ``mul``
      - 7 s, 3 s
+   * - ``divu_split``
+     - 9 s at a load average of 11
    * - ``rgen``
      - 9 s
    * - ``cpll_seq``
@@ -1774,6 +1840,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - all 16 proofs, with ``xnco_switch_step`` and ``xnco_switch_return``
      - 3 min 58 s (3 min 38 s of CPU) on two cores at a load average of 9 to 10, with cover runs of our own on the same
        cores. ``tcd_out_release`` fails as listed.
+   * - ``tcd_out``, ``tcd_out_hold``, ``tcd_out_release`` with the channel reset flop
+     - 3 s, 1 s and 5 s in a ``make formal`` run in which all 16 proofs passed, ``tcd_out_release`` among them.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min

@@ -7,6 +7,7 @@ rtl/common/rbx_ram_sp.v
 rtl/common/rbx_sincos_table.v
 rtl/common/rbx_sincos.v
 rtl/common/rbx_cfg_active.v
+rtl/common/rbx_chan_rst.v
 rtl/common/rbx_cordic.v
 rtl/units/rbx_ddc_cic.v
 rtl/units/rbx_ddc_hb_rom.v
@@ -42,4 +43,6 @@ dv/chk/rbx_tcd_chk.sv
 dv/unit/tcd/rbx_tcd_bind.sv
 dv/formal/rbx_tcd_hold_props.sv
 dv/formal/rbx_tcd_hold_bind.sv
+dv/formal/rbx_chan_rst_props.sv
+dv/formal/rbx_chan_rst_bind.sv
 dv/unit/rx/tb_rx_hold.sv
