@@ -93,22 +93,6 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
-   * - ``dual_fade_switch_0``
-     - Missed target, a design fault of the regenerative downlink. After the automatic switch to channel 1 at zero
-       Doppler and 2 Mchip/s the turnaround delay reads 2350.67 ns, 3.92 ns beyond the nominal 150 clocks plus the
-       3 ns path difference (2 ns allowed), and the DAC phase step at the switch is 0.0335 cycle against 0.0309 before
-       it (0.002 allowed). The same switch at -200, +60 and +200 kHz passes within 0.12 ns, and a fixed-policy switch
-       with no fade at zero Doppler fails the same way. The cause is the chip edge on the real downlink. At a
-       chip end the regeneration gives one interpolated sample, and the PM of that one-sample step on the real fs/4
-       carrier has an image that folds back around the carrier, so any receiver of ``dac_data`` sees the edge moved
-       by up to half a clock (7.8 ns). The shift depends on the sub-clock position of the edge and on twice the
-       downlink carrier phase against the sample grid, so with Doppler it averages out, and whole-clock arrival steps
-       (``rng_phase_sweep``) land where it is small. Scratch runs at zero Doppler with one channel showed it: the DLL
-       followed sub-clock paths of 0 to 7.81 ns to within 0.2 ns and the regeneration's edge position moved with them,
-       while the delay at the DAC erred by -5.8 to +7.7 ns, changed with the uplink carrier phase alone, and was
-       right (6.00 ns for a 6 ns path) when measured on the regenerated word before the modulator. The fix is a
-       band-limited chip edge (for example a raised-cosine step over 4 to 8 clocks, ±0.24 to ±0.07 ns in a model),
-       which adds 2 to 4 clocks to the nominal delay and changes the specification. It is not made in this release.
    * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
@@ -135,13 +119,15 @@ Failing tests
        (``tcd_lock_4``, 1.2e9 clocks, outside CI) runs to its end in ``make test-long`` in 8.5 to 11 CPU minutes of
        the simulator and delivers 64 bits on the stream and the serial output with no error.
    * - Turnaround delay within 2 ns at every chip rate and Doppler
-     - Met in the regenerative build at all twenty combinations, eight in ``make test`` and twelve in
-       ``make -C dv/bench/rdll full`` (149.987 to 150.056 clocks on the release 1.0 tree). Across one
-       sample of arrival phase, in steps of whole clocks, the delay moves by 1.59 ns, which is 80% of the budget.
-       Missed at zero Doppler whenever the arrival is not a whole number of clocks: after a switch to channel 1 whose
-       antenna is 3 ns further it reads 3.92 ns beyond the nominal plus the path, and scratch runs on channel 0 erred
-       by -5.8 to +7.7 ns (``dual_fade_switch_0`` under Failing tests gives the cause, the one-sample chip edge on
-       the real downlink carrier). At -200, +60 and +200 kHz the delay after the switch is within 0.12 ns of it. In the transparent build, with the angle taken at 32 Msps
+     - Met in the regenerative build with the band-limited chip edge (nominal 158.5 clocks). In ``make test`` the
+       zero-Doppler points at quarter and three-quarter clock arrivals and two carrier phases read +0.35 to +0.36 ns
+       (``rng_arrival_2m_*``), the points through a path of 0.37 clock -0.17 to +0.37 ns (``rng_delay_sub_*``), and
+       whole-clock steps across one sample span 0.79 ns (``rng_phase_sweep``, 1.59 ns with the one-sample edge). After
+       a switch to channel 1 whose antenna is 3 ns or a quarter clock further the delay reads +0.41 and +0.40 ns
+       against the nominal plus the path at zero Doppler (``dual_fade_switch_0``, ``dual_fade_switch_0_q``), and
+       -0.07 and -0.14 ns at -200 and +200 kHz. The full sweeps of ``make rng-delay-full`` are in the verification
+       plan. What is left at zero Doppler is mostly the DLL's own tracking point across the 8 Msps sample (under
+       Weaknesses, rbx_rdll). In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
        From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns, and over one sample of
        arrival phase at 2 Mchip/s the delay moves by 0.11 ns (``transp_arrival_sweep``). At 100 kchip/s the 0.5 s
@@ -313,7 +299,11 @@ Weaknesses
        the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter and two 24-bit phase
        lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The netlists and
        the equivalence proofs of the builds predate the flop. The 15-entry queue behind the stream register gives a
-       synthesis lint warning for the read index past the last entry, which the pointer never reaches.
+       synthesis lint warning for the read index past the last entry, which the pointer never reaches. After an
+       rst_n or a release of the channel bit in mid-traffic, bit lock at 32 kbit/s took 0.4 to 1.1 M clocks against
+       0.15 M after carrier lock at start-up (``dual_reset_relock``, ``dual_hold_offsets``), while the carrier
+       relocked in about 0.26 M clocks. The specification gives no relock time to check, and the cause was not
+       looked into.
    * - rbx_rdll, rbx_racq
      - At 100 kchip/s the DLL needs dumps of about one chip or more, and the delay wanders by up to 3 ns over 5 ms. A
        component phase that really moves in code tracking ends code lock only after LOSS_WIN failed windows (three by
@@ -334,6 +324,20 @@ Weaknesses
        had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. The transparent
        layout, its equivalence proofs and its gate-level test have not been run since the angle moved to 32 Msps, and
        their figures are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
+   * - rbx_rgen (regenerative), rbx_divu
+     - The shaped chip edge brings the unit to 6,973 cells and 678 registers (``make synth-regen``, 4,724 cells with
+       the one-sample edge), and no path of it fails before repair by its logic depth. A quarter product of the edge
+       fraction multiplier failed by 0.34 ns on its fan-out in one run and passed in others. The reciprocal's split
+       subtraction (``SPLIT_W`` of ``rbx_divu``) has no mutant row of its own lines. The layouts, equivalence proofs
+       and gate-level tests of the regenerative builds predate the shaped edge, the split divider and the channel
+       reset flop, so their figures are those of the trees they name. The CORDIC keeps two mutant rows until the
+       next draw, because the pipeline took the lines of the other four.
+   * - rbx_sctc front end
+     - The derotator needs its input strobes at least 5 clocks apart and the halfband cascade at least 8, which the
+       8 Msps stream gives and bound assertions check. A change of k drops the strobe of that clock. In Verilator the
+       low-pass FIR's bench lost samples when strobes came on consecutive clocks, which the simulator ran bit-exact,
+       so that bench spaces its strobes at least 2 clocks apart. The cause was not found, and consecutive strobes
+       are outside what the unit is given. The front end has not been synthesized.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
@@ -341,7 +345,14 @@ Weaknesses
        The ratio divider, the ratio multiplier and the phase carry were restructured so that no path of the unit fails
        before repair (``make synth-regen``), at a cost of about 1,400 cells (89,400 against 70,200 um2 of logic).
    * - rbx_rdll
-     - The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
+     - The replica's band-limited edge spans one chip, so at 2 Mchip/s its spectrum reaches the 4 MHz Nyquist
+       frequency of the 8 Msps samples, and with the uplink's 5 MHz chip filter the sampled early-minus-late keeps an
+       alias that moves the tracking point by plus or minus 0.4 ns across the arrival phase within one sample (0.80 ns
+       peak to peak, ``rng_phase_sweep`` and the model of ``make rgen-edge-model``). It is the largest term of the
+       regenerative delay budget and leaves 1.5 ns of the target. A step spread over two chips would take it to
+       0.015 ns in the model, but it lowers the discriminator slope by 29%, so the loop coefficients and the jitter
+       figure would have to be redone, and it was not built.
+       The loop filter now writes F 14 clocks after the dump and the dump comes one clock later than before. The aided case
        of ``rdll_track`` reads the integrator once at the end while it swings by about 4% of the aid over a code period,
        so that check depends on the loop's latency (it reads 1.6% against a 2% limit, 1.1% before). The dump scale takes
        d from one clock earlier, which differs only when a reload changes d while the DLL stays enabled one clock before a
@@ -398,8 +409,9 @@ Weaknesses
      - The draw never takes a line that names ``rst_n`` or a port connection. So no row changes the channel reset
        flop ``rbx_chan_rst``, the reset of ``chan_reset_q`` in ``rbx_top``, or the wiring of ``cpll_run`` and the
        units' ports in ``rbx_rx``. The rows of ``rbx_rx`` (M125 to M130) left the table when the channel reset
-       became a flop, because their lines changed, and no row was drawn in their place. These parts are covered by
-       ``rx_hold``, the ``tcd_out_hold`` proof and the two-channel top-level tests, but no mutant checks that. The rows of ``rbx_top`` are
+       became a flop, because their lines changed. A later draw gave six rows on ``rbx_rx`` (M164 to M169) and the
+       four lines of ``rbx_chan_rst`` that hold an operator (M170 to M173), all killed, but the flop's port wiring
+       and the resets themselves still get no row. The rows of ``rbx_top`` are
        killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
    * - ``dual_hold_other``
