@@ -39,7 +39,8 @@ CHANNELS=2:  adc_data  ─► rbx_rx 0 ─► tc_*   ─┐ wipe-off, F, apply, 
   switching between coherent and non-coherent modes. After a commit the uplink NCO's next apply waits for the new ratio, so
   the relation holds from that apply on.
 - Regenerative PN ranging: a carrier-aided second-order code DLL with band-limited replica edges, folding acquisition of up to six
-  components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock.
+  components of up to 64 chips, and chip regeneration with a fixed delay, gated by code lock, in which every chip edge
+  is a band-limited step over 12 clocks placed to 2^-12 clock.
 - Transparent ranging: interpolation of the wipe-off output by 4, phase demodulation at 32 Msps by a pipelined
   CORDIC, halfband decimation back to 8 Msps, a linear-phase turnaround filter, a gain and interpolation to 64 Msps
   with a fixed delay.
@@ -65,7 +66,7 @@ Every failing test, every missed or unmeasured target and every known weakness i
 
 ## Release 1.1
 
-Release 1.1 is this tree, and its ID register reads version 0x11 (0x52421110 in the regenerative build with one uplink
+Release 1.1 is the tree before the changes below, and its ID register reads version 0x11 (0x52421110 in the regenerative build with one uplink
 channel, 0x52421120 with two). It has the three builds of release 1.0, each with one or two uplink channels through
 `CHANNELS`.
 
@@ -95,7 +96,7 @@ simulation only (`dual_transp_switch`).
 | gate-level test on the synthesized netlist | `gate_dual_switch` passed: both channels lock, the reference moves to channel 1 when channel 0's antenna is blocked, EXACT back 102 clocks after the switch, downlink within 0.00065 cycle of 880/749 times the reference, 541,803 clocks equal to the RTL's, every control output known | `gate_dual_tc` passed: both channels lock and deliver 66 and 82 bits with no error, 549,183 clocks equal to the RTL's, every control output known | `make gate-sim-regen2`, `make gate-sim-cmdrx2` |
 
 Both layouts met every target in their first run, with the settings of release 1.0 (`syn/layout/regen2`,
-`syn/layout/cmdrx2`). Their netlists were synthesized from the RTL of this tree with ID.VERSION still at 0x10, the
+`syn/layout/cmdrx2`). Their netlists were synthesized from the RTL of the release 1.1 tree with ID.VERSION still at 0x10, the
 only difference in the RTL, which changes a few constant bits of the register file's ID word. The carrier phase error, the telecommand loss and the turnaround delay after an automatic switch
 on channel 1 are in the table of measured results.
 
@@ -115,15 +116,34 @@ Changes since release 1.0:
   rows T12 to T16 of the turnaround table, a channel reset bit per channel, both channels' carrier fields in the
   measurement latch, and `paddr` of 13 bits in every build. ID.CHANNELS reads the channel count and ID.VERSION 0x11.
 
-The figures below name the tree they were measured on: "release 1.0 tree" for those not repeated since, and "this
-tree" for release 1.1. The layouts and gate-level tests of the two-channel builds ran on this tree, and their equivalence checks gave no
-answer within the one-hour budget. Those of the one-channel builds ran on the release 1.0 tree, except the gate-level tests, which were run again on
-netlists of this tree (`make gate-sim`). Every target is met, except the mean turnaround delay of the regenerative
-build at zero Doppler with an arrival that is not a whole number of clocks, which the switch to channel 1 showed: the
-one-sample chip edge on the real downlink carrier moves the delay that a receiver sees by up to half a clock. Paths
-that fail before repair by their logic depth remain in the carrier loop, one in the telecommand lock detector and one
-in the regeneration's reciprocal. The layouts met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is waived.
-One proof fails and is listed (a channel release during a finishing serial bit). These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
+## Changes since release 1.1
+
+This tree is release 1.1 with the changes below. Its ID register still reads version 0x11.
+
+- Each regenerated chip edge is the integral of a raised-cosine pulse over 12 clocks, read from a generated table
+  and placed to 2^-12 clock, in place of one interpolated sample. On the real fs/4 downlink the sharp edge's image
+  had moved the turnaround delay at zero Doppler by up to half a clock with the sub-clock arrival phase. The
+  nominal regenerative turnaround delay is now 158.5 clocks (interface specification, Turnaround), and the
+  numerics section on the turnaround delay gives the edge model and the delay budget by cause.
+- The channel reset net is the output of a flop in a reset wrapper, `rbx_chan_rst`, which releases a clock after
+  the core reset, and each channel's units load their committed groups on the first clock after their own reset
+  net releases. `tc_clk` and `tc_bit` are flops, every `tc_clk` phase lasts at least half a bit in every hold and
+  release case, and a serial bit that has not risen at a release is dropped rather than counted as clocked.
+- The transparent path's CORDIC is one unrolled pipeline and its halfband accumulators are split, and the
+  reciprocal of regeneration splits its trial subtraction, so no path of `rbx_rgen` fails before repair by its
+  logic depth in `make synth-regen` or `make synth-transp`.
+- The suppressed-carrier telecommand mode is specified (interface specification, Suppressed-carrier telecommand)
+  and modelled (`make sctc-model`), and the front end of `rbx_sctc` is written with unit benches. None of it is in
+  a build yet, and its registers are reserved.
+
+The figures below name the tree they were measured on: "release 1.0 tree" and "release 1.1 tree" for those not
+repeated since, and "this tree" for the rest. The layouts and gate-level tests of the two-channel builds ran on the
+release 1.1 tree, and their equivalence checks gave no answer within the one-hour budget. Those of the one-channel
+builds ran on the release 1.0 tree, except the gate-level tests, which were run again on netlists of the release 1.1
+tree (`make gate-sim`). No build has been laid out or proved since. Every target is met. Paths that fail before repair
+by their logic depth remain in the carrier loop, the code acquisition and the telecommand lock detector, and the
+layouts of the earlier trees met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is
+waived. These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
@@ -132,11 +152,11 @@ One proof fails and is listed (a channel release during a finishing serial bit).
 | carrier phase-error RMS against linear PLL theory, 300 Hz and 3 kHz, loop SNR 10, 20 and 30 dB, 10 kHz/s ramp | within 10% | ratio 0.991 to 1.066 (4 s runs at 300 Hz, 1 s at 3 kHz, estimate spread 1.4% and 0.9%), on the release 1.0 tree | `make bench-cpll` |
 | the same at short length | within 10% plus the stated margin | ratio 0.975 to 1.212 (0.2 s and 0.15 s, spread 6.4% and 2.3%), on the release 1.0 tree | `make test` (`cpll_pll_*`) |
 | the same at the top level through the ADC, DDC and AGC, 3 kHz, loop SNR 20 dB | within 10% | ratio 1.013 over 4 s (estimate spread 0.45%), on the release 1.0 tree | `make bench-top-cpll` |
-| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | within 10% | ratio 0.995 over 4 s (estimate spread 0.45%); measured once, on this tree | `make bench-top-cpll CHANNEL=1` |
-| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release 1.0 tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release 1.0 tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`) |
-| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; the relation against the new reference from the first load after a reference switch, and the switch rows T12 to T16, proved by induction with the ratio unit as a contract (`xnco_switch_step`, `xnco_switch_return`), and a bounded proof over 64 clocks with 8-bit words (`xnco_switch`); on this tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`, `dual_hold_other`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`, `xnco_switch_step`, `xnco_switch_return`, `xnco_switch`) |
-| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 150 clocks | 149.987 to 150.056 clocks at all 20 points (at most 0.88 ns off), 1.59 ns range over eight arrival phases in one sample, on the release 1.0 tree | `make test` (`rng_delay_*`, `rng_phase_sweep`), `make -C dv/bench/rdll full` |
-| the same after an automatic switch of the reference to channel 1, two-channel regenerative build, -200, 0 and +200 kHz at 2 Mchip/s, channel 1's antenna 3 ns further | within 2 ns of 150 clocks plus the 3 ns path | -0.08 ns at -200 kHz and -0.12 ns at +200 kHz; missed at 0 Hz, +3.92 ns (see the known issues); measured once, on this tree | `make test` (`dual_fade_switch_m200k`, `dual_fade_switch_0`, `dual_fade_switch_p200k`) |
+| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | within 10% | ratio 0.995 over 4 s (estimate spread 0.45%); measured once, on the release 1.1 tree | `make bench-top-cpll CHANNEL=1` |
+| downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release 1.0 tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release 1.0 tree; 100.8 and 102.5 dBc with regenerative ranging at 2 Mchip/s and the shaped chip edge, on this tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`, `sfdr_ranging`) |
+| downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; the relation against the new reference from the first load after a reference switch, and the switch rows T12 to T16, proved by induction with the ratio unit as a contract (`xnco_switch_step`, `xnco_switch_return`), and a bounded proof over 64 clocks with 8-bit words (`xnco_switch`); on the release 1.1 tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`, `dual_hold_other`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`, `xnco_switch_step`, `xnco_switch_return`, `xnco_switch`) |
+| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 158.5 clocks (150 clocks before the shaped edge) | at zero Doppler and 2 Mchip/s, quarter and three-quarter clock arrivals at carrier phases 0 and 45 degrees +0.35 to +0.36 ns (standard error at most 0.003 ns), through a 0.37-clock path -0.17 ns at +200 kHz, +0.37 ns at 0 Hz and +0.02 ns at -200 kHz, 0.79 ns range over eight whole-clock arrival steps (1.59 ns with the one-sample edge), on this tree; the 20 points at whole-clock arrival 149.987 to 150.056 clocks on the release 1.0 tree, before the shaped edge | `make test` (`rng_arrival_2m_*`, `rng_delay_sub_*`, `rng_phase_sweep`, `rng_delay_*`), `make rng-delay-full`, `make -C dv/bench/rdll full` |
+| the same after an automatic switch of the reference to channel 1, two-channel regenerative build, -200, 0 and +200 kHz at 2 Mchip/s, channel 1's antenna 3 ns or a quarter clock further | within 2 ns of 158.5 clocks plus the path | -0.07 ns at -200 kHz, +0.41 ns at 0 Hz and -0.14 ns at +200 kHz with 3 ns, +0.40 ns at 0 Hz with a quarter clock; on this tree (+3.92 ns at 0 Hz with the one-sample edge) | `make test` (`dual_fade_switch_m200k`, `dual_fade_switch_0`, `dual_fade_switch_p200k`, `dual_fade_switch_0_q`) |
 | mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.38 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release 1.0 tree | `make -C dv/bench/rdll full` |
 | the same at short length | within 15% | ratio 0.982 and 1.038 (10 M clocks, interval 8.4% and 6.3%), on the release 1.0 tree | `make test` (`rdll_jitter_q`, `rdll_jitter_h`) |
@@ -145,10 +165,10 @@ One proof fails and is listed (a channel release during a finishing serial bit).
 | the same at short length | at most 0.5 dB | loss -0.07 dB (one-sided 95% bound 0.15 dB) over 40,000 bits, on the release 1.0 tree | `make test` (`tcd_bench_ber`) |
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release 1.0 tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
-| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on this tree | `make bench-top-tcd CHANNEL=1` |
+| the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release 1.0 tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
-| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget, on this tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on the release 1.1 tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
+| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget, on the release 1.1 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of all five builds of this tree | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
