@@ -713,8 +713,8 @@ Turnaround delay
 The target is a mean turnaround delay within 2 ns of the nominal across plus or minus 200 kHz of
 Doppler and every chip rate from 0.1 to 2 Mchip/s. The fixed part of the delay does not count
 against it as long as it stays fixed. The DDC filters are linear phase, so their group delay of
-114.5 clocks is the same at every Doppler. The AGC gain path takes 5 clocks, rbx_rgen 5 clocks
-plus half a clock for its present edge box, and rbx_dlmod 13 clocks.
+114.5 clocks is the same at every Doppler. The AGC gain path takes 5 clocks, rbx_rgen 14 clocks
+(RBX_RGEN_LAT, to the centre of the shaped edge), and rbx_dlmod 13 clocks.
 
 What can move the delay is everything that depends on where a chip edge falls against the 64 MHz
 clock, the 8 Msps samples and the downlink carrier. With Doppler those phases slide and such
@@ -727,8 +727,8 @@ Regenerated chip edge
 The DAC word is real at fs/4, so it carries the mirror image of the PM spectrum, and whatever an
 edge puts near fs/2 folds back onto the carrier. Any receiver of the downlink then sees each edge
 moved by an amount that depends on where the edge falls within its clock (alpha in the rgen
-section) and on twice the carrier phase at that clock. For the present edge of one interpolated
-sample this is up to half a clock.
+section) and on twice the carrier phase at that clock. For the one-interpolated-sample edge of
+release 1.1 this was up to half a clock.
 
 The NumPy model ``dv/model/rgen_edge.py`` (``make rgen-edge-model``, output in
 ``build/model/rgen_edge.txt``) regenerates the test code (lengths 2 to 23, clock weight 2) with
@@ -747,11 +747,11 @@ cycle at 2 Mchip/s. The table gives the smallest and largest error in ns over th
      - index (rad)
      - DAC monitor (ns)
      - ideal receiver (ns)
-   * - one sample (present)
+   * - one sample (release 1.1)
      - 0.1, 0.7
      - -7.81 to +7.81
      - -7.81 to +7.81
-   * - one sample (present)
+   * - one sample (release 1.1)
      - 1.5
      - -8.18 to +11.76, and 29 of the 256 points slip a cycle
      - -8.81 to +8.81, and 94 points slip a cycle
@@ -784,7 +784,7 @@ falls only 12 dB an octave and has no null at fs/2. It holds 0.15 ns, which leav
 edge's 0.2 ns share. At 100 kchip/s the chosen step gives 0.029 ns or less. With an analytic DAC
 signal, which has neither the image nor the rounding of the DAC word, it stays within 0.01 ns. The
 step is centred on the edge, so rbx_rgen holds its output L/2 = 6 clocks longer, and the half clock
-of the present box goes away. The nominal delay of the interface specification moves with it.
+of the old edge's box goes away, which makes the nominal 158.5 clocks.
 
 The table holds S at 16 phases a clock in words of 14 fraction bits, so the top 4 bits of alpha
 select the phase and the low 8 bits interpolate between two words. A correlating receiver sees the
@@ -812,7 +812,8 @@ alpha, so we count the largest sum over all 4096 values of alpha.
      - 0.012
 
 The rounding of rng_data to 2047 alone shifts an edge by up to 0.012 ns, so more phases or bits
-gain nothing. Linear interpolation between phases costs nothing here, because the raised-cosine
+gain nothing. The RTL's table (rgen section) holds 32 phases a clock with three bits below the
+rng_data LSB, which its generator puts at 1.0 ps from the table and 11.8 ps with the rounding. Linear interpolation between phases costs nothing here, because the raised-cosine
 part of S sums to zero over any L consecutive samples.
 
 Budget at zero Doppler
@@ -826,7 +827,7 @@ Budget at zero Doppler
      - size
      - source
    * - regenerated chip edge
-     - present edge up to +-7.8 ns (+-0.4 ns near alpha = 0.5), chosen step +-0.035 ns
+     - one-sample edge up to +-7.8 ns (+-0.4 ns near alpha = 0.5), chosen step +-0.035 ns
      - model, ``make rgen-edge-model``
    * - DLL tracking point across the arrival phase within one 8 Msps sample
      - +-0.41 ns at 2 Mchip/s with the uplink's 5 MHz chip filter (0.80 ns peak to peak measured
@@ -840,10 +841,10 @@ Budget at zero Doppler
        truncation 1.9 ps fixed, reciprocal floor below 7.5 fs
      - rdll and rgen sections
    * - step table and rng_data rounding
-     - 0.013 ns peak over alpha (present edge 1.9 ps)
+     - 0.013 ns peak over alpha (one-sample edge 1.9 ps)
      - model, ``make rgen-edge-model``
    * - DAC monitor and estimator
-     - with the present edge up to +-0.20 ns at 0.7 rad and +-1.07 ns at 1.5 rad (+-0.47 ns in the
+     - with the one-sample edge up to +-0.20 ns at 0.7 rad and +-1.07 ns at 1.5 rad (+-0.47 ns in the
        ideal receiver), with the chosen step +-0.009 ns
      - model with an analytic DAC signal, which has no image
    * - statistics of one record
@@ -854,9 +855,11 @@ Budget at zero Doppler
 The downlink NCO wanders by up to 0.02 cycle within a record. The monitor reading subtracts it, and
 it only enters through the carrier phase of the edge row. With the chosen step the causes add up to
 about 0.5 ns at worst at 2 Mchip/s (0.035 + 0.41 + 0.013 + 0.01), nearly all of it the DLL, which
-leaves 1.5 ns of the target. With the present edge the target holds only where alpha stays near 0.5
-or Doppler averages the edge out, as in the 20 Doppler and rate points (at most 0.88 ns off). These
-are model figures until the RTL of the new step is measured.
+leaves 1.5 ns of the target. With the one-sample edge the target held only where alpha stays near 0.5
+or Doppler averages the edge out, as in the 20 Doppler and rate points (at most 0.88 ns off). On the
+RTL the zero-Doppler points at quarter and three-quarter clock arrivals read +0.35 to +0.36 ns
+(``rng_arrival_2m_*`` in ``make test``), and the whole-clock steps of ``rng_phase_sweep`` span 0.79 ns,
+the DLL's part that the model gives.
 
 The 1.6 ns over the arrival sweep
 """""""""""""""""""""""""""""""""
@@ -875,7 +878,7 @@ record's rng_data and NCO phase through the DAC word and the monitor.
      - delay off nominal (ns)
      - rng_data (ns)
      - DAC side (ns)
-     - DAC side, model of the present edge (ns)
+     - DAC side, model of the one-sample edge (ns)
      - DAC side, model of the chosen step (ns)
    * - 0
      - +0.054
