@@ -668,7 +668,7 @@ Turnaround delay after a switch
 83 dBHz with channel 0 as the reference, and the automatic policy is committed. Channel 0's antenna then fades by
 35 dB over 0.5 ms, so its carrier loop loses lock and the reference moves to channel 1 by itself. Channel 1's antenna
 lies 3 ns further along the path, with 1 rad of carrier phase, so after the switch the delay must be the nominal
-150 clocks plus 3 ns (2346.75 ns) within 2 ns. It is measured ten DLL time constants after the switch, over one
+of the interface specification (158.5 clocks) plus 3 ns, 2479.5625 ns, within 2 ns. It is measured ten DLL time constants after the switch, over one
 recording, in the same way as ``rng_delay_*``. Each point takes 28 to 36 CPU seconds in the simulator, so the three
 run in ``make test`` with the other switch tests, and in Verilator only in ``make test-long``.
 ``dual_fade_switch_0_q`` repeats the zero-Doppler point with channel 1's antenna a quarter clock (3.90625 ns)
@@ -744,6 +744,21 @@ build, with the load of the other work on the two cores the runs were pinned to.
      - 2346.668 ns at -200 kHz and 2346.631 ns at +200 kHz (-0.08 and -0.12 ns), 2350.666 ns at 0 Hz (+3.92 ns,
        missed, see the known issues)
      - about 2 min
+   * - regenerative turnaround delay with the shaped chip edge, nominal 158.5 clocks, at sub-clock arrival phases
+       (this tree, measured once)
+     - ``make rng-delay-full`` and ``make test`` (``rng_arrival_*``, ``rng_delay_sub_*``)
+     - 32 quarter-clock arrival phases at zero Doppler for each of 2 Mchip/s and 100 kchip/s and carrier phases of
+       0 and 45 degrees (0.85 M and 15.4 M clocks a point), 20 points of Doppler and chip rate through a path of
+       0.37 clock
+     - -0.49 to +0.36 ns over the arrival phases at 2 Mchip/s (standard error at most 0.006 ns), +0.37 to +0.57 ns at
+       100 kchip/s (at most 0.09 ns); -0.24 to +0.59 ns at the 20 points, and the regenerated chip count equal to
+       the uplink's at every one. After the switch at zero Doppler +0.41 ns (3 ns path) and +0.40 ns (quarter clock)
+     - 58 CPU minutes, 29 min on two jobs
+   * - downlink SFDR with the range clock at 2 Mchip/s and 50 kHz Doppler (this tree, measured once)
+     - ``make test`` (``sfdr_ranging``)
+     - two captures of 16,384 points
+     - 100.8 and 102.5 dBc
+     - 9 CPU seconds
    * - transparent turnaround delay, nominal 592.5 clocks, after the angle moved to 32 Msps (not the release 1.0 tree)
      - ``make transp-delay-full`` and ``make test`` (``transp_delay_*``, ``transp_short_0_100k``)
      - 20 points of 0.92 M clocks from 500 kchip/s to 2 Mchip/s and on the tone, five 0.5 s records at 100 kchip/s,
