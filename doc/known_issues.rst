@@ -125,8 +125,11 @@ Failing tests
        whole-clock steps across one sample span 0.79 ns (``rng_phase_sweep``, 1.59 ns with the one-sample edge). After
        a switch to channel 1 whose antenna is 3 ns or a quarter clock further the delay reads +0.41 and +0.40 ns
        against the nominal plus the path at zero Doppler (``dual_fade_switch_0``, ``dual_fade_switch_0_q``), and
-       -0.07 and -0.14 ns at -200 and +200 kHz. The full sweeps of ``make rng-delay-full`` are in the verification
-       plan. What is left at zero Doppler is mostly the DLL's own tracking point across the 8 Msps sample (under
+       -0.07 and -0.14 ns at -200 and +200 kHz. In ``make rng-delay-full`` the 32 quarter-clock arrivals at two
+       carrier phases read -0.49 to +0.36 ns at 2 Mchip/s and +0.37 to +0.57 ns at 100 kchip/s (standard error at
+       most 0.09 ns a point), and the 20 points through the sub-clock path -0.24 to +0.59 ns. Those sub-clock points
+       print their standard error without failing on it, and at 100 kchip/s it reads 0.24 to 0.28 ns on their
+       standard record. What is left at zero Doppler is mostly the DLL's own tracking point across the 8 Msps sample (under
        Weaknesses, rbx_rdll). In the transparent build, with the angle taken at 32 Msps
        and a 50 Hz tracking set below 300 kchip/s, it is met at every point (``make transp-delay-full`` and ``make test``).
        From 500 kchip/s to 2 Mchip/s and on the tone the 20 points lie from -0.41 to +0.38 ns, and over one sample of

@@ -155,7 +155,7 @@ waived. These and every other open point are in [doc/known_issues.rst](doc/known
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | within 10% | ratio 0.995 over 4 s (estimate spread 0.45%); measured once, on the release 1.1 tree | `make bench-top-cpll CHANNEL=1` |
 | downlink SFDR at the DAC | at least 75 dBc | 106.9 to 108.3 dBc carrier only, 102.2 to 105.4 dBc with telemetry on a subcarrier, 94.4 to 98.9 dBc with transparent ranging after the angle moved to 32 Msps (94.1 to 99.2 dBc on the release 1.0 tree), Verilator's runs, from another start state, giving the lower figures; the rest on the release 1.0 tree; 100.8 and 102.5 dBc with regenerative ranging at 2 Mchip/s and the shaped chip edge, on this tree | `make test` (`sfdr_carrier`, `sfdr_tm`, `transp_sfdr`, `sfdr_ranging`) |
 | downlink phase equal to M/N times uplink phase | exact | no failure of the bound checker, which tests the relation in integer arithmetic on every coherent clock, also for commits at every distance to the next apply, on a held carrier word, for pairs and triples of commits 4 to 30 clocks apart and for random commit streams checked against a model of the downlink NCO; the unit test from random start states passes with its own seed and seeds 2, 4 and 5; a disable late in a held apply followed by a commit into coherent mode, and a shadow write in the clock after a late take, checked at the top level; 10,001 random commits in each engine in `make test-long` (`xnco_random_long`); with two channels across reference switches at every clock offset to both channels' words and applies, with and without a pending M and N commit (`xnco_switch`), and at the top level after automatic, fixed-policy and channel-reset switches, from the first load after each; the step relation proved by induction for the turnaround unit with its ratio unit as a contract, and the return of the exact flag from the first apply after a commit proved for commits at any clock; the relation against the new reference from the first load after a reference switch, and the switch rows T12 to T16, proved by induction with the ratio unit as a contract (`xnco_switch_step`, `xnco_switch_return`), and a bounded proof over 64 clocks with 8-bit words (`xnco_switch`); on the release 1.1 tree | `make test` (`lock_track_*`, `coh_switch`, `rng_coh_switch`, `transp_coh_switch`, `review_xnco_sweep`, `review_xnco_held`, `xnco_pairs_*`, `xnco_random*`, `xnco_apply_limit`, `xnco_exact*`, `xnco_commits`, `xnco_disable_held`, `xnco_write_after_take`, `xnco_switch`, `dual_fade_switch`, `dual_fixed_switch`, `dual_switch_rows`, `dual_commits_after_switch`, `dual_hold_other`), `make test-long`, `make formal` (`xnco`, `xnco_return`, `xnco_algebra`, `commit`, `xnco_switch_step`, `xnco_switch_return`, `xnco_switch`) |
-| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 158.5 clocks (150 clocks before the shaped edge) | at zero Doppler and 2 Mchip/s, quarter and three-quarter clock arrivals at carrier phases 0 and 45 degrees +0.35 to +0.36 ns (standard error at most 0.003 ns), through a 0.37-clock path -0.17 ns at +200 kHz, +0.37 ns at 0 Hz and +0.02 ns at -200 kHz, 0.79 ns range over eight whole-clock arrival steps (1.59 ns with the one-sample edge), on this tree; the 20 points at whole-clock arrival 149.987 to 150.056 clocks on the release 1.0 tree, before the shaped edge | `make test` (`rng_arrival_2m_*`, `rng_delay_sub_*`, `rng_phase_sweep`, `rng_delay_*`), `make rng-delay-full`, `make -C dv/bench/rdll full` |
+| mean turnaround delay, regenerative build, Doppler -200 to +200 kHz at 0.1 to 2 Mchip/s | within 2 ns of the nominal 158.5 clocks (150 clocks before the shaped edge) | over 32 quarter-clock arrival phases at zero Doppler and carrier phases 0 and 45 degrees -0.49 to +0.36 ns at 2 Mchip/s (standard error at most 0.006 ns a point) and +0.37 to +0.57 ns at 100 kchip/s (at most 0.09 ns); the 20 Doppler and rate points through a 0.37-clock path -0.24 to +0.59 ns; 0.79 ns range over eight whole-clock arrival steps (1.59 ns with the one-sample edge, which read -7.70 to +7.61 ns over the same sweep); on this tree | `make rng-delay-full` (`rng_arrival_*`, `rng_delay_sub_*`), `make test` (`rng_arrival_2m_*`, `rng_delay_sub_*_2m`, `rng_phase_sweep`, `rng_delay_*`) |
 | the same after an automatic switch of the reference to channel 1, two-channel regenerative build, -200, 0 and +200 kHz at 2 Mchip/s, channel 1's antenna 3 ns or a quarter clock further | within 2 ns of 158.5 clocks plus the path | -0.07 ns at -200 kHz, +0.41 ns at 0 Hz and -0.14 ns at +200 kHz with 3 ns, +0.40 ns at 0 Hz with a quarter clock; on this tree (+3.92 ns at 0 Hz with the one-sample edge) | `make test` (`dual_fade_switch_m200k`, `dual_fade_switch_0`, `dual_fade_switch_p200k`, `dual_fade_switch_0_q`) |
 | mean turnaround delay, transparent build, Doppler -200 to +200 kHz, PN at 100 kchip/s to 2 Mchip/s and a tone | within 2 ns of the nominal 592.5 clocks | -0.41 to +0.38 ns at the 20 points from 500 kchip/s to 2 Mchip/s and on the tone; 0.11 ns range over one sample of arrival phase at 2 Mchip/s and zero Doppler; at 100 kchip/s over 0.5 s records -1.00 to -0.58 ns, the worst -1.00 ns at 0 Hz (standard error 0.06 ns); after the angle moved to 32 Msps | `make test` (`transp_delay_*`, `transp_short_0_100k`), `make transp-delay-full` (`transp_delay_*`, `transp_long_*_100k`, `transp_arrival_sweep`) |
 | DLL code jitter at 50 dBHz | within 15% of theory | ratio 1.018 to 1.028 (170 M to 775 M clocks, 95% interval 1.1% to 1.6%), on the release 1.0 tree | `make -C dv/bench/rdll full` |
