@@ -106,7 +106,7 @@ task automatic test_tc_commit_idle();
   check(u_tc.serial_bits.size() <= serial_before + 1, "no new serial bits while out of range");
   check(tc_tvalid === 1'b1, "queued bits still offered while out of range");
 
-  // DR-5: a second commit meets the idle demodulator, whose boundary never comes
+  // Design review row 5: a second commit meets the idle demodulator, whose boundary never comes
   cfg_write(RBX_BLK_TCD, RBX_TCD_W_LOCK_THR, 32'h0004_4000 | (32'(tc.ebn0_win) << 20));
   tc_commit_next_clock("second commit at symbol-rate word zero");
 

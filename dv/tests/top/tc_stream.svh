@@ -144,7 +144,7 @@ task automatic test_tc_overflow();
   check(word[23:16] == 8'd0, "no saturation event");
 endtask
 
-// DR-9: bit lock drops with bits queued behind TREADY. The uplink telecommand is switched off,
+// Design review row 9: bit lock drops with bits queued behind TREADY. The uplink telecommand is switched off,
 // so the lock windows fail, and the bits decided after that are noise and left unchecked.
 task automatic test_tc_lock_drop_queued();
   tcd_setup_t tc;
