@@ -26,8 +26,10 @@ module rbx_tc_serial_chk #(
   `include "rbx_tcd_regs.vh"
 
   // The symbol NCO is steered by the DTTL, so a pulse may come out a little short of the committed
-  // rate's half period. We allow 0.5 % of it and one clock of quantization.
-  localparam real WIDTH_SLACK = 0.005;
+  // rate's half period, and the specification gives no bound for that. At 1 kbit/s and 12 dB the
+  // steering took 0.72 % off a half period, so we allow 1 % and one clock of quantization, which
+  // still catches the 1.6 % runt of a hold in a low phase.
+  localparam real WIDTH_SLACK = 0.01;
   localparam int EXEMPT_CLOCKS = 8;
 
   // Properties wait for the first reset, because a random start state has no defined past before it.
