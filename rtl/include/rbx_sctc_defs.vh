@@ -27,3 +27,16 @@ localparam integer RBX_SCTC_HB_COEF_FRAC = 17;
 // low-pass FIR, 19 taps in units of 2^-10
 localparam integer RBX_SCTC_LPF_TAPS = 19;
 localparam integer RBX_SCTC_LPF_FRAC = 10;
+
+// Farrow interpolator and symbol NCO. The NCO holds the time of the next output in input
+// samples, 2 integer and 32 fraction bits. Its step 2^64 / (word x 2^(k+5)) is r / 4 in the same
+// units and comes from a 65-step serial division.
+localparam integer RBX_SCTC_FAR_FRAC_W = 32;
+localparam integer RBX_SCTC_FAR_ACC_W = 34;
+localparam integer RBX_SCTC_FAR_STEP_W = 34;
+localparam integer RBX_SCTC_FAR_CORR_W = 24;
+localparam integer RBX_SCTC_FAR_SHIFT = 5;
+localparam integer RBX_SCTC_FAR_DIV_STEPS = 65;
+localparam integer RBX_SCTC_FAR_MU_W = 16;
+localparam integer RBX_SCTC_FAR_GUARD = 2;
+localparam integer RBX_SCTC_FAR_MUL_STAGES = 4;
