@@ -66,9 +66,11 @@ Features not built yet
      - Specified ahead of its RTL and not built. The interface specification's section
        Suppressed-carrier telecommand, its register section and the register include
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
-       only the front end is written (derotation, halfband cascade, the fixed low-pass FIR and the
-       choice of k from the symbol word, ``rbx_sctc_*.v``), with unit benches (``sctc_*``) and in no
-       file list of a build. The rest of rbx_sctc, the M-th power search in rbx_acq, the shared
+       only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
+       from the symbol word) and the Farrow interpolator with its symbol NCO
+       (``rbx_sctc_farrow``) are written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in
+       no file list of a build. The rest of rbx_sctc (matched filter, timing and carrier loops,
+       lock, soft bits, sequencer), the M-th power search in rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the
@@ -335,12 +337,17 @@ Weaknesses
        and gate-level tests of the regenerative builds predate the shaped edge, the split divider and the channel
        reset flop, so their figures are those of the trees they name. The CORDIC keeps two mutant rows until the
        next draw, because the pipeline took the lines of the other four.
-   * - rbx_sctc front end
+   * - rbx_sctc front end and Farrow interpolator
      - The derotator needs its input strobes at least 5 clocks apart and the halfband cascade at least 8, which the
        8 Msps stream gives and bound assertions check. A change of k drops the strobe of that clock. In Verilator the
        low-pass FIR's bench lost samples when strobes came on consecutive clocks, which the simulator ran bit-exact,
        so that bench spaces its strobes at least 2 clocks apart. The cause was not found, and consecutive strobes
-       are outside what the unit is given. The front end has not been synthesized.
+       are outside what the unit is given. The Farrow interpolator also needs its strobes at least
+       8 clocks apart, and after a change of the symbol word or k it keeps the old step for 67
+       clocks while the new one is divided out. Its symbol NCO adds the correction and the step
+       and updates the time in one clock, a path of two 34-bit adders and a clamp that is the
+       likeliest to limit 64 MHz. Neither the front end nor the interpolator has been
+       synthesized.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has

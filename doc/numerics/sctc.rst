@@ -2,9 +2,9 @@ Suppressed-carrier telecommand numerics
 =======================================
 
 The suppressed-carrier mode is not built yet. Of rbx_sctc only the front end (derotation,
-halfband cascade and low-pass FIR) exists in the RTL, as modules with unit testbenches that no
-build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
-describes that front end. Every other figure in this section comes from the floating-point model
+halfband cascade and low-pass FIR) and the Farrow interpolator with its symbol NCO exist in the
+RTL, as modules with unit testbenches that no build includes, and the M-th power search in rbx_acq
+does not exist. The RTL section at the end describes these modules. Every other figure in this section comes from the floating-point model
 in ``dv/model`` (``sctc_model.py``, ``sctc_acq.py`` and ``sctc_mf.py``, with ``sctc_common.py``),
 which ``make sctc-model`` runs into ``build/model/``, and has not been measured on RTL.
 We use the model to fix what the specification has to state before the RTL is written: the
@@ -641,11 +641,11 @@ its own figure once the RTL exists.
 RTL
 ---
 
-The front end of rbx_sctc is built as four modules in ``rtl/units``, with their widths and
-constants in ``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no
-Farrow interpolator, matched filter, timing or carrier loop, lock detector, soft-bit output,
-sequencer or register logic, and neither rbx_rx nor any build includes these modules. They are
-checked by unit testbenches only.
+The front end of rbx_sctc and its Farrow interpolator are built as five modules in
+``rtl/units``, with their widths and constants in ``rtl/include/rbx_sctc_defs.vh``. The rest of
+rbx_sctc is not built: there is no matched filter, timing or carrier loop, lock detector, soft-bit
+output, sequencer or register logic, and neither rbx_rx nor any build includes these modules. They
+are checked by unit testbenches only.
 
 .. list-table::
    :header-rows: 1
@@ -670,6 +670,10 @@ checked by unit testbenches only.
      - 32-bit symbol word
      - k
      - band of the symbol word, combinational
+   * - ``rbx_sctc_farrow``
+     - 18-bit I/Q at the FIR's output rate, symbol word, k, 24-bit timing correction
+     - 18-bit I/Q at 4 Rs, symbol flag, 16-bit mu
+     - symbol NCO and piecewise parabolic interpolator
 
 From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
 the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
@@ -809,6 +813,117 @@ table, and sums the ten products in two registered levels, which is 30 adders a 
 multiplier. The output comes 6 clocks after the input strobe. The rejection is smallest at half
 the rate, 48.16 dB, which the table above rounds to 48.2 dB.
 
+Farrow interpolator
+^^^^^^^^^^^^^^^^^^^
+
+``rbx_sctc_farrow`` takes the FIR's output and makes exactly four samples a symbol. We use the
+piecewise parabolic interpolator with alpha = 1/2 rather than the cubic Lagrange one. Its
+intersymbol interference behind the FIR is 34 dB below the signal at the worst ratio and phase
+(table above, against 49 dB for the cubic), which raises the noise by 0.008 dB at the BPSK
+Es/N0 of 6.8 dB and by 0.017 dB at the QPSK Es/N0 of 9.8 dB. That is a small part of the 0.5 dB
+loss target. In exchange it needs two multiplies an output on each rail instead of three, and its
+coefficients need only adders, where the cubic's carry weights of 1/6. Both would fit one
+multiplier a rail at 8 clocks an input, and the parabolic one leaves that multiplier idle more
+than half the time.
+
+The output at mu between the inputs x(0) and x(1), with x(-1) before and x(2) after them, is
+
+.. code-block:: text
+
+   c2 = (x(-1) - x(0) - x(1) + x(2)) / 2
+   c1 = (-x(-1) - x(0) + 3 x(1) - x(2)) / 2
+   y  = (c2 mu + c1) mu + x(0)
+
+A tone at 0.1 of the input rate (the signal edge 0.75 Rs lies at 0.094 to 0.187 of it) is
+interpolated with an error of at most -27.6 dB of its amplitude over all mu, and one at 0.05 with at most -38.5 dB.
+These are properties of the interpolator alone, not of the demodulator, whose loss is set by the
+ISI figure above.
+
+The symbol NCO keeps the time of the next output in input samples, as 2 integer and 32 fraction
+bits, counted from the third newest input x(0). Its step is r / 4 in the same units,
+
+.. code-block:: text
+
+   s = floor(2^64 / (SYM_FREQ x 2^(k+5)))
+
+because SYM_FREQ x 2^(k+5) / 2^32 = 4 Rs / (8 Msps / 2^k) is the output rate per input sample.
+For example 1 Msym/s at k = 0 gives s = 2^33 (r = 8), and the word 67,074,982 at k = 1 gives
+s = 4,297,136,839 (r = 4.00202). At every input strobe the NCO does one of two things:
+
+* With a zero integer part an output is due. Its mu is the fraction, and the time becomes the
+  fraction plus s + corr less 2^32.
+* Otherwise the time drops by 2^32, one input.
+
+We keep the time rather than a phase that counts outputs, because then the fraction is mu itself
+and no output needs a division. The division is needed once per setting instead. A restoring
+divider produces one quotient bit a clock, 65 in all, and starts on the clock after reset and
+whenever the word or k differs from the one it last used. The NCO keeps the old step until the
+new one is ready, 67 clocks after the change, and after reset uses 2^32 until then. After reset
+the time is 2, so the first output lies exactly on the first input.
+
+The timing loop's correction ``corr`` is a signed 24-bit word in units of 2^-32 input sample per
+output, sampled with each input strobe and added to s. A positive value lengthens the output
+interval. 200 ppm of s is at most 1,718,674 (r = 8.0032), and the word reaches 976 ppm at r = 8
+and 1,953 ppm at r = 4. The sum s + corr is clamped to 2^32 at the bottom, which holds the
+interpolator to one output an input, and to 2^34 - 1 at the top, and ``step_sat`` pulses when an
+output used a clamped step. Within the bands and plus or minus 200 ppm the clamp is never reached,
+since r > 4.0016.
+
+Every fourth output carries the symbol flag. A 2-bit count of the outputs sets its phase, and the
+first output after reset is a symbol instant, so the timing loop moves the symbol instant through
+the correction alone. ``out_mu`` gives the upper 16 bits of the output's fraction for the Gardner
+detector.
+
+Each rail forms 2 c2 and 2 c1 with adders in the clock after the strobe, and runs Horner's rule
+on its own ``rbx_mul`` of four stages. The first pass multiplies 2 c2 by mu and starts in the clock
+after the strobe, and the second multiplies the sum with 2 c1 by mu four clocks later. The output
+comes 10 clocks after the input strobe that makes it due, and the strobes must be at least eight
+clocks apart, which a bound assertion (``dv/chk/rbx_sctc_farrow_chk.sv``) checks along with the
+output timing. The multipliers take 16 bits of mu with a one appended, that is mu read half an
+LSB late, so the truncation has no bias and the factor never reaches one.
+
+.. list-table:: Farrow rounding points
+   :header-rows: 1
+
+   * - point
+     - mode and position
+     - added error
+     - range
+   * - mu to the multipliers
+     - truncation, 32 to 16 bits, read half an LSB late
+     - at most 2^-17 of an input sample, none in the mean
+     - 0 to 1 - 2^-17
+   * - c2 mu
+     - convergent, 15 bits of the 42-bit product, kept in units of 2^-2 of 2 c2
+     - 0.036 LSB rms of the output at most
+     - within 24 bits with 2 c1 added
+   * - output
+     - convergent, 20 bits of the 43-bit sum x(0) 2^20 + product
+     - 0.29 LSB rms of the 18-bit word
+     - saturated to 18 bits
+
+.. list-table:: Farrow word widths, two's complement including the sign
+   :header-rows: 1
+
+   * - quantity
+     - width
+   * - NCO time, step, correction
+     - 34 unsigned (32 fraction bits), 34 unsigned, 24
+   * - divisor SYM_FREQ x 2^(k+5), remainder
+     - 43 unsigned, 43 unsigned
+   * - 2 c2, 2 c1
+     - 20, 21
+   * - multiplier operands, product
+     - 24 and 18 (mu, 17 fraction bits), 42
+   * - Horner sum 8 (c2 mu + c1)
+     - 24
+   * - output, ``out_mu``
+     - 18, 16 unsigned
+
+The magnitudes of the four weights add up to 1.5 at mu = 1/2, so the output can saturate from 2/3
+of full scale on inputs that follow the signs of the weights. ``out_sat`` marks such an output,
+and the AGC keeps the stream well below that level.
+
 Rounding points
 ^^^^^^^^^^^^^^^
 
@@ -881,8 +996,10 @@ Each testbench holds an integer model written from this section and compares eve
 for bit, the saturation flags included. The derotator's model takes its sin and cos from a second
 instance of the shared unit, which has its own tests. Each testbench starts from reset, checks
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
-(``dv/chk/rbx_sctc_derot_chk.sv`` and ``dv/chk/rbx_sctc_hb_chk.sv``) check the strobe spacing of
-both modules, the derotator's latency and the cascade's schedule. The measured column gives the
+(``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv`` and ``rbx_sctc_farrow_chk.sv``) check
+the strobe spacing of these three modules, the latency of the derotator and the interpolator and
+the cascade's schedule. The interpolator's model is given s, the clamp and the formulas of its
+subsection, and its step division is done with 64-bit integers rather than bit by bit. The measured column gives the
 worse of the simulator and Verilator, which differ only in the random samples.
 
 .. list-table::
@@ -918,3 +1035,13 @@ worse of the simulator and Verilator, which differ only in the random samples.
      - k against the band rule on r computed in floating point
      - exact
      - exact
+   * - ``sctc_farrow``
+     - ratios 4.002 (k = 1, 2), 5.3 (k = 3) and 8.0 (k = 0, 6), each with 600 inputs at a fixed
+       correction, at plus and minus 200 ppm, ramped over that range and stepped across it, one
+       segment at full scale; tones at 0.1 and 0.05 of the input rate with the ramp; a
+       correction of -2^23; reset in mid-stream
+     - outputs, symbol flag, mu and flags bit for bit; four outputs a symbol, the first at reset
+       a symbol instant; output count against the integrated rate in floating point; largest
+       tone error against the exact value at the NCO's instant
+     - exact; 4; within 2 outputs; -27.5 dB at 0.1 and -38.4 dB at 0.05
+     - exact; 4; within 2; -27.56 dB and -38.52 dB

@@ -172,7 +172,7 @@ module tb_sctc_farrow;
       want_mu.push_back(mu);
       want_time.push_back(model_count - 2 + real'(model_acc) / real'(ONE));
       model_phase = (model_phase + 1) % 4;
-      model_acc   = model_acc + longint'(step_sum) - ONE;
+      model_acc   = model_acc + step_sum - ONE;
     end else begin
       model_acc = model_acc - ONE;
     end
@@ -270,7 +270,7 @@ module tb_sctc_farrow;
 
   // new word and k, then time for the division before the next strobe
   task automatic configure(int word, int k);
-    sym_freq <= 32'(word);
+    sym_freq <= word;
     far_k <= 3'(k);
     repeat (SETTLE) @(posedge clk);
     model_step = step_of(longint'(word), k);
