@@ -344,10 +344,12 @@ Weaknesses
        so that bench spaces its strobes at least 2 clocks apart. The cause was not found, and consecutive strobes
        are outside what the unit is given. The Farrow interpolator also needs its strobes at least
        8 clocks apart, and after a change of the symbol word or k it keeps the old step for 67
-       clocks while the new one is divided out. Its symbol NCO adds the correction and the step
-       and updates the time in one clock, a path of two 34-bit adders and a clamp that is the
-       likeliest to limit 64 MHz. Neither the front end nor the interpolator has been
-       synthesized.
+       clocks while the new one is divided out. The front end has not been synthesized. The
+       interpolator was synthesized once on its own at the slow corner (1.08 V, 125 C) with only
+       the clock constrained, outside the make targets: 8,070 cells of which 1,066 registers, and
+       64 MHz met with 2.55 ns to spare by the synthesis estimate before layout. The latest path
+       is the symbol NCO's, which adds the correction to the step, clamps it and updates the time
+       in one clock.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
