@@ -822,9 +822,9 @@ intersymbol interference behind the FIR is 34 dB below the signal at the worst r
 (table above, against 49 dB for the cubic), which raises the noise by 0.008 dB at the BPSK
 Es/N0 of 6.8 dB and by 0.017 dB at the QPSK Es/N0 of 9.8 dB. That is a small part of the 0.5 dB
 loss target. In exchange it needs two multiplies an output on each rail instead of three, and its
-coefficients need only adders, where the cubic's carry weights of 1/6. Both would fit one
-multiplier a rail at 8 clocks an input, and the parabolic one leaves that multiplier idle more
-than half the time.
+coefficients need only adders, where the cubic's carry weights of 1/6. The two passes of Horner's
+rule through a four-stage multiplier take 8 clocks, which the 8 clocks between inputs allow. The
+cubic's three passes would take 12, so it would need a second multiplier a rail.
 
 The output at mu between the inputs x(0) and x(1), with x(-1) before and x(2) after them, is
 
