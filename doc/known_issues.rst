@@ -344,7 +344,8 @@ Weaknesses
        so that bench spaces its strobes at least 2 clocks apart. The cause was not found, and consecutive strobes
        are outside what the unit is given. The Farrow interpolator also needs its strobes at least
        8 clocks apart, and after a change of the symbol word or k it keeps the old step for 67
-       clocks while the new one is divided out. The front end has not been synthesized. The
+       clocks while the new one is divided out, so the timing loop must not count on the new
+       rate before then. The front end has not been synthesized. The
        interpolator was synthesized once on its own at the slow corner (1.08 V, 125 C) with only
        the clock constrained, outside the make targets: 8,070 cells of which 1,066 registers, and
        64 MHz met with 2.55 ns to spare by the synthesis estimate before layout. The latest path

@@ -857,8 +857,9 @@ s = 4,297,136,839 (r = 4.00202). At every input strobe the NCO does one of two t
 We keep the time rather than a phase that counts outputs, because then the fraction is mu itself
 and no output needs a division. The division is needed once per setting instead. A restoring
 divider produces one quotient bit a clock, 65 in all, and starts on the clock after reset and
-whenever the word or k differs from the one it last used. The NCO keeps the old step until the
-new one is ready, 67 clocks after the change, and after reset uses 2^32 until then. After reset
+whenever the word or k differs from the one it last used. A strobe 67 or more clocks after the
+clock in which the word or k changed uses the new step, and an earlier one the old step. After
+reset the step is 2^32 until the first division is done. After reset
 the time is 2, so the first output lies exactly on the first input.
 
 The timing loop's correction ``corr`` is a signed 24-bit word in units of 2^-32 input sample per
@@ -1038,8 +1039,9 @@ worse of the simulator and Verilator, which differ only in the random samples.
    * - ``sctc_farrow``
      - ratios 4.002 (k = 1, 2), 5.3 (k = 3) and 8.0 (k = 0, 6), each with 600 inputs at a fixed
        correction, at plus and minus 200 ppm, ramped over that range and stepped across it, one
-       segment at full scale; tones at 0.1 and 0.05 of the input rate with the ramp; a
-       correction of -2^23; reset in mid-stream
+       segment at full scale; tones at 0.1 and 0.05 of the input rate with the ramp; word and k
+       changed in mid-stream at 16 phases of the strobes; a correction of -2^23; reset in
+       mid-stream
      - outputs, symbol flag, mu and flags bit for bit; four outputs a symbol, the first at reset
        a symbol instant; output count against the integrated rate in floating point; largest
        tone error against the exact value at the NCO's instant

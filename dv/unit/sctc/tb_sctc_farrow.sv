@@ -1,5 +1,5 @@
 // rbx_sctc_farrow against an integer model of the symbol NCO and the parabolic interpolator
-// About 210,000 clocks.
+// About 225,000 clocks.
 module tb_sctc_farrow;
 
   `include "rbx_sctc_defs.vh"
@@ -179,15 +179,30 @@ module tb_sctc_farrow;
     model_count++;
   endtask
 
+  // A word changed in mid-stream applies to strobes sampled from 68 edges after the change,
+  // once the division has run (65 clocks) and the step is loaded.
+  bit change_pending = 1'b0;
+  int change_edges = 0;
+  longint unsigned change_step;
+
+  task automatic tick();
+    @(posedge clk);
+    if (change_pending) change_edges++;
+  endtask
+
   task automatic drive(input int value_i, input int value_q, input int correction, input int gap);
+    if (change_pending && change_edges >= 67) begin
+      model_step = change_step;
+      change_pending = 1'b0;
+    end
     model_strobe(value_i, value_q, correction);
     in_i <= W'(value_i);
     in_q <= W'(value_q);
     corr <= 24'(correction);
     in_valid <= 1'b1;
-    @(posedge clk);
+    tick();
     in_valid <= 1'b0;
-    repeat (gap - 1) @(posedge clk);
+    repeat (gap - 1) tick();
   endtask
 
   always @(posedge clk) begin
@@ -367,6 +382,33 @@ module tb_sctc_farrow;
       for (int mode = 0; mode < 5; mode++) run_rate(words[r], ks[r], mode, mode == 0);
       run_tone(words[r], ks[r], r % 2);
       run_tone(words[r], ks[r], 1 - r % 2);
+    end
+
+    // word and k changed while the strobes go on
+    restart();
+    configure(words[2], ks[2]);
+    for (int n = 0; n < 300; n++) drive($urandom_range(60000) - 30000, 0, 0, 8 + $urandom_range(3));
+    sym_freq <= words[1];
+    far_k <= 3'(ks[1]);
+    change_step = step_of(longint'(words[1]), ks[1]);
+    change_edges = 0;
+    change_pending = 1'b1;
+    run_rate(words[1], ks[1], 0, 1'b0);
+
+    // the same at every phase of the strobes against the change, between 5.3 and 8.0
+    for (int offset = 0; offset < 16; offset++) begin
+      sym_freq <= words[2+offset%2];
+      far_k <= 3'(ks[2+offset%2]);
+      change_step = step_of(longint'(words[2+offset%2]), ks[2+offset%2]);
+      change_edges = 0;
+      change_pending = 1'b1;
+      repeat (offset % 8) tick();
+      for (int n = 0; n < 40; n++) drive($urandom_range(60000) - 30000, 0, 0, 8);
+    end
+    drain("changes of the word");
+    if (change_pending) begin
+      $display("TEST FAILED: sctc_farrow: new step never applied");
+      $fatal(1, "farrow");
     end
 
     // a correction that asks for more than one output an input is held at one
