@@ -27,3 +27,18 @@ localparam integer RBX_SCTC_HB_COEF_FRAC = 17;
 // low-pass FIR, 19 taps in units of 2^-10
 localparam integer RBX_SCTC_LPF_TAPS = 19;
 localparam integer RBX_SCTC_LPF_FRAC = 10;
+
+// SRRC matched filter: 49 taps at 4 samples a symbol, 12-bit taps in units of 2^-12, computed as
+// 25 symmetric pairs on two multipliers a rail in 13 steps
+localparam integer RBX_SCTC_MF_HALF = 24;
+localparam integer RBX_SCTC_MF_DEPTH = 2 * RBX_SCTC_MF_HALF + 2;
+localparam integer RBX_SCTC_MF_MID = 2;
+localparam integer RBX_SCTC_MF_STEPS = 13;
+localparam integer RBX_SCTC_MF_INDEX_W = 5;
+localparam integer RBX_SCTC_MF_COEF_W = 12;
+localparam integer RBX_SCTC_MF_COEF_FRAC = 12;
+localparam integer RBX_SCTC_MF_MUL_STAGES = 3;
+
+// Gardner detector: 20-bit error in units of 2^17 square LSB of the stream
+localparam integer RBX_SCTC_TED_DROP = 17;
+localparam integer RBX_SCTC_TED_W = 20;
