@@ -66,9 +66,10 @@ Features not built yet
      - Specified ahead of its RTL and not built. The interface specification's section
        Suppressed-carrier telecommand, its register section and the register include
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
-       only the front end is written (derotation, halfband cascade, the fixed low-pass FIR and the
-       choice of k from the symbol word, ``rbx_sctc_*.v``), with unit benches (``sctc_*``) and in no
-       file list of a build. The rest of rbx_sctc, the M-th power search in rbx_acq, the shared
+       only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
+       from the symbol word), the SRRC matched filter (``rbx_sctc_mf``) and the Gardner timing
+       detector (``rbx_sctc_gardner``) are written, as ``rbx_sctc_*.v`` with unit benches
+       (``sctc_*``) and in no file list of a build. The rest of rbx_sctc, the M-th power search in rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the

@@ -2,9 +2,9 @@ Suppressed-carrier telecommand numerics
 =======================================
 
 The suppressed-carrier mode is not built yet. Of rbx_sctc only the front end (derotation,
-halfband cascade and low-pass FIR) exists in the RTL, as modules with unit testbenches that no
-build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
-describes that front end. Every other figure in this section comes from the floating-point model
+halfband cascade and low-pass FIR), the SRRC matched filter and the Gardner timing detector exist
+in the RTL, as modules with unit testbenches that no build includes, and the M-th power search in
+rbx_acq does not exist. The RTL section at the end describes these modules. Every other figure in this section comes from the floating-point model
 in ``dv/model`` (``sctc_model.py``, ``sctc_acq.py`` and ``sctc_mf.py``, with ``sctc_common.py``),
 which ``make sctc-model`` runs into ``build/model/``, and has not been measured on RTL.
 We use the model to fix what the specification has to state before the RTL is written: the
@@ -641,11 +641,11 @@ its own figure once the RTL exists.
 RTL
 ---
 
-The front end of rbx_sctc is built as four modules in ``rtl/units``, with their widths and
-constants in ``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no
-Farrow interpolator, matched filter, timing or carrier loop, lock detector, soft-bit output,
-sequencer or register logic, and neither rbx_rx nor any build includes these modules. They are
-checked by unit testbenches only.
+The front end of rbx_sctc is built as four modules in ``rtl/units``, and the matched filter and
+timing detector as two more, with their widths and constants in ``rtl/include/rbx_sctc_defs.vh``.
+The rest of rbx_sctc is not built: there is no Farrow interpolator, timing loop filter, carrier
+loop, lock detector, soft-bit output, sequencer or register logic, and neither rbx_rx nor any
+build includes these modules. They are checked by unit testbenches only.
 
 .. list-table::
    :header-rows: 1
@@ -670,6 +670,14 @@ checked by unit testbenches only.
      - 32-bit symbol word
      - k
      - band of the symbol word, combinational
+   * - ``rbx_sctc_mf``
+     - 18-bit I/Q at 4 Rs with a symbol-instant flag, roll-off
+     - 18-bit I/Q at 2 Rs with a symbol-instant flag
+     - 49-tap SRRC matched filter at the symbol instant and half a symbol after it
+   * - ``rbx_sctc_gardner``
+     - the matched filter's output, BPSK or QPSK
+     - 20-bit timing error at Rs
+     - Gardner timing detector
 
 From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
 the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
@@ -809,6 +817,92 @@ table, and sums the ten products in two registered levels, which is 30 adders a 
 multiplier. The output comes 6 clocks after the input strobe. The rejection is smallest at half
 the rate, 48.16 dB, which the table above rounds to 48.2 dB.
 
+Matched filter
+^^^^^^^^^^^^^^
+
+``rbx_sctc_mf`` takes the interpolator's stream of four samples a symbol, in which ``in_symbol``
+marks the sample that is a symbol instant. It keeps the last 50 samples of each rail in flops,
+newest first, and computes an output only when a strobe moves a symbol instant, or the sample two
+after one, into the centre (entry 24). The first output is the symbol instant I(k) and Q(k), the
+second the mid point between symbols k and k + 1, and ``out_symbol`` tells them apart. The
+``rolloff`` input (0 for 0.35, 1 for 0.5) is taken at the start of each output.
+
+The taps are the transmit pulse of the model (``common.srrc``, unit energy a symbol over 49 taps)
+divided by 4, so that a noise-free symbol of amplitude A, shaped by that pulse, reads A at its
+instant. ``dv/model/gen_sctc_srrc.py`` rounds them half to even to 12 fraction bits and writes
+the 25 distinct taps of each roll-off into ``rbx_sctc_srrc_rom.v``. Against the unrounded taps
+the rounding costs 4.1e-6 dB of matched-filter SNR at roll-off 0.35 and 3.2e-6 dB at 0.5 (the
+script's ``--report`` gives every width; even 8 fraction bits cost only 0.0012 dB), and the gain
+at the symbol instant is 0.99981 and 1.00028.
+
+.. list-table:: Taps in units of 2^-12
+   :header-rows: 1
+
+   * - roll-off
+     - centre tap
+     - sum of magnitudes
+     - gain at the symbol instant
+   * - 0.35
+     - 1,122
+     - 1.514
+     - 0.99981
+   * - 0.5
+     - 1,164
+     - 1.399
+     - 1.00028
+
+Each output takes 25 products a rail, because the symmetric taps are pre-added in pairs (24
+pairs and the centre tap). Two multipliers a rail (``rbx_mul``, three stages, 19 x 12 bits) work
+through them in 13 steps, four multipliers in all for I and Q. At 1 Msym/s the interpolator's
+strobes come every 16 clocks on average and never closer than 8, and the two outputs of a symbol
+are two strobes, at least 16 clocks, apart, so the 13 steps always end before the next output
+starts. A strobe that arrives during the steps shifts the history, and the reads then take the
+entry one further on. The steps read the history in the 13 clocks after the starting strobe, so
+at most one further strobe may fall in them, which any spacing of 7 clocks or more ensures. A
+start that falls while the steps still run is dropped.
+
+.. list-table:: Multiplier schedule of one output
+   :header-rows: 1
+
+   * - step
+     - multiplier A
+     - multiplier B
+   * - 0 to 10
+     - pair s (taps s and 48 - s)
+     - pair s + 13 (taps s + 13 and 35 - s)
+   * - 11
+     - pair 11
+     - centre tap 24 alone
+   * - 12
+     - pair 12
+     - idle (coefficient zero)
+
+The products of both multipliers are added into a 32-bit sum a rail, which is rounded and
+saturated to 18 bits. The output comes 19 clocks after the strobe that starts it, that is after
+the strobe of the sample 24 behind the centre.
+
+Gardner detector
+^^^^^^^^^^^^^^^^
+
+``rbx_sctc_gardner`` keeps the last symbol-instant output and the mid point after it, and at the
+next symbol instant forms
+
+    e = I(mid) (I(k-1) - I(k)) + Q(mid) (Q(k-1) - Q(k)),
+
+where the quadrature term is zero while ``qpsk`` is clear, because the quadrature rail carries
+only noise in BPSK lock. The differences are 19 bits and the products 37 bits. One multiplier
+takes the in-phase product and then the quadrature one on the next clock, and the error leaves
+7 clocks after the symbol-instant strobe. The first error after reset needs a symbol, a mid
+point and the next symbol. A symbol with no mid point since the last one gives no error.
+
+The sum of the two products is in square LSB of the 18-bit stream and is rounded half to even
+by 17 bits to a 20-bit error. Each product is below 2^35 in magnitude, so the error stays within
+plus or minus (2^19 - 2) and needs no saturation. The error is positive when the flagged sample
+lies before the symbol centre, so the timing loop must move the sampling later on a positive
+error. For a noise-free QPSK stream of amplitude 32768 (a quarter of full scale) the mean error
+peaks near a quarter symbol at about 2,950 for roll-off 0.35 and 3,880 for 0.5, and falls
+through zero at zero offset.
+
 Rounding points
 ^^^^^^^^^^^^^^^
 
@@ -839,6 +933,18 @@ Rounding points
      - convergent, 10 bits of the 30-bit sum
      - 0.29 LSB rms of the 18-bit word
      - saturated to 18 bits
+   * - matched-filter taps
+     - round half to even to 12 fraction bits, in the generator
+     - 4.1e-6 dB of SNR at most
+     - largest tap 1,164 of 2,047
+   * - matched-filter output
+     - convergent, 12 bits of the 32-bit sum
+     - 0.29 LSB rms of the 18-bit word
+     - saturated to 18 bits
+   * - timing error
+     - convergent, 17 bits of the 37-bit sum
+     - 0.29 LSB rms of the 20-bit word
+     - within plus or minus (2^19 - 2), no saturation
 
 Only the phase is truncated, and its bias is cancelled in the table, so no truncation bias can
 reach a loop. At k = 6 the eight rounding points from the derotator to the FIR add at most
@@ -862,6 +968,10 @@ the earlier ones, which is far below the noise that the AGC holds on the stream.
      - 19, 30 (10 fraction bits)
    * - stage outputs
      - 18
+   * - matched-filter pair sum, coefficient, product, sum
+     - 19, 12 (12 fraction bits), 31, 32
+   * - timing-error difference, product, sum, output
+     - 19, 37, 37, 20
 
 Saturation
 ^^^^^^^^^^
@@ -870,7 +980,8 @@ Each module has an ``out_sat`` pulse. The derotator saturates only where the inp
 exceeds the full scale of one rail, which a 16-bit sample can reach at its corners. The sum of
 the magnitudes of the halfband taps is 1.245 and that of the FIR taps is 1.598, so a halfband can
 saturate from about 0.80 and the FIR from about 0.63 of full scale, on inputs that follow the
-signs of the taps. The cascade pulses ``out_sat`` for a saturated result of any stage, in the
+signs of the taps. The matched filter's tap magnitudes sum to 1.514 at roll-off 0.35, so it can
+saturate from about 0.66 of full scale in the same way. The cascade pulses ``out_sat`` for a saturated result of any stage, in the
 clock in which the result is handed on. The AGC holds the stream far enough below full scale
 that none of this happens in normal operation, and each testbench provokes it on purpose.
 
@@ -882,8 +993,18 @@ for bit, the saturation flags included. The derotator's model takes its sin and 
 instance of the shared unit, which has its own tests. Each testbench starts from reset, checks
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
 (``dv/chk/rbx_sctc_derot_chk.sv`` and ``dv/chk/rbx_sctc_hb_chk.sv``) check the strobe spacing of
-both modules, the derotator's latency and the cascade's schedule. The measured column gives the
-worse of the simulator and Verilator, which differ only in the random samples.
+both modules, the derotator's latency and the cascade's schedule. The matched filter and the
+timing detector have no bound checker yet. The measured column gives the worse of the simulator
+and Verilator, which differ only in the random samples.
+
+The matched filter's testbench computes its taps from the SRRC formula on its own, so the
+impulse response checks the generated table as well as the filter. Its noise-free streams are
+random BPSK and QPSK symbols of amplitude 32768 through the same transmit pulse, rounded to
+integers, with strobes 8 to 20 clocks apart. The pulses of both ends are cut at six symbols, which
+leaves intersymbol interference of up to 0.82% of the amplitude at roll-off 0.35 and 0.34% at 0.5,
+and the limit adds 2 LSB for the rounding. The detector's S-curve runs it behind the matched
+filter on 400 noise-free QPSK symbols at each offset, with the symbols shaped at the offset from
+the continuous pulse.
 
 .. list-table::
    :header-rows: 1
@@ -918,3 +1039,18 @@ worse of the simulator and Verilator, which differ only in the random samples.
      - k against the band rule on r computed in floating point
      - exact
      - exact
+   * - ``sctc_mf``
+     - impulses of 2^14 and 2^11 (ties of the rounding) at even and odd offsets for both
+       roll-offs, 2,400 random samples with full-scale runs under changing roll-off, a sign
+       pattern that saturates, noise-free SRRC streams (300 symbols each, BPSK and QPSK, both
+       roll-offs)
+     - impulse response, error at the symbol instants
+     - the taps exactly, 0.83% and 0.35% of the amplitude plus 2 LSB (274.0 and 116.7 LSB)
+     - exact, 253 and 112 LSB
+   * - ``sctc_gardner``
+     - 3,000 random symbol and mid pairs with full-scale corners, BPSK and QPSK, ties of the
+       rounding; offsets of -0.375 to +0.375 symbol behind the matched filter, both roll-offs
+     - sign of the mean error at each offset, zero crossing from the points at plus and minus
+       1/16 symbol
+     - the sign of the offset, 0.01 symbol
+     - correct at every offset, within 0.0005 symbol
