@@ -1,5 +1,5 @@
 // rbx_sctc_gardner against an integer model, and its S-curve behind rbx_sctc_mf
-// About 500,000 clocks.
+// About 420,000 clocks.
 module tb_sctc_gardner;
 
   `include "rbx_sctc_defs.vh"
