@@ -67,10 +67,11 @@ Features not built yet
        Suppressed-carrier telecommand, its register section and the register include
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
        only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
-       from the symbol word) and the Farrow interpolator with its symbol NCO
-       (``rbx_sctc_farrow``) are written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in
-       no file list of a build. The rest of rbx_sctc (matched filter, timing and carrier loops,
-       lock, soft bits, sequencer), the M-th power search in rbx_acq, the shared
+       from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
+       matched filter (``rbx_sctc_mf``) and the Gardner timing detector (``rbx_sctc_gardner``) are
+       written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
+       rest of rbx_sctc (timing and carrier loops, lock, soft bits, sequencer), the M-th power search in
+       rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the
@@ -337,7 +338,7 @@ Weaknesses
        and gate-level tests of the regenerative builds predate the shaped edge, the split divider and the channel
        reset flop, so their figures are those of the trees they name. The CORDIC keeps two mutant rows until the
        next draw, because the pipeline took the lines of the other four.
-   * - rbx_sctc front end and Farrow interpolator
+   * - rbx_sctc front end, Farrow interpolator, matched filter and timing detector
      - The derotator needs its input strobes at least 5 clocks apart and the halfband cascade at least 8, which the
        8 Msps stream gives and bound assertions check. A change of k drops the strobe of that clock. In Verilator the
        low-pass FIR's bench lost samples when strobes came on consecutive clocks, which the simulator ran bit-exact,
@@ -350,7 +351,10 @@ Weaknesses
        the clock constrained, outside the make targets: 8,070 cells of which 1,066 registers, and
        64 MHz met with 2.55 ns to spare by the synthesis estimate before layout. The latest path
        is the symbol NCO's, which adds the correction to the step, clamps it and updates the time
-       in one clock.
+       in one clock. The matched filter and the Gardner detector have no bound checker and have not
+       been synthesized, and the matched filter's 50-way history read feeds its pair adder in one
+       clock, which may be its longest path. A start of the matched filter that falls while its 13
+       steps still run is dropped, which strobes 7 or more clocks apart never cause.
    * - rbx_xnco
      - After a coherent or M/N commit the carrier NCO's next apply can come up to 24 clocks late, and up to 32 after a
        second commit. A commit that could not have its result within those 32 clocks stays pending until the apply has
