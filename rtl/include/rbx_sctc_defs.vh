@@ -55,3 +55,25 @@ localparam integer RBX_SCTC_MF_MUL_STAGES = 3;
 // Gardner detector: 20-bit error in units of 2^17 square LSB of the stream
 localparam integer RBX_SCTC_TED_DROP = 17;
 localparam integer RBX_SCTC_TED_W = 20;
+
+// Costas loop and FLL. The phase error and the FLL error are signed 24 bits in units of 2^-16 rad.
+// The frequency integrator holds the carrier word with 32 fraction bits and the rate integrator
+// the word per symbol with 32 fraction bits. Symbol rails normalized by the amplitude estimate have
+// 16 fraction bits, and the FLL works on them with 12 fraction bits in 16-bit words.
+localparam integer RBX_SCTC_CL_WORD_W = 40;
+localparam integer RBX_SCTC_CL_FRAC_W = 32;
+localparam integer RBX_SCTC_CL_F_W = RBX_SCTC_CL_WORD_W + RBX_SCTC_CL_FRAC_W;
+localparam integer RBX_SCTC_CL_R_W = 56;
+localparam integer RBX_SCTC_CL_RATE_DROP = 16;
+localparam integer RBX_SCTC_CL_ERR_W = 24;
+localparam integer RBX_SCTC_CL_FLL_W = 16;
+localparam integer RBX_SCTC_CL_FLL_FRAC = 12;
+localparam integer RBX_SCTC_CL_COEF_W = 22;
+localparam integer RBX_SCTC_CL_RECIP_W = 25;
+localparam integer RBX_SCTC_CL_NORM_W = 5;
+// the normalized rail is I R 2^(n - 25), and n above 25 acts as 25
+localparam integer RBX_SCTC_CL_NORM_BASE = 25;
+// cross product of the squared (BPSK) or fourth-powered (QPSK) symbols to the FLL error
+localparam integer RBX_SCTC_CL_FLL_DROP_BPSK = 9;
+localparam integer RBX_SCTC_CL_FLL_DROP_QPSK = 14;
+localparam integer RBX_SCTC_CL_STEPS = 33;
