@@ -6,7 +6,7 @@
 // third-order filter, or the FLL alone during pull-in, then moves the frequency integrator (the
 // carrier word with 32 fraction bits) and the rate integrator, and the new word leaves for the
 // derotator. All products go through one pipelined multiplier on a fixed 33-step schedule, so
-// symbol strobes must be at least 34 clocks apart.
+// symbol strobes must be at least 33 clocks apart.
 module rbx_sctc_costas (
     input  wire        clk,
     input  wire        rst_n,
@@ -104,7 +104,8 @@ module rbx_sctc_costas (
         round_shift = value;
       end else begin
         half = ({{(T_W - 1) {1'b0}}, 1'b1} <<< (shift - 6'd1)) - 1;
-        round_shift = (value + half + $signed({{(T_W - 1) {1'b0}}, value[{1'b0, shift}]})) >>> shift;
+        round_shift = (value + half + $signed({{(T_W - 1) {1'b0}}, value[{1'b0, shift}]})) >>>
+            shift;
       end
     end
   endfunction
@@ -317,7 +318,8 @@ module rbx_sctc_costas (
   wire signed [T_W-1:0] cl_f_t = {{(T_W - F_W) {cl_f_q[F_W-1]}}, cl_f_q};
   wire signed [T_W-1:0] cl_r_t = {{(T_W - R_W) {cl_r_q[R_W-1]}}, cl_r_q};
   wire signed [T_W-1:0] cl_word_sum = round_shift(cl_f_t + cl_t1_q, FRAC_W[5:0]);
-  wire signed [T_W-1:0] cl_f_sum = cl_f_t + cl_t2_q + cl_tf_q + (cl_costas_run ? cl_r_t : {T_W{1'b0}});
+  wire signed [T_W-1:0] cl_r_used = cl_costas_run ? cl_r_t : {T_W{1'b0}};
+  wire signed [T_W-1:0] cl_f_sum = cl_f_t + cl_t2_q + cl_tf_q + cl_r_used;
   wire signed [T_W-1:0] cl_r_sum = cl_r_t + cl_t3_q;
   wire signed [F_W-1:0] cl_preset_f = {preset_word, {FRAC_W{1'b0}}};
 
