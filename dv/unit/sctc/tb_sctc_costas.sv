@@ -1,7 +1,7 @@
 // rbx_sctc_costas against an integer model, and closed around a behavioural carrier at 1 Msym/s
 module tb_sctc_costas;
 
-  localparam integer WATCHDOG = 3000000;
+  localparam integer WATCHDOG = 4000000;
   localparam integer RANDOM_SYMBOLS = 4000;
   localparam integer SYM_CLOCKS = 64;
   localparam integer FLL_SYMBOLS = 1024;
@@ -390,24 +390,25 @@ module tb_sctc_costas;
     return p - $floor(p);
   endfunction
 
-  function automatic real phase_error();
+  // phase error within the ambiguity, half a cycle for BPSK and a quarter for QPSK
+  function automatic real phase_error(input bit qpsk);
     real d = true_phase() - nco_phase / 1099511627776.0;
+    real m = qpsk ? 4.0 : 2.0;
+    d = m * d;
     d = d - $floor(d + 0.5);
-    // BPSK ambiguity of half a cycle
-    d = 2.0 * d;
-    d = d - $floor(d + 0.5);
-    return PI * d;
+    return 2.0 * PI * d / m;
   endfunction
 
-  task automatic carrier_symbol(input real noise, output real err);
+  task automatic carrier_symbol(input bit qpsk, input real noise, output real err);
     real sign_i = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
+    real sign_q = qpsk ? (($urandom_range(0, 1) == 1) ? 1.0 : -1.0) : 0.0;
     real angle;
     real re, im;
     @(negedge clk);
     angle = 2.0 * PI * (true_phase() - nco_phase / 1099511627776.0);
-    err = phase_error();
-    re = AMPLITUDE * sign_i * $cos(angle) + noise * gauss();
-    im = AMPLITUDE * sign_i * $sin(angle) + noise * gauss();
+    err = phase_error(qpsk);
+    re = AMPLITUDE * (sign_i * $cos(angle) - sign_q * $sin(angle)) + noise * gauss();
+    im = AMPLITUDE * (sign_i * $sin(angle) + sign_q * $cos(angle)) + noise * gauss();
     run_symbol($rtoi(re < 0 ? re - 0.5 : re + 0.5), $rtoi(im < 0 ? im - 0.5 : im + 0.5),
                SYM_CLOCKS - 2);
   endtask
@@ -492,7 +493,7 @@ module tb_sctc_costas;
     fll_en = 1'b1;
     set_amplitude(AMPLITUDE);
     pulse_preset(40'd0);
-    for (k = 0; k < FLL_SYMBOLS; k++) carrier_symbol(0.0, err);
+    for (k = 0; k < FLL_SYMBOLS; k++) carrier_symbol(1'b0, 0.0, err);
     freq_hz = $signed(loop_freq) / WORD_PER_HZ;
     want_hz = START_HZ + RAMP_HZ_S * cycles / CLOCK_HZ;
     $display("FLL: %.2f Hz against %.2f Hz", freq_hz, want_hz);
@@ -505,7 +506,7 @@ module tb_sctc_costas;
     sum_err = 0.0;
     rate_seen = 0.0;
     for (k = 0; k < SETTLE_SYMBOLS; k++) begin
-      carrier_symbol(0.0, err);
+      carrier_symbol(1'b0, 0.0, err);
       if (k >= SETTLE_SYMBOLS - STILL_SYMBOLS) begin
         sum_err += err;
         rate_seen += $signed(loop_rate) / 65536.0;
@@ -527,7 +528,7 @@ module tb_sctc_costas;
     sum_err = 0.0;
     sum_sq  = 0.0;
     for (k = 0; k < NOISE_SYMBOLS; k++) begin
-      carrier_symbol(NOISE_RMS, err);
+      carrier_symbol(1'b0, NOISE_RMS, err);
       sum_err += err;
       sum_sq += err * err;
     end
@@ -537,6 +538,34 @@ module tb_sctc_costas;
              1.0e3 * sum_err / NOISE_SYMBOLS);
     if (rms < JITTER_LO * theory || rms > JITTER_HI * theory) begin
       $display("TEST FAILED: sctc_costas: phase jitter off linear theory");
+      errors++;
+    end
+
+    // QPSK from a fresh hand-over, without noise
+    pulse_clear();
+    cfg_load = 1'b1;
+    cfg_qpsk = 1'b1;
+    fll_en   = 1'b1;
+    pulse_preset(40'd0);
+    want_hz = START_HZ + RAMP_HZ_S * cycles / CLOCK_HZ;
+    $display("QPSK hand-over %.2f Hz off", want_hz);
+    for (k = 0; k < FLL_SYMBOLS; k++) carrier_symbol(1'b1, 0.0, err);
+    freq_hz = $signed(loop_freq) / WORD_PER_HZ;
+    want_hz = START_HZ + RAMP_HZ_S * cycles / CLOCK_HZ;
+    $display("QPSK FLL: %.2f Hz against %.2f Hz", freq_hz, want_hz);
+    if (freq_hz - want_hz > FLL_TOL_HZ || want_hz - freq_hz > FLL_TOL_HZ) begin
+      $display("TEST FAILED: sctc_costas: QPSK FLL pull-in off by %.2f Hz", freq_hz - want_hz);
+      errors++;
+    end
+    fll_en  = 1'b0;
+    sum_err = 0.0;
+    for (k = 0; k < SETTLE_SYMBOLS; k++) begin
+      carrier_symbol(1'b1, 0.0, err);
+      if (k >= SETTLE_SYMBOLS - STILL_SYMBOLS) sum_err += err;
+    end
+    $display("QPSK Costas: mean phase error %.4f mrad", 1.0e3 * sum_err / STILL_SYMBOLS);
+    if (sum_err / STILL_SYMBOLS > STILL_TOL || sum_err / STILL_SYMBOLS < -STILL_TOL) begin
+      $display("TEST FAILED: sctc_costas: QPSK steady phase error under the ramp");
       errors++;
     end
 
