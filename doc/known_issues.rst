@@ -68,9 +68,14 @@ Features not built yet
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
        only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
        from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
-       matched filter (``rbx_sctc_mf``) and the Gardner timing detector (``rbx_sctc_gardner``) are
+       matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
+       carrier loop with its FLL (``rbx_sctc_costas``) are
        written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       rest of rbx_sctc (timing and carrier loops, lock, soft bits, sequencer), the M-th power search in
+       carrier loop has not been through synthesis, and its 72-bit sums and 84-bit shifts each take a
+       single clock, so its timing at 64 MHz is unknown. Its FLL gain and jitter at low SNR are not
+       measured, and its bench closes the loop without the filter delay of the chain. The
+       rest of rbx_sctc (timing loop, amplitude estimate and reciprocal, lock, soft bits, sequencer),
+       the M-th power search in
        rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register

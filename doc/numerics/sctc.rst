@@ -642,11 +642,12 @@ its own figure once the RTL exists.
 RTL
 ---
 
-The front end of rbx_sctc, its Farrow interpolator, matched filter and timing detector are built
-as seven modules in ``rtl/units``, with their widths and constants in
-``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no timing loop
-filter, carrier loop, lock detector, soft-bit output, sequencer or register logic, and neither
-rbx_rx nor any build includes these modules. They are checked by unit testbenches only.
+The front end of rbx_sctc, its Farrow interpolator, matched filter, timing detector and carrier
+loop are built as eight modules in ``rtl/units``, with their widths and constants in
+``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built. There is no timing loop
+filter, amplitude estimate with its reciprocal, lock detector, soft-bit output, sequencer or
+register logic, and neither rbx_rx nor any build includes these modules. They are checked by unit
+testbenches only.
 
 .. list-table::
    :header-rows: 1
@@ -683,6 +684,10 @@ rbx_rx nor any build includes these modules. They are checked by unit testbenche
      - the matched filter's output, BPSK or QPSK
      - 20-bit timing error at Rs
      - Gardner timing detector
+   * - ``rbx_sctc_costas``
+     - the matched filter's symbol-instant output, amplitude reciprocal, gains, preset
+     - 40-bit carrier word with a load strobe, frequency and rate
+     - Costas detector, FLL discriminator and third-order loop filter
 
 From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
 the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
@@ -1020,6 +1025,174 @@ error. For a noise-free QPSK stream of amplitude 32768 (a quarter of full scale)
 peaks near a quarter symbol at about 2,950 for roll-off 0.35 and 3,880 for 0.5, and falls
 through zero at zero offset.
 
+Carrier loop
+^^^^^^^^^^^^
+
+``rbx_sctc_costas`` runs once a symbol on the matched filter's symbol-instant I and Q and sends a
+new carrier word to ``rbx_sctc_derot``. Its frequency integrator f holds the carrier word in the
+carrier PLL's format with 32 fraction bits (72 bits), and its rate integrator r holds the word per
+symbol with 32 fraction bits (56 bits), so, as in the carrier PLL, a change of coefficients is
+bumpless. The coefficients, the modulation and the FLL gain are latched from their inputs on a
+symbol strobe with ``cfg_load`` set, and that symbol's update already uses them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction, width
+     - meaning
+   * - ``symbol``, ``sym_i``, ``sym_q``
+     - in, 1, 18, 18
+     - symbol-instant strobe and sample, at least 33 clocks apart
+   * - ``amp_recip``, ``amp_norm``
+     - in, 25, 5
+     - reciprocal R = floor(2^47 / (A 2^n)) of the clamped amplitude estimate A and its shift n,
+       as in the carrier PLL, sampled with the strobe
+   * - ``cfg_load``, ``cfg_qpsk``, ``coef_k1`` to ``coef_k3``, ``coef_fll``
+     - in, 1, 1, 22 each
+     - COSTAS_K1 to K3 and FLL_K words and MOD, taken with the strobe
+   * - ``fll_en``, ``hold``
+     - in, 1, 1
+     - FLL pull-in instead of the Costas loop, and hold, sampled with the strobe
+   * - ``preset_load``, ``preset_word``
+     - in, 1, 40
+     - loads f from the hand-over word (bin x 2^23) or PRESET and clears r
+   * - ``loop_clear``
+     - in, 1
+     - clears f, r, the FLL history and ``sat_seen``
+   * - ``freq_load``, ``freq_word``
+     - out, 1, 40
+     - new carrier word for the derotator, once per symbol and on a preset or clear
+   * - ``loop_freq``, ``loop_rate``
+     - out, 40, 40
+     - integer part of f (FREQ) and r with 16 fraction bits (RATE), both truncated
+   * - ``loop_err``, ``loop_fll_err``
+     - out, 24, 24
+     - last phase error and FLL error, LSB 2^-16 rad
+   * - ``evt_sat``, ``sat_seen``
+     - out, 1, 1
+     - a limit was hit in this update, and a sticky copy cleared by ``loop_clear``
+
+The detectors are normalized by the amplitude estimate through its reciprocal rather than by a
+shift. A shift would leave the detector gain, and so the loop bandwidth, uncertain by up to a
+factor of two, and the register section asks for the errors to be divided by A. The stream
+carries two fraction bits below the AGC-output LSB and A has eight, so each rail becomes
+
+    u = round(x R 2^(n - 25)), saturated to 24 bits,
+
+which is x / A with 16 fraction bits (n above 25 acts as 25). The phase error is then
+
+    BPSK: e = u_Q sign(u_I)
+    QPSK: e = round((u_Q sign(u_I) - u_I sign(u_Q)) / 2)
+
+saturated to 24 bits, with the sign of zero taken as positive. Both have a slope of one per
+radian at high SNR, since A is the rail magnitude in both modes, so one set of coefficients
+gives the same bandwidth for BPSK and QPSK.
+
+The FLL discriminator takes the rails to 12 fraction bits (v = round(u / 16), 16 bits, plus or
+minus 8), removes the modulation by squaring for BPSK and squaring twice for QPSK, and forms the
+cross product with the previous symbol's power:
+
+    z = v^2:      Re = round((v_I^2 - v_Q^2) / 2^12), Im = round(v_I v_Q / 2^11), 16 bits each
+    QPSK:         z = z^2 in the same way
+    d = Im(z_k conj(z_(k-1))) = Im z_k Re z_(k-1) - Re z_k Im z_(k-1)
+    BPSK: e_f = round(d / 2^9),  QPSK: e_f = round(d / 2^14), saturated to 24 bits
+
+At unit amplitude d is sin(2 dphi) for BPSK and 16 sin(4 dphi) for QPSK, where dphi is the
+phase advance from one symbol to the next, so e_f is sin(M dphi) / M with a slope of one. It
+spans plus or minus Rs / 2M, as the loop ranges table gives. Noise adds to |z| on average, so the
+FLL gain rises at low SNR by about (1 + 1 / (Es/N0))^M, which a first-order FLL tolerates. The
+first symbol after reset, a clear, a preset or a held symbol has no predecessor, and its e_f is
+zero.
+
+The loop uses one multiplier (25 x 26 bits, three stages) on a fixed schedule of 33 clocks: the
+two normalizations, the three products of each squaring, the two cross products and the four
+coefficient products. A gain K = m 2^(16 - s) times an error in 2^-16 rad is m e 2^(32 - s)
+in 2^-32 word, shifted left for s up to 32 and rounded right above. Each symbol then computes,
+with the values of f and r from before the update,
+
+.. code-block:: text
+
+   Costas:  word = round(f + K1 e)    f = f + K2 e + r    r = r + K3 e
+   FLL:     word = round(f)           f = f + KF e_f      r unchanged
+   hold:    word = round(f)           f and r unchanged
+
+The word leaves with ``freq_load`` 31 clocks after the strobe and f and r are complete a clock
+later. A preset or clear abandons an update in flight. Every rounding is half to even.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - position
+     - range and limit
+   * - normalized rail u
+     - x R to 2^-16, by 25 - n bits
+     - 24 bits, plus or minus 128
+   * - phase error e (QPSK)
+     - difference by one bit
+     - 24 bits, raises ``evt_sat``
+   * - FLL rail v
+     - u by 4 bits
+     - 16 bits, plus or minus 8
+   * - power z
+     - squares by 12 bits, product by 11
+     - 16 bits
+   * - FLL error e_f
+     - cross product by 9 (BPSK) or 14 (QPSK) bits
+     - 24 bits, raises ``evt_sat`` during pull-in
+   * - coefficient terms
+     - m e 2^(32 - s), rounded only for s above 32
+     - K1 and KF terms held to the range of f, raising ``evt_sat``
+   * - carrier word
+     - f + K1 e to the integer word
+     - 40 bits, raises ``evt_sat``
+   * - frequency integrator f
+     - none
+     - 72 bits, the 40-bit word range, raises ``evt_sat``
+   * - rate integrator r
+     - none
+     - 56 bits, plus or minus 2^23 words per symbol, raises ``evt_sat``
+
+The coefficients follow the carrier PLL's third-order shape with T = 1 / Rs, w0 = B_L / 0.7845,
+a = 1.1 and b = 2.4, so K1 = b w0 / k_n, K2 = a w0^2 T / k_n and K3 = w0^3 T^2 / k_n with
+k_n = 3.657e-4 rad/s per word, and they are loaded as m and s in the same way. Note that this
+shape has a lightly damped pole pair at 0.69 w0 with a decay rate of 0.15 w0, so the loop rings
+for a few milliseconds after a phase step at 1 Msym/s (about 7 ms to settle within 0.5 mrad
+from a large step). The FLL is a first-order loop whose error shrinks by g = KF k_n / Rs each
+symbol. We take g = 1/64, a time constant of 64 symbols, so FLL_LEN = 10 leaves 16 time
+constants and the 10 kHz/s ramp lags by 10 kHz/s x 64 / Rs, 0.64 Hz at 1 Msym/s. Every gain scales
+with Rs at a fixed B_L T.
+
+.. list-table:: Coefficient words at B_L = 0.5% of the symbol rate and g = 1/64
+   :header-rows: 1
+
+   * - symbol rate
+     - COSTAS_K1
+     - COSTAS_K2
+     - COSTAS_K3
+     - FLL_K
+   * - 1 Msym/s (B_L 5 kHz)
+     - 0x069f8c
+     - 0x0feea0
+     - 0x16b0fa
+     - 0x06a2fa
+   * - 180 ksym/s, QPSK (900 Hz)
+     - 0x09e5bf
+     - 0x11abcf
+     - 0x19fed8
+     - 0x09eaaf
+   * - 16 ksym/s, BPSK (80 Hz)
+     - 0x0ca360
+     - 0x15f45a
+     - 0x1cb539
+     - 0x0ca6e3
+
+The word goes to the derotator, whose phase it moves from the next clock, and the ten symbols or
+so of filter delay between the derotator and the matched filter sit inside the loop, which is
+why the bandwidth is kept at 0.5% of Rs or less. The unit testbench closes the loop without
+that delay.
+
 Rounding points
 ^^^^^^^^^^^^^^^
 
@@ -1111,7 +1284,8 @@ instance of the shared unit, which has its own tests. Each testbench starts from
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
 (``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv`` and ``rbx_sctc_farrow_chk.sv``) check
 the strobe spacing of these three modules, the latency of the derotator and the interpolator and
-the cascade's schedule. The matched filter and the timing detector have no bound checker yet.
+the cascade's schedule. The matched filter, the timing detector and the carrier loop have no bound
+checker yet.
 The interpolator's model is given s, the clamp and the formulas of its
 subsection, and its step division is done with 64-bit integers rather than bit by bit. The measured column gives the
 worse of the simulator and Verilator, which differ only in the random samples.
@@ -1184,3 +1358,16 @@ the continuous pulse.
        1/16 symbol
      - the sign of the offset, 0.01 symbol
      - correct at every offset, within 0.0005 symbol
+   * - ``sctc_costas``
+     - 4,000 random symbols with full-scale rails, random reciprocals and n from 0 to 31, gains
+       changed with and without ``cfg_load``, FLL on and off, held symbols, presets, clears, a
+       preset in mid-update and a reset in mid-stream; then closed at 1 Msym/s on a carrier
+       starting 200 Hz off with a 10 kHz/s ramp: BPSK FLL for 1,024 symbols, Costas for 12,000
+       without noise and 8,192 at 17 dB Es/N0, then QPSK from a new hand-over (FLL and Costas
+       without noise)
+     - word, FREQ, RATE and events bit for bit; frequency after the FLL; mean phase error and
+       mean rate over the last 2,000 symbols; RMS phase error against sqrt(2 B_L T) sigma / A
+     - exact; 5 Hz; 0.5 mrad and 2% of 171.8 words per symbol; 0.75 to 1.25 of 10.0 mrad (an
+       RMS over 8,192 symbols of a loop at B_L T = 0.005 spreads by about 8%)
+     - exact with 347 to 386 saturation events; 0.50 Hz; 0.005 mrad and 0.21%; 9.56 and
+       10.47 mrad
