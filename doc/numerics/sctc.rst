@@ -1082,6 +1082,8 @@ carries two fraction bits below the AGC-output LSB and A has eight, so each rail
 
 which is x / A with 16 fraction bits (n above 25 acts as 25). The phase error is then
 
+.. code-block:: text
+
     BPSK: e = u_Q sign(u_I)
     QPSK: e = round((u_Q sign(u_I) - u_I sign(u_Q)) / 2)
 
@@ -1093,6 +1095,8 @@ The FLL discriminator takes the rails to 12 fraction bits (v = round(u / 16), 16
 minus 8), removes the modulation by squaring for BPSK and squaring twice for QPSK, and forms the
 cross product with the previous symbol's power:
 
+.. code-block:: text
+
     z = v^2:      Re = round((v_I^2 - v_Q^2) / 2^12), Im = round(v_I v_Q / 2^11), 16 bits each
     QPSK:         z = z^2 in the same way
     d = Im(z_k conj(z_(k-1))) = Im z_k Re z_(k-1) - Re z_k Im z_(k-1)
@@ -1100,7 +1104,7 @@ cross product with the previous symbol's power:
 
 At unit amplitude d is sin(2 dphi) for BPSK and 16 sin(4 dphi) for QPSK, where dphi is the
 phase advance from one symbol to the next, so e_f is sin(M dphi) / M with a slope of one. It
-spans plus or minus Rs / 2M, as the loop ranges table gives. Noise adds to |z| on average, so the
+spans plus or minus Rs / 2M, as the loop ranges table gives. Noise adds to the magnitude of z on average, so the
 FLL gain rises at low SNR by about (1 + 1 / (Es/N0))^M, which a first-order FLL tolerates. The
 first symbol after reset, a clear, a preset or a held symbol has no predecessor, and its e_f is
 zero.
