@@ -71,8 +71,9 @@ Features not built yet
        matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
        carrier loop with its FLL (``rbx_sctc_costas``) are
        written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       carrier loop has not been through synthesis, and its 72-bit sums and 84-bit shifts each take a
-       single clock, so its timing at 64 MHz is unknown. Its FLL gain and jitter at low SNR are not
+       carrier loop alone synthesizes at the slow corner to 11,822 cells (1,168 registers) and meets
+       15.625 ns by only 0.08 ns on the estimate before layout, from the multiplier through the FLL
+       error's rounding, because its sums and shifts are written 84 bits wide. Its FLL gain and jitter at low SNR are not
        measured, and its bench closes the loop without the filter delay of the chain. The
        rest of rbx_sctc (timing loop, amplitude estimate and reciprocal, lock, soft bits, sequencer),
        the M-th power search in
