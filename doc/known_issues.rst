@@ -71,9 +71,10 @@ Features not built yet
        matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
        carrier loop with its FLL (``rbx_sctc_costas``) are
        written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       carrier loop alone synthesizes at the slow corner to 11,822 cells (1,168 registers) and meets
-       15.625 ns by only 0.08 ns on the estimate before layout, from the multiplier through the FLL
-       error's rounding, because its sums and shifts are written 84 bits wide. Its FLL gain and jitter at low SNR are not
+       carrier loop alone synthesizes at the slow corner to 11,337 cells (1,091 registers) and meets
+       15.625 ns on the estimate before layout, where synthesis trades the spare time for area (a
+       build for speed would leave about 6.7 ns). Its rounding and clamping are written 84 bits wide
+       and leave area to be saved, and it has not been through layout. Its FLL gain and jitter at low SNR are not
        measured, and its bench closes the loop without the filter delay of the chain. The
        rest of rbx_sctc (timing loop, amplitude estimate and reciprocal, lock, soft bits, sequencer),
        the M-th power search in

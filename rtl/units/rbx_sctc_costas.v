@@ -57,6 +57,9 @@ module rbx_sctc_costas (
   localparam integer MUL_A_W = 25;
   localparam integer MUL_B_W = 26;
   localparam integer P_W = MUL_A_W + MUL_B_W;
+  // 16 x 16 products, and coefficient terms below 2^71 in magnitude
+  localparam integer SQ_W = 2 * FLL_W;
+  localparam integer TERM_W = F_W + 1;
   localparam integer MUL_STAGES = 3;
   localparam [5:0] LAST_STEP = RBX_SCTC_CL_STEPS[5:0] - 6'd1;
 
@@ -181,19 +184,19 @@ module rbx_sctc_costas (
   reg signed [ERR_W-1:0] cl_err_q;
   reg signed [FLL_W-1:0] cl_fi_q;
   reg signed [FLL_W-1:0] cl_fq_q;
-  reg signed [T_W-1:0] cl_sq_ii_q;
-  reg signed [T_W-1:0] cl_sq_qq_q;
+  reg signed [SQ_W-1:0] cl_sq_ii_q;
+  reg signed [SQ_W-1:0] cl_sq_qq_q;
   reg signed [FLL_W-1:0] cl_zi_q;
   reg signed [FLL_W-1:0] cl_zq_q;
   reg signed [FLL_W-1:0] cl_prev_zi_q;
   reg signed [FLL_W-1:0] cl_prev_zq_q;
   reg cl_hist_q;
-  reg signed [T_W-1:0] cl_cross_q;
+  reg signed [SQ_W-1:0] cl_cross_q;
   reg signed [ERR_W-1:0] cl_fll_err_q;
-  reg signed [T_W-1:0] cl_t1_q;
-  reg signed [T_W-1:0] cl_t2_q;
-  reg signed [T_W-1:0] cl_t3_q;
-  reg signed [T_W-1:0] cl_tf_q;
+  reg signed [TERM_W-1:0] cl_t1_q;
+  reg signed [TERM_W-1:0] cl_t2_q;
+  reg signed [TERM_W-1:0] cl_t3_q;
+  reg signed [TERM_W-1:0] cl_tf_q;
   reg signed [F_W-1:0] cl_f_q;
   reg signed [R_W-1:0] cl_r_q;
   reg [WORD_W-1:0] cl_word_q;
@@ -308,19 +311,26 @@ module rbx_sctc_costas (
   wire signed [T_W-1:0] cl_pd = cl_qpsk_q ? cl_pd_qpsk : cl_pd_bpsk;
 
   // FLL sums
-  wire signed [T_W-1:0] cl_z_re = round_shift(cl_sq_ii_q - cl_sq_qq_q, FLL_FRAC[5:0]);
+  wire signed [T_W-1:0] cl_sq_ii_t = {{(T_W - SQ_W) {cl_sq_ii_q[SQ_W-1]}}, cl_sq_ii_q};
+  wire signed [T_W-1:0] cl_sq_qq_t = {{(T_W - SQ_W) {cl_sq_qq_q[SQ_W-1]}}, cl_sq_qq_q};
+  wire signed [T_W-1:0] cl_cross_t = {{(T_W - SQ_W) {cl_cross_q[SQ_W-1]}}, cl_cross_q};
+  wire signed [T_W-1:0] cl_z_re = round_shift(cl_sq_ii_t - cl_sq_qq_t, FLL_FRAC[5:0]);
   wire signed [T_W-1:0] cl_z_im = round_shift(cl_prod, FLL_FRAC[5:0] - 6'd1);
   wire [5:0] cl_fll_drop = cl_qpsk_q ? RBX_SCTC_CL_FLL_DROP_QPSK[5:0] :
       RBX_SCTC_CL_FLL_DROP_BPSK[5:0];
-  wire signed [T_W-1:0] cl_fll_sum = round_shift(cl_cross_q - cl_prod, cl_fll_drop);
+  wire signed [T_W-1:0] cl_fll_sum = round_shift(cl_cross_t - cl_prod, cl_fll_drop);
 
   // loop sums
   wire signed [T_W-1:0] cl_f_t = {{(T_W - F_W) {cl_f_q[F_W-1]}}, cl_f_q};
   wire signed [T_W-1:0] cl_r_t = {{(T_W - R_W) {cl_r_q[R_W-1]}}, cl_r_q};
-  wire signed [T_W-1:0] cl_word_sum = round_shift(cl_f_t + cl_t1_q, FRAC_W[5:0]);
+  wire signed [T_W-1:0] cl_t1_t = {{(T_W - TERM_W) {cl_t1_q[TERM_W-1]}}, cl_t1_q};
+  wire signed [T_W-1:0] cl_t2_t = {{(T_W - TERM_W) {cl_t2_q[TERM_W-1]}}, cl_t2_q};
+  wire signed [T_W-1:0] cl_t3_t = {{(T_W - TERM_W) {cl_t3_q[TERM_W-1]}}, cl_t3_q};
+  wire signed [T_W-1:0] cl_tf_t = {{(T_W - TERM_W) {cl_tf_q[TERM_W-1]}}, cl_tf_q};
+  wire signed [T_W-1:0] cl_word_sum = round_shift(cl_f_t + cl_t1_t, FRAC_W[5:0]);
   wire signed [T_W-1:0] cl_r_used = cl_costas_run ? cl_r_t : {T_W{1'b0}};
-  wire signed [T_W-1:0] cl_f_sum = cl_f_t + cl_t2_q + cl_tf_q + cl_r_used;
-  wire signed [T_W-1:0] cl_r_sum = cl_r_t + cl_t3_q;
+  wire signed [T_W-1:0] cl_f_sum = cl_f_t + cl_t2_t + cl_tf_t + cl_r_used;
+  wire signed [T_W-1:0] cl_r_sum = cl_r_t + cl_t3_t;
   wire signed [F_W-1:0] cl_preset_f = {preset_word, {FRAC_W{1'b0}}};
 
   // Clamped results, of which only the low bits are read because the clamp leaves the upper ones
@@ -351,6 +361,9 @@ module rbx_sctc_costas (
   end
 
   wire signed [T_W-1:0] cl_term = scale_term(cl_mul_p, cl_term_shift);
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [T_W-1:0] cl_term_c = clamp(cl_term, F_W);
+  // verilator lint_on UNUSEDSIGNAL
 
   wire [5:0] cl_norm_shift = (amp_norm >= RBX_SCTC_CL_NORM_BASE[NORM_W-1:0]) ? 6'd0 :
       RBX_SCTC_CL_NORM_BASE[5:0] - {1'b0, amp_norm};
@@ -374,19 +387,19 @@ module rbx_sctc_costas (
       cl_err_q        <= {ERR_W{1'b0}};
       cl_fi_q         <= {FLL_W{1'b0}};
       cl_fq_q         <= {FLL_W{1'b0}};
-      cl_sq_ii_q      <= {T_W{1'b0}};
-      cl_sq_qq_q      <= {T_W{1'b0}};
+      cl_sq_ii_q      <= {SQ_W{1'b0}};
+      cl_sq_qq_q      <= {SQ_W{1'b0}};
       cl_zi_q         <= {FLL_W{1'b0}};
       cl_zq_q         <= {FLL_W{1'b0}};
       cl_prev_zi_q    <= {FLL_W{1'b0}};
       cl_prev_zq_q    <= {FLL_W{1'b0}};
       cl_hist_q       <= 1'b0;
-      cl_cross_q      <= {T_W{1'b0}};
+      cl_cross_q      <= {SQ_W{1'b0}};
       cl_fll_err_q    <= {ERR_W{1'b0}};
-      cl_t1_q         <= {T_W{1'b0}};
-      cl_t2_q         <= {T_W{1'b0}};
-      cl_t3_q         <= {T_W{1'b0}};
-      cl_tf_q         <= {T_W{1'b0}};
+      cl_t1_q         <= {TERM_W{1'b0}};
+      cl_t2_q         <= {TERM_W{1'b0}};
+      cl_t3_q         <= {TERM_W{1'b0}};
+      cl_tf_q         <= {TERM_W{1'b0}};
       cl_f_q          <= {F_W{1'b0}};
       cl_r_q          <= {R_W{1'b0}};
       cl_word_q       <= {WORD_W{1'b0}};
@@ -464,10 +477,10 @@ module rbx_sctc_costas (
 
           // symbol squared, and squared again for QPSK
           ST_SQ1_CAP_II, ST_SQ2_CAP_II: begin
-            cl_sq_ii_q <= cl_prod;
+            cl_sq_ii_q <= cl_prod[SQ_W-1:0];
           end
           ST_SQ1_CAP_QQ, ST_SQ2_CAP_QQ: begin
-            cl_sq_qq_q <= cl_prod;
+            cl_sq_qq_q <= cl_prod[SQ_W-1:0];
           end
           ST_SQ1_SUM: begin
             cl_zi_q <= cl_z_re_c[FLL_W-1:0];
@@ -482,7 +495,7 @@ module rbx_sctc_costas (
 
           // cross product with the previous symbol
           ST_CROSS_CAP: begin
-            cl_cross_q <= cl_prod;
+            cl_cross_q <= cl_prod[SQ_W-1:0];
           end
           ST_FLL_ERR: begin
             cl_fll_err_q <= cl_hist_q ? cl_fll_c[ERR_W-1:0] : {ERR_W{1'b0}};
@@ -496,19 +509,19 @@ module rbx_sctc_costas (
 
           // coefficient terms
           ST_TERM_K1: begin
-            cl_t1_q <= clamp(cl_term, F_W);
+            cl_t1_q <= cl_term_c[TERM_W-1:0];
             if (clamped(cl_term, F_W)) begin
               cl_sat_acc_q <= 1'b1;
             end
           end
           ST_TERM_K2: begin
-            cl_t2_q <= cl_term;
+            cl_t2_q <= cl_term[TERM_W-1:0];
           end
           ST_TERM_K3: begin
-            cl_t3_q <= cl_term;
+            cl_t3_q <= cl_term[TERM_W-1:0];
           end
           ST_TERM_KF: begin
-            cl_tf_q <= clamp(cl_term, F_W);
+            cl_tf_q <= cl_term_c[TERM_W-1:0];
             if (clamped(cl_term, F_W)) begin
               cl_sat_acc_q <= 1'b1;
             end
