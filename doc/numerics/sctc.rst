@@ -1144,10 +1144,10 @@ later. A preset or clear abandons an update in flight. Every rounding is half to
      - 16 bits
    * - FLL error e_f
      - cross product by 9 (BPSK) or 14 (QPSK) bits
-     - 24 bits, raises ``evt_sat`` during pull-in
+     - 24 bits, and below 2^22 in magnitude because z has 16 bits, so the clamp never acts
    * - coefficient terms
      - m e 2^(32 - s), rounded only for s above 32
-     - K1 and KF terms held to the range of f, raising ``evt_sat``
+     - below 2^71 in magnitude, inside the range of f (the K1 and KF clamps never act)
    * - carrier word
      - f + K1 e to the integer word
      - 40 bits, raises ``evt_sat``
@@ -1365,7 +1365,8 @@ the continuous pulse.
    * - ``sctc_costas``
      - 4,000 random symbols with full-scale rails, random reciprocals and n from 0 to 31, gains
        changed with and without ``cfg_load``, FLL on and off, held symbols, presets, clears, a
-       preset in mid-update and a reset in mid-stream; then closed at 1 Msym/s on a carrier
+       preset in mid-update and a reset in mid-stream, 24 symbols at full gain that drive f and
+       the word to both limits; then closed at 1 Msym/s on a carrier
        starting 200 Hz off with a 10 kHz/s ramp: BPSK FLL for 1,024 symbols, Costas for 12,000
        without noise and 8,192 at 17 dB Es/N0, then QPSK from a new hand-over (FLL and Costas
        without noise)
@@ -1373,5 +1374,5 @@ the continuous pulse.
        mean rate over the last 2,000 symbols; RMS phase error against sqrt(2 B_L T) sigma / A
      - exact; 5 Hz; 0.5 mrad and 2% of 171.8 words per symbol; 0.75 to 1.25 of 10.0 mrad (an
        RMS over 8,192 symbols of a loop at B_L T = 0.005 spreads by about 8%)
-     - exact with 347 to 386 saturation events; 0.50 Hz; 0.005 mrad and 0.21%; 9.56 and
-       10.47 mrad
+     - exact, with at least 297 saturations of e, 21 of the word and of f and 76 of r; 0.77 Hz
+       (0.64 Hz of it the ramp's lag); 0.005 mrad and 0.29%; 9.56 and 10.47 mrad

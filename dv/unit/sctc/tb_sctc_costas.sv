@@ -136,6 +136,8 @@ module tb_sctc_costas;
   logic [21:0] m_k3;
   logic [21:0] m_kf;
   integer errors = 0;
+  // model saturations by kind: error, FLL error, word, f, r
+  integer sat_kind[5] = '{0, 0, 0, 0, 0};
 
   function automatic wide_t pow2(input integer e);
     wide_t one = 1;
@@ -174,6 +176,14 @@ module tb_sctc_costas;
     return rne(m * x, s - 32);
   endfunction
 
+  task automatic note_kind(input integer index, inout bit kind, inout bit flag);
+    if (kind) begin
+      sat_kind[index]++;
+      flag = 1'b1;
+    end
+    kind = 1'b0;
+  endtask
+
   task automatic model_reset();
     m_f = 0;
     m_r = 0;
@@ -194,6 +204,7 @@ module tb_sctc_costas;
                               output logic [39:0] word, output bit event_sat);
     bit flag = 0;
     bit dummy = 0;
+    bit kind = 0;
     integer sh;
     wide_t in_i, in_q, pd, e, fi, fq, zi, zq, zi2, zq2, cross_sum, ef, eu, efu, t1, t2, t3, tf;
     wide_t sum;
@@ -204,7 +215,8 @@ module tb_sctc_costas;
     in_q = sat(rne(q_in * recip, sh), 24, dummy);
     if (m_qpsk) pd = rne((in_i < 0 ? -in_q : in_q) - (in_q < 0 ? -in_i : in_i), 1);
     else pd = in_i < 0 ? -in_q : in_q;
-    e  = sat(pd, 24, flag);
+    e = sat(pd, 24, kind);
+    note_kind(0, kind, flag);
     fi = sat(rne(in_i, 4), 16, dummy);
     fq = sat(rne(in_q, 4), 16, dummy);
     zi = sat(rne(fi * fi - fq * fq, 12), 16, dummy);
@@ -218,8 +230,10 @@ module tb_sctc_costas;
     cross_sum = zq * m_zi_prev - zi * m_zq_prev;
     ef = 0;
     if (m_hist) begin
-      if (fllrun) ef = sat(rne(cross_sum, m_qpsk ? 14 : 9), 24, flag);
-      else ef = sat(rne(cross_sum, m_qpsk ? 14 : 9), 24, dummy);
+      if (fllrun) begin
+        ef = sat(rne(cross_sum, m_qpsk ? 14 : 9), 24, kind);
+        note_kind(1, kind, flag);
+      end else ef = sat(rne(cross_sum, m_qpsk ? 14 : 9), 24, dummy);
     end
     m_zi_prev = zi;
     m_zq_prev = zq;
@@ -230,12 +244,17 @@ module tb_sctc_costas;
     t2 = term(m_k2, eu);
     t3 = term(m_k3, eu);
     tf = sat(term(m_kf, efu), 72, flag);
-    word = sat(rne(m_f + t1, 32), 40, flag);
+    word = sat(rne(m_f + t1, 32), 40, kind);
+    note_kind(2, kind, flag);
     if (!held) begin
       sum = m_f + t2 + tf + (costas ? m_r : 0);
-      m_f = sat(sum, 72, flag);
+      m_f = sat(sum, 72, kind);
+      note_kind(3, kind, flag);
     end
-    if (costas) m_r = sat(m_r + t3, 56, flag);
+    if (costas) begin
+      m_r = sat(m_r + t3, 56, kind);
+      note_kind(4, kind, flag);
+    end
     event_sat = flag;
     if (flag) m_sticky = 1;
   endtask
@@ -469,8 +488,23 @@ module tb_sctc_costas;
         cfg_load = 1'b1;
       end
     end
-    if (sats_seen == 0) begin
-      $display("TEST FAILED: sctc_costas: no saturation provoked");
+    // full gains drive f and the word to their limits, both ways
+    cfg_load = 1'b1;
+    cfg_qpsk = 1'b0;
+    coef_k1 = 22'h00ffff;
+    coef_k2 = 22'h00ffff;
+    coef_k3 = 22'h00ffff;
+    fll_en = 1'b0;
+    hold = 1'b0;
+    amp_recip = 25'h1ffffff;
+    amp_norm = 5'd17;
+    for (k = 0; k < 8; k++) run_symbol(100000, 100000, 40);
+    for (k = 0; k < 16; k++) run_symbol(100000, -100000, 40);
+    // the FLL error is below 2^22 by construction, so it is only counted
+    $display("saturations of the error, FLL error, word, f and r: %0d %0d %0d %0d %0d",
+             sat_kind[0], sat_kind[1], sat_kind[2], sat_kind[3], sat_kind[4]);
+    if (sat_kind[0] == 0 || sat_kind[2] == 0 || sat_kind[3] == 0 || sat_kind[4] == 0) begin
+      $display("TEST FAILED: sctc_costas: a saturation was not provoked");
       errors++;
     end
     $display("random symbols done, %0d saturation events, %0d errors", sats_seen, errors);
