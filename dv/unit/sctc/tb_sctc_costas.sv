@@ -1,4 +1,5 @@
 // rbx_sctc_costas against an integer model, and closed around a behavioural carrier at 1 Msym/s
+// About 2.4 million clocks.
 module tb_sctc_costas;
 
   localparam integer WATCHDOG = 4000000;
