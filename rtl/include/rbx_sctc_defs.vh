@@ -55,3 +55,28 @@ localparam integer RBX_SCTC_MF_MUL_STAGES = 3;
 // Gardner detector: 20-bit error in units of 2^17 square LSB of the stream
 localparam integer RBX_SCTC_TED_DROP = 17;
 localparam integer RBX_SCTC_TED_W = 20;
+
+// Symbol lock, amplitude, Eb/N0 and soft bits. The amplitude has 8 fraction bits over the AGC
+// output, that is 6 over the 18-bit stream. Squares of the AGC output drop 8 bits before the
+// window's power sum, and the QPSK fourth-power terms take s and u rounded by 2^17.
+localparam integer RBX_SCTC_AMP_W = 24;
+localparam integer RBX_SCTC_AMP_UP = 6;
+localparam integer RBX_SCTC_AMP_MIN = 64;
+localparam integer RBX_SCTC_LOCK_WIN_MIN = 4;
+localparam integer RBX_SCTC_LOCK_WIN_MAX = 12;
+localparam integer RBX_SCTC_EBN0_WIN_MIN = 4;
+localparam integer RBX_SCTC_EBN0_WIN_MAX = 12;
+localparam integer RBX_SCTC_LOCK_SUM_W = 52;
+localparam integer RBX_SCTC_QUAD_DROP = 17;
+localparam integer RBX_SCTC_MEAN_DROP = 4;
+localparam integer RBX_SCTC_POWER_DROP = 8;
+localparam integer RBX_SCTC_POWER_SUM_W = 48;
+localparam integer RBX_SCTC_LOCK_MUL_W = 34;
+localparam integer RBX_SCTC_LOCK_STEPS = 31;
+localparam integer RBX_SCTC_S1_W = 30;
+localparam integer RBX_SCTC_S2_W = 47;
+localparam integer RBX_SCTC_EBN0_X_W = 60;
+localparam integer RBX_SCTC_EBN0_W = 16;
+localparam integer RBX_SCTC_SOFT_W = 6;
+localparam integer RBX_SCTC_SOFT_UP = 9;
+localparam integer RBX_SCTC_SOFT_MAX = 31;
