@@ -80,7 +80,7 @@ module rbx_sctc_lock (
         round_even = value;
       end else begin
         below = value & (({{(RW - 1) {1'b0}}, 1'b1} << shift) - 1'b1);
-        half = value[shift-6'd1];
+        half = |(value & ({{(RW - 1) {1'b0}}, 1'b1} << (shift - 6'd1)));
         rest = |(below & (({{(RW - 1) {1'b0}}, 1'b1} << (shift - 6'd1)) - 1'b1));
         round_even = quo + {{(RW - 1) {1'b0}}, half & (rest | quo[0])};
       end
