@@ -68,15 +68,16 @@ Features not built yet
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
        only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
        from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
-       matched filter (``rbx_sctc_mf``) and the Gardner timing detector (``rbx_sctc_gardner``) are
-       written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       rest of rbx_sctc (timing and carrier loops, lock, soft bits, sequencer), the M-th power search in
-       rbx_acq, the shared
-       output stage and the register group do not exist, so
+       matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
+       symbol lock with its amplitude, Eb/N0 and soft bits (``rbx_sctc_lock``, ``rbx_sctc_softbit``,
+       ``rbx_sctc_ebn0``) are written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no
+       file list of a build. The rest of rbx_sctc (timing and carrier loops, sequencer), the M-th
+       power search in rbx_acq, the shared output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the
-       NumPy model alone, and the probability of symbol lock on noise alone and the time from
-       hand-over to symbol lock are not stated yet.
+       NumPy model alone. The probability of symbol lock on noise alone is given for the lock
+       unit alone in the numerics section (RTL, Symbol lock) but not yet in the specification,
+       and the time from hand-over to symbol lock is not stated yet.
 
 Failing tests
 -------------

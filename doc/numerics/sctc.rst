@@ -3,8 +3,8 @@ Suppressed-carrier telecommand numerics
 
 The suppressed-carrier mode is not built yet. Of rbx_sctc only the front end (derotation,
 halfband cascade and low-pass FIR), the Farrow interpolator with its symbol NCO, the SRRC matched
-filter and the Gardner timing detector exist in the RTL, as modules with unit testbenches that no
-build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
+filter, the Gardner timing detector and the symbol lock with its amplitude, Eb/N0 and soft bits
+exist in the RTL, as modules with unit testbenches that no build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
 describes these modules. Every other figure in this section comes from the floating-point model
 in ``dv/model`` (``sctc_model.py``, ``sctc_acq.py`` and ``sctc_mf.py``, with ``sctc_common.py``),
 which ``make sctc-model`` runs into ``build/model/``, and has not been measured on RTL.
@@ -170,7 +170,8 @@ The counts lie between 0.8% and 1.5%, on average a little above the 1% design, b
 M-th power have somewhat heavier tails than the gamma law. The figure that the specification can
 state for a search on noise alone is a false detection in at most 2.5% of searches at these
 thresholds. A false detection hands a wrong frequency to the FLL, and only the symbol lock test
-can then reject it. The lock detector is not modelled, so the probability of symbol lock on noise
+can then reject it. The lock detector is not in this model. Its figures on noise alone are in the
+RTL section, subsection Symbol lock, so the probability of symbol lock on noise
 alone is not given here. The run also prints the thresholds for 4 and 8 blocks.
 
 Detection
@@ -642,11 +643,11 @@ its own figure once the RTL exists.
 RTL
 ---
 
-The front end of rbx_sctc, its Farrow interpolator, matched filter and timing detector are built
-as seven modules in ``rtl/units``, with their widths and constants in
+The front end of rbx_sctc, its Farrow interpolator, matched filter, timing detector and symbol
+lock are built as ten modules in ``rtl/units``, with their widths and constants in
 ``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no timing loop
-filter, carrier loop, lock detector, soft-bit output, sequencer or register logic, and neither
-rbx_rx nor any build includes these modules. They are checked by unit testbenches only.
+filter, carrier loop, sequencer or register logic, and neither rbx_rx nor any build includes these
+modules. They are checked by unit testbenches only.
 
 .. list-table::
    :header-rows: 1
@@ -683,6 +684,18 @@ rbx_rx nor any build includes these modules. They are checked by unit testbenche
      - the matched filter's output, BPSK or QPSK
      - 20-bit timing error at Rs
      - Gardner timing detector
+   * - ``rbx_sctc_lock``
+     - the matched filter's output, 16-bit AGC output at 8 Msps, lock settings
+     - symbol lock and its events, amplitude, Eb/N0, lock metric, soft bits
+     - lock windows, amplitude filter, Eb/N0 window, counters
+   * - ``rbx_sctc_softbit``
+     - symbol-instant I/Q, amplitude, AMP_FLOOR
+     - 6-bit soft bits, one or two a symbol
+     - division of each rail by the amplitude
+   * - ``rbx_sctc_ebn0``
+     - S1^2 and 2^E S2 - S1^2
+     - 16-bit EBN0 word
+     - difference of base-2 logs, as in the telecommand demodulator
 
 From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
 the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
@@ -1020,6 +1033,165 @@ error. For a noise-free QPSK stream of amplitude 32768 (a quarter of full scale)
 peaks near a quarter symbol at about 2,950 for roll-off 0.35 and 3,880 for 0.5, and falls
 through zero at zero offset.
 
+Symbol lock
+^^^^^^^^^^^
+
+``rbx_sctc_lock`` takes the matched filter's output and uses only the symbol instants (``in_symbol``
+set). Each instant starts a schedule of 31 clocks on one shared multiplier of 34 by 34 bits and
+four stages, so the symbol strobes must be at least 40 clocks apart, which every rate up to
+1 Msym/s (64 clocks a symbol) gives. The unit also takes the 8 Msps AGC output, whose power it
+sums for the amplitude floor on a small multiplier of its own. ``restart`` (the return to the
+search state) and a low ``enable`` empty the windows and drop lock without evt_loss, and the next
+symbol loads the amplitude estimate. A low ``enable`` also clears the status.
+
+.. list-table:: Schedule, in clocks after the symbol strobe
+   :header-rows: 1
+
+   * - clock
+     - step
+   * - 1, 2
+     - I^2 and Q^2 enter the multiplier, S1 takes abs(D), the amplitude difference and then the
+       new amplitude
+   * - 3
+     - the soft-bit dividers start
+   * - 5 to 7
+     - S2 takes the squares, s = I^2 + Q^2 and u = I^2 - Q^2 are formed and, for BPSK, added to
+       the window sums
+   * - 8, 9, 13
+     - s' = s 2^-17 and u' = u 2^-17 squared, and for QPSK s'^2 - 2 u'^2 and s'^2 added
+   * - 14
+     - the lock and Eb/N0 windows close, with the power sum of the AGC samples
+   * - 15 to 22
+     - means, THR times the right side, A^2, FLOOR times the power, both tests
+   * - 23
+     - window decision, runs, lock and its events, lock metric
+   * - 24 to 29
+     - S1^2 and 2^E S2 - S1^2, and the Eb/N0 normalizer starts
+   * - 32, 33
+     - soft bit of I, then of Q for QPSK
+
+The amplitude estimate A has 8 fraction bits over the AGC-output LSB, so the AMPLITUDE word reads
+it as it is. The stream has 2 fraction bits, so a rail value D reads 64 abs(D) in units of A. The
+first symbol after an enable or a restart loads A with 64 abs(I) for BPSK and 32 (abs(I) +
+abs(Q)) for QPSK, and each later symbol adds the difference to that value times 2^-AMP_SHIFT,
+rounded half to even. The soft bits and the floor use A after the update of their own symbol.
+
+For BPSK the window sums the exact s and u of each symbol in 52 bits. For QPSK the fourth power
+would need 70 bits a symbol, so we round s and u half to even by 2^17 to 19 bits first (u' signed)
+and sum s'^2 - 2 u'^2 and s'^2, which is 4 I^2 Q^2 - (I^2 - Q^2)^2 and (I^2 + Q^2)^2 in units of
+2^34. At the close both sides are divided by 2^(w+4), rounded half to even, to 33 bits, and the
+window passes the coherence test when left x 2^16 >= THR x right.
+
+The floor needs P SYM_FREQ, and the window lasts 2^w symbols of 2^29 / SYM_FREQ samples of the
+8 Msps stream, so P SYM_FREQ / 2^29 is the power summed over the window divided by 2^w. The unit
+therefore needs neither SYM_FREQ nor a division. Each AGC sample gives i^2 + q^2 rounded half to
+even by 2^8, and these add into a 48-bit sum that saturates. A sample counts in the window that
+closes 4 or more clocks after its strobe. At the close the sum is divided by 2^w, rounded half to
+even and limited to 2^33 - 1, giving Pw, and the window passes the floor when
+
+.. code-block:: text
+
+   R A^2 > FLOOR Pw 2^16          (R = 1 for BPSK, 2 for QPSK)
+
+which is the register section's test with A in its register units. The two agree exactly when the
+window lasts 2^w nominal symbols, and a timing loop 200 ppm off moves the floor by 200 ppm. FLOOR = 0
+passes every window. Runs of passing and failing windows give lock and loss as in the
+telecommand demodulator (LOCK_CNT and LOSS_CNT, 0 acting as 1).
+
+LOCK_METRIC holds both sides of the last test after the division by 2^(w+4), shifted right
+together, rounded half to even, until the right side is below 2^14. The right side is in bits
+31:16 and the signed left side in bits 15:0. The ratio of the two is the coherence of the window
+(1 for noise-free symbols in lock, 0 on average for noise).
+
+The Eb/N0 window takes 2^E bits with each rail of a QPSK symbol as a bit, so a QPSK window closes
+after 2^(E-1) symbols. S1 (30 bits) sums abs(D) and S2 (47 bits) sums D^2. S1^2 and 2^E S2 - S1^2
+are 60-bit words, and ``rbx_sctc_ebn0`` takes their logs as the telecommand demodulator does
+(numerics of the telecommand demodulator, Rounding points). A zero term gives 0x7FFF.
+
+A soft bit is 8 D / A, which is abs(D) 2^9 / A in the units above, so a noise-free symbol of
+amplitude a stream LSB (A = 64 a) reads exactly plus or minus 8. ``rbx_sctc_softbit`` divides
+abs(D) 2^9 (27 bits) by max(A, AMP_FLOOR, 64) on two serial dividers (``rbx_divu``, 28 clocks),
+one a rail, and rounds the quotient half to even from the remainder. A magnitude above 31 reads
+31 and pulses ``evt_sat``, and a magnitude of 0 reads 1. A positive soft bit means a positive
+rail value. The I bit leaves 32 clocks after the symbol strobe and the Q bit of a QPSK symbol in
+the next clock. SYMBOLS counts the symbol instants taken and BITS the soft bits that leave while
+symbol lock is high, both since the enable. ``evt_sat`` also pulses when the power sum saturates.
+
+.. list-table:: Symbol lock rounding points and widths
+   :header-rows: 1
+
+   * - point
+     - mode
+     - width
+   * - amplitude step, times 2^-AMP_SHIFT
+     - half to even
+     - 24 unsigned, 2^-8 AGC LSB
+   * - QPSK s and u, times 2^-17
+     - half to even
+     - 19 (u' signed)
+   * - window sides, times 2^-(w+4)
+     - half to even
+     - 52 before, 33 after
+   * - AGC power, i^2 + q^2 times 2^-8, and the window power times 2^-w
+     - half to even
+     - 48 saturating, 33 limited
+   * - lock metric
+     - half to even
+     - 16 and 16
+   * - soft bit, abs(D) 2^9 / A
+     - half to even from the remainder
+     - 6, limited to plus or minus 31, never zero
+   * - Eb/N0 terms and word
+     - as the telecommand demodulator
+     - 60, 16
+
+We recommend THR = 0x8000 (0.5), LOCK_CNT = 4 and LOSS_CNT = 4, with LOCK_WIN = 5 (32 symbols)
+for BPSK and LOCK_WIN = 7 (128 symbols) for QPSK. The fourth-power test spreads far more on noise
+than the BPSK one, so QPSK needs the longer window. ``dv/model/sctc_lock_model.py`` runs the
+coherence test on ideal symbol-instant values (fixed seed, 100,000 BPSK and 25,000 QPSK windows).
+At the recommended settings noise alone passes a BPSK window with 1.1e-3 and a QPSK window with
+1.6e-4, so four windows in a row pass with 1.6e-12 and 7e-16, and at 6.8 dB Eb/N0 no window of
+either was missed. One lock window of 32 symbols at 16 ksym/s lasts 2 ms, so at 1.6e-12 a window
+noise alone declares lock about once in 40 years at that rate, and once in 8 months at
+1 Msym/s. The QPSK figure gives about once in 6,000 years at 1 Msym/s. With 16-symbol windows BPSK passes
+noise with 0.018 (9e-8 for four in a row) and QPSK with 64 symbols with 4.7e-3 and misses 1.9e-3
+of its windows at 6.8 dB. The floor was off in all of these figures, so they hold for any FLOOR.
+
+.. list-table:: Coherence test per window (``dv/model/sctc_lock_model.py``)
+   :header-rows: 1
+
+   * - modulation, window
+     - THR
+     - noise alone
+     - four in a row
+     - miss at 6.8 dB
+   * - BPSK, 16
+     - 0.5
+     - 1.75e-2
+     - 9.3e-8
+     - 7.5e-5
+   * - BPSK, 32
+     - 0.5
+     - 1.12e-3
+     - 1.6e-12
+     - 0 of 100,000
+   * - QPSK, 64
+     - 0.5
+     - 4.66e-3
+     - 4.7e-10
+     - 1.88e-3
+   * - QPSK, 128
+     - 0.5
+     - 1.60e-4
+     - 6.6e-16
+     - 0 of 25,000
+   * - QPSK, 128
+     - 0.625
+     - 0 of 25,000
+     - below 1e-18
+     - 4.84e-2
+
+
 Rounding points
 ^^^^^^^^^^^^^^^
 
@@ -1111,7 +1283,8 @@ instance of the shared unit, which has its own tests. Each testbench starts from
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
 (``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv`` and ``rbx_sctc_farrow_chk.sv``) check
 the strobe spacing of these three modules, the latency of the derotator and the interpolator and
-the cascade's schedule. The matched filter and the timing detector have no bound checker yet.
+the cascade's schedule. The matched filter, the timing detector and the symbol lock have no bound
+checker yet, and the lock testbench checks the spacing of its symbol strobes itself.
 The interpolator's model is given s, the clamp and the formulas of its
 subsection, and its step division is done with 64-bit integers rather than bit by bit. The measured column gives the
 worse of the simulator and Verilator, which differ only in the random samples.
@@ -1184,3 +1357,14 @@ the continuous pulse.
        1/16 symbol
      - the sign of the offset, 0.01 symbol
      - correct at every offset, within 0.0005 symbol
+   * - ``sctc_lock``
+     - 1,000 random full-scale symbols (BPSK, then QPSK) under changing settings, with flagged
+       mid points in between; noise-free streams at the recommended settings that lock, fail
+       on the wrong rail, relock, restart and fall below the floor; soft bits at known
+       amplitudes; reset in mid-stream; Gaussian noise alone (400 BPSK windows of 32 and 200
+       QPSK windows of 128 symbols, floor off); 4 Eb/N0 windows of 1024 bits at 6.8 and 12 dB
+     - every soft bit, amplitude, window decision, run, metric, event, count and Eb/N0 word
+       bit for bit; windows to lock; share of noise windows passing and locks on noise; mean
+       Eb/N0 against the true value
+     - exact; LOCK_CNT (4); at most 1% and none; 0.3 dB
+     - exact; 4; 0 of 400 and 0 of 200, none; BPSK 6.71 and 12.03 dB, QPSK 6.66 and 11.87 dB
