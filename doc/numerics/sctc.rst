@@ -1079,7 +1079,7 @@ rounded half to even. The soft bits and the floor use A after the update of thei
 For BPSK the window sums the exact s and u of each symbol in 52 bits. For QPSK the fourth power
 would need 70 bits a symbol, so we round s and u half to even by 2^17 to 19 bits first (u' signed)
 and sum s'^2 - 2 u'^2 and s'^2, which is 4 I^2 Q^2 - (I^2 - Q^2)^2 and (I^2 + Q^2)^2 in units of
-2^34. At the close both sides are divided by 2^(w+4), rounded half to even, to 33 bits, and the
+2^34. At the close both sides are divided by 2^(w+5), rounded half to even, to 33 bits, and the
 window passes the coherence test when left x 2^16 >= THR x right.
 
 The floor needs P SYM_FREQ, and the window lasts 2^w symbols of 2^29 / SYM_FREQ samples of the
@@ -1098,7 +1098,7 @@ window lasts 2^w nominal symbols, and a timing loop 200 ppm off moves the floor 
 passes every window. Runs of passing and failing windows give lock and loss as in the
 telecommand demodulator (LOCK_CNT and LOSS_CNT, 0 acting as 1).
 
-LOCK_METRIC holds both sides of the last test after the division by 2^(w+4), shifted right
+LOCK_METRIC holds both sides of the last test after the division by 2^(w+5), shifted right
 together, rounded half to even, until the right side is below 2^14. The right side is in bits
 31:16 and the signed left side in bits 15:0. The ratio of the two is the coherence of the window
 (1 for noise-free symbols in lock, 0 on average for noise).
@@ -1129,7 +1129,7 @@ symbol lock is high, both since the enable. ``evt_sat`` also pulses when the pow
    * - QPSK s and u, times 2^-17
      - half to even
      - 19 (u' signed)
-   * - window sides, times 2^-(w+4)
+   * - window sides, times 2^-(w+5)
      - half to even
      - 52 before, 33 after
    * - AGC power, i^2 + q^2 times 2^-8, and the window power times 2^-w
@@ -1359,12 +1359,13 @@ the continuous pulse.
      - correct at every offset, within 0.0005 symbol
    * - ``sctc_lock``
      - 1,000 random full-scale symbols (BPSK, then QPSK) under changing settings, with flagged
-       mid points in between; noise-free streams at the recommended settings that lock, fail
-       on the wrong rail, relock, restart and fall below the floor; soft bits at known
-       amplitudes; reset in mid-stream; Gaussian noise alone (400 BPSK windows of 32 and 200
-       QPSK windows of 128 symbols, floor off); 4 Eb/N0 windows of 1024 bits at 6.8 and 12 dB
+       mid points in between; windows of full-scale corners; noise-free streams at the
+       recommended settings that lock, fail on the wrong rail, relock, restart and fall below
+       the floor; soft bits at known amplitudes; reset in mid-stream; Gaussian noise alone (400
+       BPSK windows of 32 and 200 QPSK windows of 128 symbols, floor off); 4 Eb/N0 windows of
+       1024 bits at 6.8 and 12 dB
      - every soft bit, amplitude, window decision, run, metric, event, count and Eb/N0 word
        bit for bit; windows to lock; share of noise windows passing and locks on noise; mean
        Eb/N0 against the true value
      - exact; LOCK_CNT (4); at most 1% and none; 0.3 dB
-     - exact; 4; 0 of 400 and 0 of 200, none; BPSK 6.71 and 12.03 dB, QPSK 6.66 and 11.87 dB
+     - exact; 4; 1 of 400 and 0 of 200, none; BPSK 6.94 and 12.00 dB, QPSK 6.93 and 12.10 dB

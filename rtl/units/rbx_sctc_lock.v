@@ -366,7 +366,7 @@ module rbx_sctc_lock (
     end
   end
 
-  // Window means for the tests: both sides by 2^(w+4), the power by 2^w, each rounded half to even
+  // Window means for the tests: both sides by 2^(w+5), the power by 2^w, each rounded half to even
   // and the power limited to the multiplier's operand.
   reg signed [MEAN_W-1:0] lock_lhs_m_q;
   reg [MEAN_W-1:0] lock_rhs_m_q;

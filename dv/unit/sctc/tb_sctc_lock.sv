@@ -513,10 +513,12 @@ module tb_sctc_lock;
     req_kind = 1;
     wait (req_kind == 0);
     was_locked = m_lock;
+    // the window takes the AGC samples up to its close, 14 clocks after the strobe
+    repeat (16) @(posedge clk);
     model_symbol(si, sq, ack_time + 14);
     // bits count while lock is high when the soft bit leaves, that is after this window's decision
     if (m_lock) m_bits_out += qpsk ? 2 : 1;
-    repeat (36 + (next_rand() % 16)) @(posedge clk);
+    repeat (20 + (next_rand() % 16)) @(posedge clk);
     // a mid point between symbols, which the unit ignores
     req_i = 5;
     req_q = -5;
@@ -581,6 +583,7 @@ module tb_sctc_lock;
   real mean_ebn0;
   int  first_lock_window;
   int  gains_before;
+  int  losses_before;
   int  rec_len;
 
   initial begin
@@ -612,6 +615,12 @@ module tb_sctc_lock;
         send(rand18(), rand18());
       end
     end
+    // windows of full-scale corners, where the means reach their largest values
+    for (int mod = 0; mod < 2; mod++) begin
+      start_run(mod[0], 4'd4, 4'd4);
+      lock_floor = 16'd0;
+      for (int n = 0; n < 48; n++) send(n < 32 ? -131072 : 131071, n < 16 || n >= 32 ? -131072 : 0);
+    end
     $display("random symbols: %0d soft bits, %0d windows, %0d passed", soft_seen, win_closed,
              win_passed);
 
@@ -626,6 +635,7 @@ module tb_sctc_lock;
       start_run(mod[0], mod ? REC_WIN_QPSK : REC_WIN_BPSK, 4'd6);
       closed_before = win_closed;
       first_lock_window = -1;
+      losses_before = m_losses;
       for (int n = 0; n < rec_len * 6; n++) begin
         send_data(20000.0, 0.0);
         if (sym_lock && first_lock_window < 0) first_lock_window = win_closed - closed_before;
@@ -637,7 +647,8 @@ module tb_sctc_lock;
         if (mod == 0) send((next_rand() & 1) ? 0 : 0, (next_rand() & 1) ? 20000 : -20000);
         else send((next_rand() & 1) ? 28000 : -28000, 0);
       end
-      if (sym_lock || m_losses != mod + 1) fail("lock not lost after LOSS_CNT failing windows");
+      if (sym_lock || m_losses != losses_before + 1)
+        fail("lock not lost after LOSS_CNT failing windows");
       // relock, then a restart drops lock without a loss event
       for (int n = 0; n < rec_len * 4; n++) send_data(20000.0, 0.0);
       if (!sym_lock) fail("no relock");
