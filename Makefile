@@ -241,13 +241,14 @@ rgen-edge-model:
 	@cat $(BUILD_DIR)/model/rgen_edge.txt
 
 # The acquisition runs take a few minutes each, the others less.
-SCTC_RUNS := theory mf acq-bpsk acq-qpsk limit-bpsk limit-qpsk
+SCTC_RUNS := theory mf acq-bpsk acq-qpsk limit-bpsk limit-qpsk lock
 sctc_run.theory := sctc_model.py
 sctc_run.mf := sctc_mf.py
 sctc_run.acq-bpsk := sctc_acq.py --modulation bpsk
 sctc_run.acq-qpsk := sctc_acq.py --modulation qpsk
 sctc_run.limit-bpsk := sctc_acq.py --modulation bpsk --limit
 sctc_run.limit-qpsk := sctc_acq.py --modulation qpsk --limit
+sctc_run.lock := sctc_lock_model.py
 
 sctc-model: $(addprefix sctc-model-,$(SCTC_RUNS))
 	@cat $(foreach run,$(SCTC_RUNS),$(BUILD_DIR)/model/sctc_$(run).txt)

@@ -1147,8 +1147,8 @@ symbol lock is high, both since the enable. ``evt_sat`` also pulses when the pow
 
 We recommend THR = 0x8000 (0.5), LOCK_CNT = 4 and LOSS_CNT = 4, with LOCK_WIN = 5 (32 symbols)
 for BPSK and LOCK_WIN = 7 (128 symbols) for QPSK. The fourth-power test spreads far more on noise
-than the BPSK one, so QPSK needs the longer window. ``dv/model/sctc_lock_model.py`` runs the
-coherence test on ideal symbol-instant values (fixed seed, 100,000 BPSK and 25,000 QPSK windows).
+than the BPSK one, so QPSK needs the longer window. ``dv/model/sctc_lock_model.py`` (``make
+sctc-model``) runs the coherence test on ideal symbol-instant values (fixed seed, 100,000 BPSK and 25,000 QPSK windows).
 At the recommended settings noise alone passes a BPSK window with 1.1e-3 and a QPSK window with
 1.6e-4, so four windows in a row pass with 1.6e-12 and 7e-16, and at 6.8 dB Eb/N0 no window of
 either was missed. One lock window of 32 symbols at 16 ksym/s lasts 2 ms, so at 1.6e-12 a window
