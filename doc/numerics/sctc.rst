@@ -1283,8 +1283,10 @@ instance of the shared unit, which has its own tests. Each testbench starts from
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
 (``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv`` and ``rbx_sctc_farrow_chk.sv``) check
 the strobe spacing of these three modules, the latency of the derotator and the interpolator and
-the cascade's schedule. The matched filter, the timing detector and the symbol lock have no bound
-checker yet, and the lock testbench checks the spacing of its symbol strobes itself.
+the cascade's schedule. ``dv/chk/rbx_sctc_lock_chk.sv`` checks that the symbol strobes of the
+lock unit are at least 40 clocks apart, the soft-bit timing, that no soft bit reads 0 or -32,
+and that lock events come only at the decision step. The matched filter and the timing detector
+have no bound checker yet.
 The interpolator's model is given s, the clamp and the formulas of its
 subsection, and its step division is done with 64-bit integers rather than bit by bit. The measured column gives the
 worse of the simulator and Verilator, which differ only in the random samples.
