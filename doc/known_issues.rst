@@ -69,21 +69,23 @@ Features not built yet
        only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
        from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
        matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
-       carrier loop with its FLL (``rbx_sctc_costas``) are
+       carrier loop with its FLL (``rbx_sctc_costas``) and the symbol lock with its amplitude, Eb/N0
+       and soft bits (``rbx_sctc_lock``, ``rbx_sctc_softbit``, ``rbx_sctc_ebn0``) are
        written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
        carrier loop alone synthesizes at the slow corner to 11,337 cells (1,091 registers) and meets
        15.625 ns on the estimate before layout, where synthesis trades the spare time for area (a
        build for speed would leave about 6.7 ns). Its rounding and clamping are written 84 bits wide
        and leave area to be saved, and it has not been through layout. Its FLL gain and jitter at low SNR are not
        measured, and its bench closes the loop without the filter delay of the chain. The
-       rest of rbx_sctc (timing loop, amplitude estimate and reciprocal, lock, soft bits, sequencer),
+       rest of rbx_sctc (timing loop, the amplitude reciprocal for the carrier loop, sequencer),
        the M-th power search in
        rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
        header does not name them yet. Its figures come from the
-       NumPy model alone, and the probability of symbol lock on noise alone and the time from
-       hand-over to symbol lock are not stated yet.
+       NumPy model alone. The probability of symbol lock on noise alone is given for the lock
+       unit alone in the numerics section (RTL, Symbol lock) but not yet in the specification,
+       and the time from hand-over to symbol lock is not stated yet.
 
 Failing tests
 -------------
