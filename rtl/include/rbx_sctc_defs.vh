@@ -55,3 +55,15 @@ localparam integer RBX_SCTC_MF_MUL_STAGES = 3;
 // Gardner detector: 20-bit error in units of 2^17 square LSB of the stream
 localparam integer RBX_SCTC_TED_DROP = 17;
 localparam integer RBX_SCTC_TED_W = 20;
+
+// Timing loop filter. Gains are m 2^(16 - s) correction LSB per error LSB, with a 16-bit mantissa
+// and a 6-bit shift. The integrator and both terms carry 16 fraction bits below the correction
+// LSB, so their 40 bits span the correction's 24.
+localparam integer RBX_SCTC_TL_MANT_W = 16;
+localparam integer RBX_SCTC_TL_SHIFT_W = 6;
+localparam integer RBX_SCTC_TL_GAIN_EXP = 16;
+localparam integer RBX_SCTC_TL_FRAC = 16;
+localparam integer RBX_SCTC_TL_ACC_W = RBX_SCTC_FAR_CORR_W + RBX_SCTC_TL_FRAC;
+localparam integer RBX_SCTC_TL_MUL_STAGES = 4;
+localparam integer RBX_SCTC_TL_LATENCY = 10;
+localparam integer RBX_SCTC_TL_SPACING = 6;
