@@ -68,9 +68,13 @@ Features not built yet
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
        only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
        from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
-       matched filter (``rbx_sctc_mf``) and the Gardner timing detector (``rbx_sctc_gardner``) are
-       written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       rest of rbx_sctc (timing and carrier loops, lock, soft bits, sequencer), the M-th power search in
+       matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
+       timing loop filter (``rbx_sctc_timing``) are written, as ``rbx_sctc_*.v`` with unit benches
+       (``sctc_*``) and in no file list of a build. The timing loop is closed only in its own
+       testbench, on a model of the symbol timing. The register section gives TIMING_K1 and
+       TIMING_K2 in symbol-word LSB, while the filter takes them in correction LSB per error LSB
+       (numerics section, Timing loop filter). The
+       rest of rbx_sctc (carrier loop, lock, soft bits, sequencer), the M-th power search in
        rbx_acq, the shared
        output stage and the register group do not exist, so
        block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register

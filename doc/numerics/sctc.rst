@@ -3,7 +3,7 @@ Suppressed-carrier telecommand numerics
 
 The suppressed-carrier mode is not built yet. Of rbx_sctc only the front end (derotation,
 halfband cascade and low-pass FIR), the Farrow interpolator with its symbol NCO, the SRRC matched
-filter and the Gardner timing detector exist in the RTL, as modules with unit testbenches that no
+filter, the Gardner timing detector and the timing loop filter exist in the RTL, as modules with unit testbenches that no
 build includes, and the M-th power search in rbx_acq does not exist. The RTL section at the end
 describes these modules. Every other figure in this section comes from the floating-point model
 in ``dv/model`` (``sctc_model.py``, ``sctc_acq.py`` and ``sctc_mf.py``, with ``sctc_common.py``),
@@ -643,9 +643,9 @@ RTL
 ---
 
 The front end of rbx_sctc, its Farrow interpolator, matched filter and timing detector are built
-as seven modules in ``rtl/units``, with their widths and constants in
-``rtl/include/rbx_sctc_defs.vh``. The rest of rbx_sctc is not built: there is no timing loop
-filter, carrier loop, lock detector, soft-bit output, sequencer or register logic, and neither
+as eight modules in ``rtl/units``, with their widths and constants in
+``rtl/include/rbx_sctc_defs.vh``. The timing loop filter is built too, but nothing connects it to
+the interpolator yet. The rest of rbx_sctc is not built: there is no carrier loop, lock detector, soft-bit output, sequencer or register logic, and neither
 rbx_rx nor any build includes these modules. They are checked by unit testbenches only.
 
 .. list-table::
@@ -683,6 +683,10 @@ rbx_rx nor any build includes these modules. They are checked by unit testbenche
      - the matched filter's output, BPSK or QPSK
      - 20-bit timing error at Rs
      - Gardner timing detector
+   * - ``rbx_sctc_timing``
+     - 20-bit timing error at Rs, TIMING_K1 and TIMING_K2
+     - 24-bit timing correction at Rs
+     - second-order timing loop filter
 
 From the derotator on, the stream carries two fraction bits below the LSB of the AGC output, so
 the 18-bit word has the same full scale as the 16-bit input and the rounding noise of each stage
@@ -1020,6 +1024,176 @@ error. For a noise-free QPSK stream of amplitude 32768 (a quarter of full scale)
 peaks near a quarter symbol at about 2,950 for roll-off 0.35 and 3,880 for 0.5, and falls
 through zero at zero offset.
 
+Timing loop filter
+^^^^^^^^^^^^^^^^^^
+
+``rbx_sctc_timing`` turns the Gardner error into the correction ``corr`` of the symbol NCO, once a
+symbol. It is a proportional and integral filter, so with the error e(n) of symbol n it forms
+
+.. code-block:: text
+
+   p(n)    = sat40([K1 e(n)])
+   v(n)    = sat40(v(n-1) + [K2 e(n)])
+   corr(n) = sat24(round(v(n) + p(n)))
+
+where each gain is K = m 2^(16 - s) from the mantissa m (bits 15:0) and the shift s (bits 21:16)
+of TIMING_K1 and TIMING_K2. The proportional term p and the integrator v carry 16 fraction bits
+below the correction LSB, [ ] is the rounding to that LSB and sat40 holds them within 40 bits, the
+range of the 24-bit correction. The final rounding drops the 16 fraction bits.
+
+We keep the loop in the interpolator's own units, because they make the loop gain independent of
+k. A correction c lengthens each of the four outputs of a symbol by c 2^-32 input samples, and the
+symbol then lasts 4 (s + c) 2^-32 input samples instead of r = 4 s 2^-32. The sampling instant
+therefore moves by c / s symbol per symbol, whatever the input rate. The step s = r 2^30 lies
+between 4.0016 x 2^30 and 8.0032 x 2^30 in every band, so the gain 1 / s of the correction varies
+by at most a factor of two over all symbol rates, and the coefficients absorb it through s below.
+The register section words these gains in symbol-word LSB per symbol of timing error. The RTL
+takes them in correction LSB per LSB of the error, and that section has to follow when the
+register group is built.
+
+Loop design
+"""""""""""
+
+With the timing offset tau (symbol centre less sampling instant, in symbols), a detector of slope
+Kd (error LSB per symbol) and a received rate (1 + delta) times the programmed one, the loop is
+
+.. code-block:: text
+
+   e(n)       = Kd tau(n)
+   tau(n + 1) = tau(n) - c(n) / s - delta
+
+to first order. The usual second-order design for a loop bandwidth B_L T and damping zeta gives
+
+.. code-block:: text
+
+   theta = B_L T / (zeta + 1 / (4 zeta))
+   K1    = 4 zeta theta / (1 + 2 zeta theta + theta^2) x s / Kd
+   K2    = 4 theta^2    / (1 + 2 zeta theta + theta^2) x s / Kd
+
+and each gain is written with the largest shift that keeps m within 16 bits. Kd is the slope at
+the working amplitude. The detector's testbench measures 16,854 for noise-free QPSK of amplitude
+32768 (a quarter of full scale) at roll-off 0.35, from its points at plus and minus 1/16 symbol.
+BPSK uses the in-phase rail alone and has half that slope, and the slope grows with the square of
+the amplitude until the error is divided by the amplitude estimate. The examples below are for
+B_L T = 0.001, zeta = 0.707 and Kd = 16,854.
+
+.. list-table:: Timing loop coefficients at 0.1% of the symbol rate
+   :header-rows: 1
+
+   * - symbol rate
+     - word, k
+     - step s
+     - K1 (value)
+     - K2 (value)
+   * - 1 Msym/s
+     - 67,108,864, 0
+     - 8,589,934,592 (r = 8)
+     - 0x15A9AA (1357.31)
+     - 0x1FE7A5 (1.80972)
+   * - 999,495 sym/s
+     - 67,074,982, 1
+     - 4,297,136,839 (r = 4.002)
+     - 0x16A9C0 (678.99)
+     - 0x20E7C3 (0.90533)
+   * - 16 ksym/s
+     - 1,073,742, 6
+     - 8,388,606,625 (r = 7.8125)
+     - 0x15A5B0 (1325.50)
+     - 0x1FE238 (1.76733)
+
+A rate offset delta is held by the integrator at c = -s delta / (1 + delta), which is 1,717,643
+at 1 Msym/s for +200 ppm. The integrator spans plus or minus 2^23, that is 976 ppm at r = 8.0032
+and 1,952 ppm at r = 4.0016, so 200 ppm uses at most a fifth of it in every band. At this
+bandwidth the natural frequency is wn T = 8 zeta B_L T / (1 + 4 zeta^2) = 0.00189 rad per
+symbol, and the lock-in range 2 zeta wn T / 2 pi is 424 ppm of the symbol rate, so plus or minus
+200 ppm is reached without a cycle slip. The proportional term at the peak of the S-curve
+(about 2,750 at the amplitude above) is 3.7 x 10^6, so the sum stays within the correction's
+range during pull-in.
+
+Timing and control
+""""""""""""""""""
+
+One ``rbx_mul`` of four stages (20 x 17 bits) takes the error times m1 in the clock of the error
+strobe and the error times m2 in the next. Each product is scaled by 2^(32 - s), rounded and
+saturated, the integrator and the proportional term are updated 7 clocks after the strobe, and
+``corr`` changes with ``out_valid`` 10 clocks after it. The strobes must be at least six clocks
+apart, because the shifts of an update are held until its second product is scaled. A bound
+assertion (``dv/chk/rbx_sctc_timing_chk.sv``) checks the spacing and the output timing.
+
+.. list-table:: Timing loop filter ports
+   :header-rows: 1
+
+   * - port
+     - width
+     - function
+   * - ``enable``
+     - 1
+     - While low the integrator and the proportional term are zero, updates in flight are dropped
+       and ``sat_seen`` is cleared.
+   * - ``hold``
+     - 1
+     - While high the proportional term is zero and an update leaves the integrator unchanged.
+   * - ``symbol``
+     - 1
+     - Symbol boundary of the symbol NCO, at which a pending coefficient pair is taken.
+   * - ``cfg_load``, ``cfg_k1``, ``cfg_k2``
+     - 1, 22, 22
+     - New TIMING_K1 and TIMING_K2 from the unit's active copy.
+   * - ``err_valid``, ``err``
+     - 1, 20
+     - Gardner error, signed.
+   * - ``out_valid``, ``corr``
+     - 1, 24
+     - Correction, signed, to the interpolator's ``corr``.
+   * - ``out_sat``
+     - 1
+     - With ``out_valid`` when the update saturated a term, the integrator or the correction.
+   * - ``sat_seen``
+     - 1
+     - Sticky ``out_sat``, cleared while ``enable`` is low.
+
+A ``cfg_load`` stores the pair, and the filter takes it at the next ``symbol`` strobe, or in the
+same clock when both come together. While ``enable`` is low it takes the pair on the next clock.
+An update uses the pair held in the clock of its error strobe, so an error that comes with the
+symbol strobe still uses the old pair. ``hold`` and ``enable`` reach ``corr`` three clocks after
+they change. An update under ``hold`` still gives ``out_valid``, with ``corr`` from the
+integrator alone. The integrator's top value rounds to 2^23, so a full integrator reads
+2^23 - 1 and flags the correction's saturation.
+
+.. list-table:: Timing loop rounding points
+   :header-rows: 1
+
+   * - point
+     - mode and position
+     - added error
+     - range
+   * - each term
+     - exact for s up to 32, convergent by s - 32 bits of the 37-bit product above that
+     - at most 2^-17 correction LSB, none in the mean
+     - saturated to 40 bits
+   * - integrator
+     - exact
+     - none
+     - saturated to 40 bits
+   * - correction
+     - convergent, 16 bits of the 41-bit sum v + p
+     - 0.29 LSB rms of the correction
+     - saturated to 24 bits
+
+.. list-table:: Timing loop word widths, two's complement including the sign
+   :header-rows: 1
+
+   * - quantity
+     - width
+   * - error, mantissa operand, product
+     - 20, 17 (m unsigned), 37
+   * - scaled product before the clamp
+     - 69 (16 fraction bits)
+   * - proportional term, integrator
+     - 40 (16 fraction bits)
+   * - sum, correction
+     - 41 (16 fraction bits), 24
+
 Rounding points
 ^^^^^^^^^^^^^^^
 
@@ -1109,12 +1283,20 @@ Each testbench holds an integer model written from this section and compares eve
 for bit, the saturation flags included. The derotator's model takes its sin and cos from a second
 instance of the shared unit, which has its own tests. Each testbench starts from reset, checks
 that nothing leaves before the first input, and resets once in mid-stream. Bound assertions
-(``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv`` and ``rbx_sctc_farrow_chk.sv``) check
-the strobe spacing of these three modules, the latency of the derotator and the interpolator and
-the cascade's schedule. The matched filter and the timing detector have no bound checker yet.
+(``dv/chk/rbx_sctc_derot_chk.sv``, ``rbx_sctc_hb_chk.sv``, ``rbx_sctc_farrow_chk.sv`` and
+``rbx_sctc_timing_chk.sv``) check the strobe spacing of these four modules, the latency of the
+derotator, the interpolator and the loop filter, and the cascade's schedule. The matched filter and the timing detector have no bound checker yet.
 The interpolator's model is given s, the clamp and the formulas of its
 subsection, and its step division is done with 64-bit integers rather than bit by bit. The measured column gives the
 worse of the simulator and Verilator, which differ only in the random samples.
+
+The loop filter's testbench closes the loop on a model of the symbol timing rather than on the
+interpolator and the detector. Each symbol it draws the error Kd / 2 pi x sin(2 pi tau), rounded,
+with Kd = 16,854, and moves tau by 1 - (1 + delta)(1 + c / s) with the correction of the symbol
+before, so the loop sees a symbol of extra delay. The coefficients come from the formulas of the
+loop design for the step of each case. The stream carries no noise, so the residual offset shows
+the rounding of the loop alone, and the limit of 0.001 symbol is a thirtieth of the jitter that
+noise gives at this bandwidth.
 
 The matched filter's testbench computes its taps from the SRRC formula on its own, so the
 impulse response checks the generated table as well as the filter. Its noise-free streams are
@@ -1184,3 +1366,13 @@ the continuous pulse.
        1/16 symbol
      - the sign of the offset, 0.01 symbol
      - correct at every offset, within 0.0005 symbol
+   * - ``sctc_timing``
+     - 40,000 clocks of random errors with full-scale corners, random coefficient pairs loaded at
+       random clocks against random symbol strobes, hold and enable toggled; ties of both rounding
+       points; the integrator at both limits; reset with updates in flight; the loop closed for
+       10,000 symbols at +200 ppm (1 Msym/s, k = 0, from 0.3 symbol), -200 ppm (16 ksym/s, k = 6,
+       from -0.3) and +200 ppm (999,495 sym/s, k = 1, from 0.45)
+     - correction and flags every clock; symbols until the offset stays within 0.01 symbol,
+       largest offset over the last 2,000 symbols, mean correction against -s delta / (1 + delta)
+     - exact; 5,000 symbols, 0.001 symbol, 0.2%
+     - exact; 2,485, 2,485 and 2,756 symbols, 0.00003 symbol, 0.009%

@@ -1,5 +1,5 @@
 // rbx_sctc_timing against an integer model, and its loop closed on a model of the symbol timing
-// About 0.45 M clocks.
+// About 0.4 M clocks.
 module tb_sctc_timing;
 
   `include "rbx_sctc_defs.vh"
@@ -552,11 +552,11 @@ module tb_sctc_timing;
     repeat (20) @(posedge clk);
     random_run(RANDOM_CLOCKS / 2);
 
-    // closed loop at 1 Msym/s (k = 0, r = 8), 16 ksym/s (k = 6, r = 7.8125) and 999,600 sym/s
+    // closed loop at 1 Msym/s (k = 0, r = 8), 16 ksym/s (k = 6, r = 7.8125) and 999,495 sym/s
     // (k = 1, r = 4.002), each with the coefficients of its own step
     closed_loop("1 Msym/s", 64'd67108864, 0, 200.0, 0.3);
     closed_loop("16 ksym/s", 64'd1073742, 6, -200.0, -0.3);
-    closed_loop("999.6 ksym/s", 64'd67074982, 1, 200.0, 0.45);
+    closed_loop("999.5 ksym/s", 64'd67074982, 1, 200.0, 0.45);
 
     repeat (20) @(posedge clk);
     $display("%0d updates, %0d held, %0d coefficient loads at a symbol, %0d dropped by the enable",
