@@ -71,7 +71,10 @@ Features not built yet
        matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
        timing loop filter (``rbx_sctc_timing``) are written, as ``rbx_sctc_*.v`` with unit benches
        (``sctc_*``) and in no file list of a build. The timing loop is closed only in its own
-       testbench, on a model of the symbol timing. The register section gives TIMING_K1 and
+       testbenches, on a model of the symbol timing and behind the real interpolator, matched
+       filter and detector. There, at 0.1% of the symbol rate, the proportional term clamps the
+       24-bit correction on about a fifth of the symbols and the integrator overshoots to up to
+       91% of its range during pull-in (numerics section, Timing loop filter). The register section gives TIMING_K1 and
        TIMING_K2 in symbol-word LSB, while the filter takes them in correction LSB per error LSB
        (numerics section, Timing loop filter). The
        rest of rbx_sctc (carrier loop, lock, soft bits, sequencer), the M-th power search in

@@ -1107,8 +1107,18 @@ and 1,952 ppm at r = 4.0016, so 200 ppm uses at most a fifth of it in every band
 bandwidth the natural frequency is wn T = 8 zeta B_L T / (1 + 4 zeta^2) = 0.00189 rad per
 symbol, and the lock-in range 2 zeta wn T / 2 pi is 424 ppm of the symbol rate, so plus or minus
 200 ppm is reached without a cycle slip. The proportional term at the peak of the S-curve
-(about 2,750 at the amplitude above) is 3.7 x 10^6, so the sum stays within the correction's
-range during pull-in.
+(about 2,750 at the amplitude above) is 3.7 x 10^6, so the mean error alone keeps the sum within
+the correction's range during pull-in.
+
+The detector's pattern noise does not. At roll-off 0.35 single errors reach several thousand LSB
+on many symbols even in lock, and with K1 = 1357 an error of 6,180 already fills the 2^23 of the
+correction. Behind the real interpolator, matched filter and detector (test
+``sctc_timing_chain``) the correction clamps on about a fifth of the symbols, which lowers the
+effective proportional gain and the damping, and during pull-in the integrator overshoots to as
+much as 91% of its range, against the 20% that 200 ppm needs. The loop still pulls in and holds
+its offset, but with noise on top the margin is small, and ``out_sat`` fires on most lock windows,
+so the saturation count of the EVENTS word says little for this loop. A correction two to four
+bits wider at the interpolator would hold the proportional term at this bandwidth.
 
 Timing and control
 """"""""""""""""""
@@ -1298,6 +1308,13 @@ loop design for the step of each case. The stream carries no noise, so the resid
 the rounding of the loop alone, and the limit of 0.001 symbol is a thirtieth of the jitter that
 noise gives at this bandwidth.
 
+The chain testbench drives the interpolator at 8 Msps with symbols shaped by the continuous
+SRRC pulse at the received rate and takes the offset of each flagged output from the strobe that
+made it due and its ``out_mu``. The pattern noise of the detector sets its residual, so the limit
+on the largest offset is the rms jitter that noise adds at 6.8 dB (0.022 symbol, section Loops),
+and the limit on the mean is the detector's zero tolerance. The measured column gives both
+engines, whose random symbols differ.
+
 The matched filter's testbench computes its taps from the SRRC formula on its own, so the
 impulse response checks the generated table as well as the filter. Its noise-free streams are
 random BPSK and QPSK symbols of amplitude 32768 through the same transmit pulse, rounded to
@@ -1376,3 +1393,12 @@ the continuous pulse.
        largest offset over the last 2,000 symbols, mean correction against -s delta / (1 + delta)
      - exact; 5,000 symbols, 0.001 symbol, 0.2%
      - exact; 2,485, 2,485 and 2,756 symbols, 0.00003 symbol, 0.009%
+   * - ``sctc_timing_chain``
+     - the loop through ``rbx_sctc_farrow``, ``rbx_sctc_mf`` and ``rbx_sctc_gardner`` on 6,000
+       noise-free QPSK symbols at 1 Msym/s, roll-off 0.35, amplitude 32768, +200 ppm, from
+       0.3 symbol, held for the first 16 symbols
+     - symbols until the offset stays within 0.05 symbol; mean and largest offset over the last
+       1,500 symbols; integrator and signal-path saturation; correction clamps (reported only)
+     - 5,000 symbols; 0.01 and 0.022 symbol; none
+     - 1,472 and 1,601 symbols; -0.0034 and 0.0076 symbol; none (integrator at most 91% of its
+       range); 1,285 to 1,293 clamps
