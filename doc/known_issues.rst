@@ -66,26 +66,30 @@ Features not built yet
      - Specified ahead of its RTL and not built. The interface specification's section
        Suppressed-carrier telecommand, its register section and the register include
        ``rtl/include/rbx_sctc_regs.vh`` exist, and nothing of the RTL is in any build. Of rbx_sctc
-       only the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice of k
-       from the symbol word), the Farrow interpolator with its symbol NCO (``rbx_sctc_farrow``), the SRRC
-       matched filter (``rbx_sctc_mf``), the Gardner timing detector (``rbx_sctc_gardner``) and the
-       carrier loop with its FLL (``rbx_sctc_costas``) and the symbol lock with its amplitude, Eb/N0
-       and soft bits (``rbx_sctc_lock``, ``rbx_sctc_softbit``, ``rbx_sctc_ebn0``) are
-       written, as ``rbx_sctc_*.v`` with unit benches (``sctc_*``) and in no file list of a build. The
-       carrier loop alone synthesizes at the slow corner to 11,337 cells (1,091 registers) and meets
-       15.625 ns on the estimate before layout, where synthesis trades the spare time for area (a
-       build for speed would leave about 6.7 ns). Its rounding and clamping are written 84 bits wide
-       and leave area to be saved, and it has not been through layout. Its FLL gain and jitter at low SNR are not
-       measured, and its bench closes the loop without the filter delay of the chain. The
-       rest of rbx_sctc (timing loop, the amplitude reciprocal for the carrier loop, sequencer),
-       the M-th power search in
-       rbx_acq, the shared
-       output stage and the register group do not exist, so
-       block 0xD, COMMIT bit 12 and FLAGS bits 23 to 27 behave as reserved, and the C register
-       header does not name them yet. Its figures come from the
-       NumPy model alone. The probability of symbol lock on noise alone is given for the lock
-       unit alone in the numerics section (RTL, Symbol lock) but not yet in the specification,
-       and the time from hand-over to symbol lock is not stated yet.
+       these modules are written as ``rbx_sctc_*.v`` with unit benches (``sctc_*``), in no file list
+       of a build: the front end (derotation, halfband cascade, the fixed low-pass FIR and the choice
+       of k from the symbol word), the Farrow interpolator with its symbol NCO, the SRRC matched
+       filter, the Gardner timing detector, the timing loop filter, the carrier loop with its FLL,
+       and the symbol lock with its amplitude, Eb/N0 and soft bits. The amplitude reciprocal that
+       the carrier loop takes, the sequencer, the M-th power search in rbx_acq, the shared output
+       stage and the register group do not exist, so block 0xD, COMMIT bit 12 and FLAGS bits 23 to
+       27 behave as reserved, and the C register header does not name them yet. The probability of
+       symbol lock on noise alone is given for the lock unit alone in the numerics section (RTL,
+       Symbol lock) but not yet in the specification, and the time from hand-over to symbol lock is
+       not stated yet.
+
+       The timing loop is closed only in its own testbenches, on a model of the symbol timing and
+       behind the real interpolator, matched filter and detector. There, at 0.1% of the symbol rate,
+       the proportional term clamps the 24-bit correction of the interpolator on about a fifth of the
+       symbols and the integrator overshoots to up to 91% of its range during pull-in, so that
+       correction needs two to four more bits. The register section gives TIMING_K1 and TIMING_K2
+       in symbol-word LSB, while the filter takes them in correction LSB per error LSB (numerics
+       section, Timing loop filter). The carrier loop's third-order coefficients leave a lightly
+       damped pole pair (damping about 0.2), so it takes about 7 ms to settle to 0.5 mrad at
+       1 Msym/s. Its FLL gain and jitter at low SNR are not measured, and its bench closes the loop
+       without the filter delay of the chain. The carrier loop alone synthesizes at the slow corner
+       to 11,337 cells and meets 15.625 ns on the estimate before layout, and its rounding and
+       clamping are written 84 bits wide and leave area to be saved.
 
 Failing tests
 -------------

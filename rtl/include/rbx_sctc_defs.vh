@@ -102,3 +102,15 @@ localparam integer RBX_SCTC_EBN0_W = 16;
 localparam integer RBX_SCTC_SOFT_W = 6;
 localparam integer RBX_SCTC_SOFT_UP = 9;
 localparam integer RBX_SCTC_SOFT_MAX = 31;
+
+// Timing loop filter. Gains are m 2^(16 - s) correction LSB per error LSB, with a 16-bit mantissa
+// and a 6-bit shift. The integrator and both terms carry 16 fraction bits below the correction
+// LSB, so their 40 bits span the correction's 24.
+localparam integer RBX_SCTC_TL_MANT_W = 16;
+localparam integer RBX_SCTC_TL_SHIFT_W = 6;
+localparam integer RBX_SCTC_TL_GAIN_EXP = 16;
+localparam integer RBX_SCTC_TL_FRAC = 16;
+localparam integer RBX_SCTC_TL_ACC_W = RBX_SCTC_FAR_CORR_W + RBX_SCTC_TL_FRAC;
+localparam integer RBX_SCTC_TL_MUL_STAGES = 4;
+localparam integer RBX_SCTC_TL_LATENCY = 10;
+localparam integer RBX_SCTC_TL_SPACING = 6;
