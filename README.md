@@ -133,8 +133,10 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   reciprocal of regeneration splits its trial subtraction, so no path of `rbx_rgen` fails before repair by its
   logic depth in `make synth-regen` or `make synth-transp`.
 - The suppressed-carrier telecommand mode is specified (interface specification, Suppressed-carrier telecommand)
-  and modelled (`make sctc-model`), and the front end of `rbx_sctc` is written with unit benches. None of it is in
-  a build yet, and its registers are reserved.
+  and modelled (`make sctc-model`), and most of `rbx_sctc` is written as separate modules with bit-exact unit
+  benches: derotation, halfband cascade, low-pass FIR, Farrow interpolator, matched filter, Gardner detector,
+  timing and carrier loops, symbol lock, Eb/N0 and soft bits. Its sequencer, registers, the M-th power search and
+  the shared output stage are not built, none of it is in a build yet, and its registers are reserved.
 
 The figures below name the tree they were measured on: "release 1.0 tree" and "release 1.1 tree" for those not
 repeated since, and "this tree" for the rest. The layouts and gate-level tests of the two-channel builds ran on the
