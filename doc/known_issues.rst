@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 149 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 161 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -27,9 +27,10 @@ Features not built yet
        (killed) and added M158 and M160 to M163 (three killed, two equivalent, M159 did not build). The CORDIC
        pipeline took M101 (equivalent) and M103 to M105 (killed), which leaves two rows on the CORDIC until the next
        draw. The channel reset flop took eight killed rows of the second channel (M125 to M130 and M151 and M154),
-       and a draw gave M164 to M173 for ``rbx_rx`` and the new ``rbx_chan_rst`` (all ten killed). That makes 126
-       killed and 23 equivalent.
-       No row survives without a proof, and none is waived. The first 114 rows have not run through
+       and a draw gave M164 to M173 for ``rbx_rx`` and the new ``rbx_chan_rst`` (all ten killed). A draw over
+       the suppressed-carrier modules, which are in no build, gave M174 to M185: nine killed, M185 equivalent,
+       and M179 and M184 survive their unit tests without being equivalent (listed under Failing tests). That
+       makes 135 killed, 24 equivalent and two survivors, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
@@ -109,7 +110,7 @@ Failing tests
        stays listed. Why two of the five points spread ten times wider was not found.
        These run outside CI in ``make transp-delay-full``, and ``transp_short_0_100k`` in ``make test`` holds a longer
        record to 9 ns (the target plus three standard errors).
-   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124
+   * - mutants M10, M16, M19, M42, M45, M62, M64, M70, M76, M78, M86, M93, M98, M121, M124, M160, M162, M185
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
@@ -118,6 +119,11 @@ Failing tests
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
        fold RAM cut out. They stay listed so that ``make mutants`` reports them as KNOWN.
+   * - mutants M179, M184
+     - Reset values in the suppressed-carrier derotator (slot counter) and halfband cascade (result valid) that
+       change the outputs in the first clocks after a reset, which the miters from reset show, but no unit test
+       checks those clocks closely enough. The modules are in no build yet. A test of the first outputs after a
+       reset in each bench is needed.
    * - mutant M48
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every

@@ -820,7 +820,7 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 149 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+The table has 161 rows. The first 114, at least five for every unit and shared module, were drawn before the second
 uplink channel, M125 to M157 cover that channel and M158 to M163 the shaped chip edge of regeneration (see
 below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
@@ -1040,9 +1040,9 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 149
-     - 126
-     - 23
+     - 161
+     - 135
+     - 24
      - 0
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
@@ -1324,6 +1324,17 @@ all it could draw. The table was committed before any row ran. ``make mutants`` 
 ``rx_hold`` and M170 to M173 with ``tcd_out_hold_sweep``. M170, M171 and M173 first ran the sweep past the wall-clock
 limit, which counts as no kill, so the bench got a cycle watchdog for each case, after which all three fail within
 it. All ten joined ``dv/mutants/ci.list``, each a run of a few seconds, so the CI part now has 109 rows.
+
+Suppressed-carrier modules
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The modules of ``rbx_sctc`` that are written so far, in no build yet, got twelve rows from a draw of
+``sctc`` (``MUTANT_MIN=8``), M174 to M185, one on each file, committed before any row ran. Their unit tests
+killed nine, which joined ``dv/mutants/ci.list`` (118 rows). M185 widens a sign extension that the assignment
+cuts back, and its miter from reset proves it equivalent. M179 (the derotator's slot counter reset to ones)
+and M184 (the cascade's result valid reset to one) survive their unit tests, and their miters from reset
+fail two clocks after the reset, so they are not equivalent. No test kills them yet, and both stand in the
+known issues.
 
 Split divider
 ^^^^^^^^^^^^^
