@@ -50,7 +50,11 @@ Features not built yet
        (``xnco_switch_bound`` passed at 116 clocks, ``xnco_switch_cover`` reached its covers, and
        ``xnco_switch_relation`` at 182 clocks reached clock 58 in 17 minutes and was stopped; it now has a one-hour
        limit, at which it fails the target). ``make mutants-full`` ran once with the top-level tests on the tree before the second
-       uplink channel, in about 15 CPU hours, and is not repeated on this tree.
+       uplink channel, in about 15 CPU hours, and is not repeated on this tree. Of the runs that this tree added
+       outside CI, the Verilator runs of ``dual_reset_relock``, ``dual_hold_offsets``, ``dual_fade_switch_0``,
+       ``dual_fade_switch_0_q``, ``rng_phase_sweep`` and ``rng_delay_0_2m`` passed once in ``make test-long``,
+       and ``make rng-delay-full`` passed all 33 of its tests in the simulator. The rest of ``make test-long``
+       and ``make formal-long`` were not run on this tree.
    * - Second uplink channel
      - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,
        ``cmdrx2``) are synthesized, laid out and meet 64 MHz (``make pnr-regen2``, ``make pnr-cmdrx2``), and pass
