@@ -490,6 +490,16 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
+A full ``.ci/run`` of this tree (811162f, every RTL and test change; the later commits change documents only), from
+a fresh clone with an empty home folder, took 37.7 minutes (2,261 s) on two cores (``taskset -c 0,1``) with the rest of the
+machine idle, and passed with 391 checks, three of them known mutants (M10, M16 and M19, proved equivalent). Its ``make test`` recorded
+24.0 CPU minutes in 56 builds and 45.3 in 393 runs. Coverage: 99.5% of lines, 98.7% of
+branches, 28 of 28 cover points. An earlier run of the tree before the suppressed-carrier loop and lock modules and the
+serial checker's wider tolerance took 35.0 minutes (2,101 s) on two cores with 374 checks passed and one failed
+(``tc_lock_bits_1k_s1``, where the serial checker's 0.5% allowance on a half period was narrower than the DTTL's
+steering at 1 kbit/s), and recorded 21.2 CPU minutes in
+49 builds and 43.1 in 379 runs.
+
 A full ``.ci/run`` of release 1.1 (every RTL and test change of it except the two induction proofs of the reference
 switch, ``xnco_switch_step`` and ``xnco_switch_return``, which take about 15 CPU seconds, and the later documents),
 from a fresh clone with an empty home folder, took 84.2 minutes (5,049 s) on two cores (``taskset -c 0,1``) and

@@ -168,7 +168,7 @@ waived. These and every other open point are in [doc/known_issues.rst](doc/known
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release 1.0 tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
-| line and branch coverage of the RTL by the tests | at least 90% | 99.1% of lines, 98.6% of branches, 25 of 25 cover points, with the second uplink channel (99.1%, 98.9% and 14 of 14 before it; 99.2% and 98.7% on the release 1.0 tree) | `make coverage` |
+| line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.7% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on the release 1.1 tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
 | synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget, on the release 1.1 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of all five builds of this tree | `make gate-sim` |
@@ -209,7 +209,7 @@ their multiplier).
 channels), elaboration of the same six combinations by the synthesis lint with the chip rules, every self-checking test
 in `dv/tests/tests.list` in the simulator and in Verilator from a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
-what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 84.2 minutes on two cores (`taskset -c 0,1`, 345 checks passed, none failed) and 30.8 minutes on the whole eight-core machine (347 passed, none failed, with an equivalence check on four of its cores for the first 15 minutes). The two-core run was of the tree before the two induction proofs of the reference switch (`xnco_switch_step`, `xnco_switch_return`, about 15 CPU seconds) and the last documents. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
+what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 37.7 minutes (2,261 s) on two cores (`taskset -c 0,1`, 391 checks passed, none failed) with the rest of the machine idle. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
 `make pnr`, `make equiv`, `make gate-sim`, `make mutants-full`, `make formal-long` and the full-length benches. The
 two-channel builds go by `regen2` and `cmdrx2` in the synthesis, layout, equivalence and gate-level targets (for
