@@ -196,9 +196,11 @@ word is made, so its apply is due at k = 48.
 A commit that enters coherent mode, or changes M or N in coherent mode, is a rerun commit. It
 clears EXACT and reruns the divider, for the word waiting for its apply if there is one, and
 otherwise for the word in use. On its take the fractional step r and the remainder threshold are
-set for the new N with r = 0, so that the remainder stays below the new N, and q stays, so until
-the load the downlink advances by q alone (less than one LSB of the 40-bit word a clock below its
-rate, until the load, with EXACT low). While the divider reruns, the carrier loop holds a due apply for
+set for the new N with r = 0, so that the remainder stays below the new N. A commit that enters
+coherent mode from non-coherent mode keeps FREQ as the increment until the load. After a change of
+M or N in coherent mode q stays, so until the load the downlink advances by q alone (less than one
+LSB of the 40-bit word a clock below its rate, with EXACT low). While the divider reruns, the
+carrier loop holds a due apply for
 at most 32 clocks, so a word is applied by k = 80. The turnaround NCO takes no commit on an
 apply clock, and it takes no rerun commit from k = 56 until the apply, because that result could
 no longer come by k = 80. It keeps both rules while it is disabled. Every other commit is taken
@@ -336,7 +338,9 @@ Second uplink channel
 With ``CHANNELS = 2`` the block has two receive chains, each fed from its own ADC port, with its
 own registers and telecommand outputs. Nothing in one channel is shared with the other. Both
 channels' down-converters decimate on the block's one 8 Msps strobe count, so their 8 Msps
-samples, their carrier words and their wipe-off streams fall on the same clocks. The downlink
+samples and their wipe-off streams fall on the same clocks. Each channel's carrier words follow
+its own dumps, which start when that carrier loop is enabled, so the two channels' words lie on
+the same 8-clock sample grid but can fall on different clocks. The downlink
 and ranging units (rbx_xnco, rbx_rdll, rbx_racq, rbx_rgen, rbx_dlmod) exist once and take the
 wipe-off stream, the carrier frequency words, the applies and the carrier lock of the channel
 that is the active reference. rbx_meas takes the carrier fields of both channels and the active
@@ -445,12 +449,12 @@ CHAN_RESET (0x01C, register-file domain) has one bit per channel. Each channel's
 by a flop of their own, which the core reset clears at once and which otherwise takes the bit on
 every clock. We never gate the core reset with the bit, because such a gate can glitch when both
 change on one edge. A bit written 1 is set at the end of the write, and the flop holds that
-channel's receiver units in reset from the second clock after the write. A bit written 0 releases
-them a clock later in the same way. The first clock after the channel's reset ends is the channel's
-reload clock, and on the edge that ends it the units load their committed copies together, as
-after ``rst_n``. The register file, the other channel and the downlink keep running. ``presetn``
-clears both bits, and ``rst_n`` resets both channels whatever the bits. With ``CHANNELS = 1`` bit 1
-reads 0 and ignores writes.
+channel's receiver units in reset from the second clock after the write. A bit written 0 in access
+clock w releases them from clock w + 3, the channel's reload clock. The first clock after the
+channel's reset ends is the channel's reload clock, and on the edge that ends it the units load
+their committed copies together, as after ``rst_n``. The register file, the other channel and the
+downlink keep running. ``presetn`` clears both bits, and ``rst_n`` resets both channels whatever the
+bits. With ``CHANNELS = 1`` bit 1 reads 0 and ignores writes.
 
 The flop also releases one clock after the core domain does (section Reset). A channel's units
 therefore take their load in their own reload clock, whether the core reset or the bit released

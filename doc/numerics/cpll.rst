@@ -47,7 +47,10 @@ After each dump the filter computes, in this order,
 where K1, K2 and K3 are in frequency-word LSB per radian of phase error and the word is taken with
 the values of f and r from before the update. The word leaves as cpll_freq_new 15 clocks after the
 clock of the last sample of the dump and is loaded by cpll_apply 48 clocks after that, so the NCO
-runs on it from the 64th clock after the dump boundary until the next word. The integrators hold
+runs on it from the 64th clock after the dump boundary until the next word. Words leave at least
+64 clocks apart, so at d = 3 a word that waits for a held apply delays every later word by the same
+number of clocks. Each further hold adds to that delay, and a word still queued when the next one
+comes is replaced by it. The integrators hold
 physical quantities, so a new set of coefficients takes effect without a step in frequency or rate.
 
 Inside those 15 clocks the dump leaves the wipe-off 2 clocks after the boundary, and the word is

@@ -25,7 +25,7 @@ The chain runs in this order. Widths are two's complement and include the sign.
    * - DC removal
      - 64 Msps
      - 15
-     - x - round(m), with m += (x - m) 2^-s and 16 fraction bits in m
+     - x - round(m), with m from before this sample's update m += (x - m) 2^-s, 16 fraction bits in m
    * - fs/4 mixer
      - 64 Msps
      - 15 (I and Q)

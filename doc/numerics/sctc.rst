@@ -1139,7 +1139,7 @@ with the values of f and r from before the update,
    FLL:     word = round(f)           f = f + KF e_f      r unchanged
    hold:    word = round(f)           f and r unchanged
 
-The word leaves with ``freq_load`` 31 clocks after the strobe and f and r are complete a clock
+The word leaves with ``freq_load`` 32 clocks after the strobe and f and r are complete a clock
 later. A preset or clear abandons an update in flight. Every rounding is half to even.
 
 .. list-table::

@@ -90,7 +90,8 @@ Status words
    * -
      -
      - 10
-     - PENDING. A word change waits for its compensation.
+     - PENDING. A word change waits for its compensation. For a word first present on
+       ``agc_gain`` in clock n, it clears in clock n + DELAY - 2.
    * -
      -
      - 11
@@ -110,7 +111,9 @@ Status words
    * - 2
      - DIGITAL_GAIN
      - 31:0
-     - Digital gain in use, log2, signed with 16 fraction bits (a multiple of 1/256).
+     - Digital gain in use, log2, signed with 16 fraction bits (a multiple of 1/256). For a word
+       first present on ``agc_gain`` in clock n, it changes in clock n + DELAY - 1, a clock before
+       the first sample it applies to.
    * - 3
      - POWER
      - 31:0

@@ -197,7 +197,8 @@ Status words
    * - 8
      - LOCK_RUN
      - 7:0, 15:8
-     - Current run of passing windows and of failing windows.
+     - Current run of passing windows and of failing windows. A loss of lock starts the new
+       search with both runs at zero.
    * - 9 to 12
      - FL_POWER0 to FL_POWER3
      - 15:0, 31:16

@@ -29,8 +29,9 @@ Configuration words
    * - 1
      - DC
      - 3:0
-     - DC_SHIFT. Time constant of the DC estimate, 2^DC_SHIFT ADC samples. Zero makes the
-       estimate follow every sample, so the output is zero. 8 to 14 is the useful range.
+     - DC_SHIFT. Time constant of the DC estimate, 2^DC_SHIFT ADC samples. The output subtracts
+       the estimate of the previous sample, so zero gives the first difference of the input. 8 to
+       14 is the useful range.
 
 Other bits and words are reserved.
 

@@ -162,7 +162,9 @@ Latch timing
 A PPS snapshot is taken 2 clocks after the first clock edge that samples ``pps`` high. If that is
 edge n, the latch clock is the clock that begins with edge n + 2, and TAG is the tag of the clock
 that begins with edge n, plus 2. ``pps`` must stay high and low for at least 2 clocks each. A
-PPS edge while EN or PPS_EN is clear is ignored. The synchronizer starts low after a core reset,
+PPS edge while EN or PPS_EN is clear is ignored. A PPS edge in the clock of a commit follows the
+CTRL word in force before that commit, so a commit that sets EN together with SW_LATCH gives a
+software snapshot alone. The synchronizer starts low after a core reset,
 so a ``pps`` that is high when the reset ends counts as an edge that rose in the reload clock.
 
 A software snapshot is taken in the clock after the access phase of the COMMIT write that

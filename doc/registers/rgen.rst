@@ -51,8 +51,9 @@ below pi rad peak.
 
 The filter is a 47-tap symmetric FIR at 8 Msps followed by a sixth-order CIC interpolator by 8.
 The FIR also undoes the CIC droop. The four halfbands are flat to 2 MHz and add to the stopband.
-The response from the uplink phase to rng_data for a small phase deviation, relative to its gain
-at zero frequency, is:
+The response from the wipe-off phase at the unit's input to rng_data for a small phase deviation,
+relative to its gain at zero frequency, is given below. At the ports the down-converter's CIC droop
+(0.21 dB at 2 MHz) comes on top.
 
 .. list-table::
    :header-rows: 1

@@ -174,7 +174,8 @@ Status words
    * -
      -
      - 23:16, 31:24
-     - Current run of passing and of failing lock windows.
+     - Passing windows in a row while symbol lock is low, and failing windows in a row while it
+       is high. Each reads 0 otherwise.
    * - 33, 34
      - FREQ_LO, FREQ_HI
      - 31:0, 7:0

@@ -229,7 +229,7 @@ CHAN_RESET
 ~~~~~~~~~~
 
 Bit 0 belongs to channel 0 and bit 1 to channel 1. Writing 1 to a bit holds that channel's receiver
-units in reset from the clock after the write, and writing 0 releases them. The register file, the
+units in reset from the second clock after the write, and writing 0 releases them. The register file, the
 other channel and the downlink keep running. The output ``chan_reset`` of the register file is a
 flop that changes on the edge that ends the write. ``presetn`` clears both bits, while ``rst_n``
 leaves them as they are. With ``CHANNELS = 1`` bit 1 reads 0 and ignores writes. Section Channel

@@ -137,7 +137,8 @@ Status words
    * -
      -
      - 15:8, 23:16
-     - Current run of passing and of failing lock windows.
+     - Passing windows in a row while bit lock is low, and failing windows in a row while it is
+       high. Each reads 0 otherwise.
    * - 33, 34
      - SC_FREQ_LO, SC_FREQ_HI
      - 31:0, 7:0

@@ -145,7 +145,8 @@ builds ran on the release 1.0 tree, except the gate-level tests, which were run 
 tree (`make gate-sim`). No build has been laid out or proved since. Every target is met. Paths that fail before repair
 by their logic depth remain in the carrier loop, the code acquisition and the telecommand lock detector, and the
 layouts of the earlier trees met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is
-waived. These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
+waived, except M179 and M184 in the suppressed-carrier derotator and halfband cascade, which survive their unit tests
+while their miters show them not equivalent (open survivors). These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
