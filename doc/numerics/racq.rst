@@ -9,6 +9,15 @@ odd-length component. The unit adds each chip's integral into one fold bin per c
 generator's phase of that component. Since every component wraps at its own length, the
 composite may wrap during the window and nothing changes.
 
+The first L chips of a window write their bins instead of adding to them. Because the phases step
+by one chip and a window holds at least 64 chips, every bin in use starts each window from its first
+chip integral, whatever the fold RAM held at power-up or from the last window. A component of
+length 0 or 1 is left out, so its bins are never written or read and cannot saturate. A change of
+the DLL's component lengths ends the window without a result. Folding starts again with the first
+chip that begins after the change, because the chip in progress and the integral on its way still
+carry the old phases. A fold phase outside its component's length, which a load that raced a length
+change can give, restarts the window in the same way.
+
 The fold gives the same sums as a bank of correlators for every phase, because the correlation at
 offset p is the sum over j of fold[j] c[(j + p) mod L]. After WINDOW chips the bins of one component
 are read out one a clock, and 64 accumulators add or subtract each bin according to the component's
@@ -115,3 +124,22 @@ with it at 1/16 only, so the window is eight times longer.
      - outputs quiet in the reset clock, code lock again after 48154 clocks, every phase right
    * - noise alone (sigma 8000 on Q), DLL held in acquisition
      - 7 failed windows in 500000 clocks, no load
+
+The testbench tb_racq_bins runs the same pair from a fold RAM preloaded at the bin limits, alternating
+in sign, with SHIFT 3 (about 4000 a chip) and WINDOW 2048, and checks every write and read of the RAM.
+A chip added to a stale bin of the same sign saturates it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - lengths 2, 3, 5, weights 1, components 3 to 5 at length 0
+     - code lock after 93946 clocks, every phase right, six confirmed windows, no bin written at
+       length 0, no saturation
+   * - component 3 (length 7) committed 300 chips into the first window, component 4 at length 1
+     - no bin took a chip on a stale value, code lock after 65776 clocks, every phase right, no
+       saturation
+   * - a length change between a load request and the chip end that takes it, the loaded phase
+       outside the new length
+     - no bin read before it was written in its window, no saturation over four windows

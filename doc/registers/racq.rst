@@ -101,6 +101,8 @@ Operation
 The unit folds one window, correlates every component and reports with racq_done and racq_ok. In
 code acquisition a good window is followed by racq_load with the phases for the next chip
 boundary, and evt_done is raised. A failed window raises evt_fail and a new window starts at once.
+A change of the DLL's component lengths ends the window without a result, and the next window
+starts with the first chip that begins after the change.
 In code tracking a window passes only when every component passed and every best offset is zero.
 Every failed window raises evt_fail. Code lock ends when LOSS_WIN windows in a row have failed
 (three at the default), because racq_ok is then low with racq_done. For example, at 2 Mchip/s

@@ -145,6 +145,8 @@ module rbx_racq #(
   reg racq_sat_seen_q;
 
   wire [LW-1:0] racq_rmw_len = racq_len_pad[racq_rmw_k_q*LW+:LW];
+  // A component of length 0 or 1 is left out, so its bin is never touched and cannot saturate.
+  wire racq_rmw_used = (racq_rmw_len >= 7'd2);
   wire racq_rmw_first = ({17'd0, racq_rmw_len} > racq_chips_q);
   // the bin sum has a carry select on its upper half, because the RAM output arrives late
   localparam integer BIN_LOW_W = BW / 2;
@@ -163,6 +165,27 @@ module rbx_racq #(
       racq_bin_sum[BW-1:0];
   wire [AW-1:0] racq_rmw_addr = {racq_rmw_k_q, racq_ph_q[racq_rmw_k_q*PW+:PW]};
   wire racq_rmw_last = racq_rmw_busy_q & racq_rmw_wr_q & (racq_rmw_k_q == NCOMP[2:0] - 3'd1);
+
+  // A length change, or a fold phase beyond its length after a load that raced one, restarts the
+  // window, because the first L chips overwrite the L bins only while the phases step by one from
+  // the window start. Folds stay out until the first chip stepped at the new lengths, since the
+  // chip in progress and the fold in flight still carry the old phases.
+  reg [NCOMP*LW-1:0] racq_len_q;
+  reg [1:0] racq_settle_q;
+  reg racq_fold_fits;
+  integer f;
+
+  always @(*) begin
+    racq_fold_fits = 1'b1;
+    for (f = 0; f < NCOMP; f = f + 1) begin
+      if (rdll_comp_len[f*LW+:LW] >= 7'd2 &&
+          {1'b0, rdll_fold_phase[f*PW+:PW]} >= rdll_comp_len[f*LW+:LW])
+        racq_fold_fits = 1'b0;
+    end
+  end
+
+  wire racq_restart = (rdll_comp_len != racq_len_q) | (rdll_fold_valid & ~racq_fold_fits);
+  wire racq_settled = (racq_settle_q == 2'd0);
 
   // post-correlation state
   reg [2:0] racq_ev_q;
@@ -300,6 +323,8 @@ module rbx_racq #(
       racq_chips_q <= 24'd0;
       racq_sat_q <= 1'b0;
       racq_sat_seen_q <= 1'b0;
+      racq_len_q <= {(NCOMP * LW) {1'b0}};
+      racq_settle_q <= 2'd0;
       racq_ev_q <= EV_INIT;
       racq_k_q <= 3'd0;
       racq_j_q <= 7'd0;
@@ -337,11 +362,21 @@ module rbx_racq #(
       racq_report_q <= 1'b0;
       racq_rd_valid_q <= 1'b0;
 
+      // length settling
+      racq_len_q <= rdll_comp_len;
+      if (racq_restart) racq_settle_q <= 2'd2;
+      else if (racq_settle_q == 2'd2 && rdll_chip_end) racq_settle_q <= 2'd1;
+      else if (racq_settle_q == 2'd1 && rdll_fold_valid) racq_settle_q <= 2'd0;
+
       if (!racq_en || !racq_dll_run) begin
         racq_st_q <= RBX_RACQ_ST_IDLE;
         racq_rmw_busy_q <= 1'b0;
         racq_load_step_q <= 2'd0;
         racq_miss_q <= {RBX_RACQ_LOSS_WIN_W{1'b0}};
+      end else if (racq_restart) begin
+        racq_st_q <= RBX_RACQ_ST_IDLE;
+        racq_rmw_busy_q <= 1'b0;
+        racq_load_step_q <= 2'd0;
       end else begin
         case (racq_st_q)
           RBX_RACQ_ST_IDLE: begin
@@ -357,7 +392,7 @@ module rbx_racq #(
 
           RBX_RACQ_ST_FOLD: begin
             if (!racq_rmw_busy_q) begin
-              if (rdll_fold_valid) begin
+              if (rdll_fold_valid && racq_settled) begin
                 racq_x_q <= racq_fold_scaled;
                 racq_ph_q <= {12'd0, rdll_fold_phase};
                 racq_rmw_busy_q <= 1'b1;
@@ -368,7 +403,7 @@ module rbx_racq #(
               racq_rmw_wr_q <= 1'b1;
             end else begin
               racq_rmw_wr_q <= 1'b0;
-              if (!racq_rmw_first && racq_bin_over) begin
+              if (racq_rmw_used && !racq_rmw_first && racq_bin_over) begin
                 racq_sat_q <= 1'b1;
                 racq_sat_seen_q <= 1'b1;
               end
@@ -520,7 +555,7 @@ module rbx_racq #(
     racq_ram_addr = {AW{1'b0}};
     racq_ram_wdata = racq_bin_next;
     if (racq_st_q == RBX_RACQ_ST_FOLD && racq_rmw_busy_q) begin
-      racq_ram_ce   = 1'b1;
+      racq_ram_ce   = racq_rmw_used;
       racq_ram_we   = racq_rmw_wr_q;
       racq_ram_addr = racq_rmw_addr;
     end else if (racq_st_q == RBX_RACQ_ST_EVAL && racq_ev_q == EV_ACC) begin
