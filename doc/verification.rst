@@ -240,7 +240,7 @@ Test plan
    * - downlink modulator, carrier phase from reset, SFDR
      - ``dlmod_model``, ``dlmod_sfdr``, ``dlmod_phase``, ``sfdr_carrier``, ``sfdr_tm``
    * - ranging DLL, code acquisition, regeneration
-     - ``rdll_track``, ``racq``, ``rgen``
+     - ``rdll_track``, ``racq``, ``racq_bins``, ``rgen``
    * - DLL code jitter at 50 dBHz
      - ``rdll_jitter_q``, ``rdll_jitter_h``, ``rng_jitter_top``, and ``make -C dv/bench/rdll full``
    * - turnaround delay across Doppler, chip rate and arrival phase
