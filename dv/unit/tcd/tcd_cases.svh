@@ -999,6 +999,92 @@ task automatic case_lock_4();
   if (n_loss != 0) fail("bit lock lost");
 endtask
 
+// Telecommand after the carrier. Each start enables the demodulator on noise alone, so both
+// amplitudes load from noise, and turns the command on 20,000 to 80,000 clocks later, with the
+// 1 percent DTTL that software uses to acquire. The first errors then saturate. Both NCO words
+// must stay within a quarter plus 1/128 of their nominal words, symbols must keep coming, and bit
+// lock must follow within 1000 symbols with the bits right.
+task automatic case_late_signal();
+  int waited;
+  int errs;
+  int skip;
+  int starts = 8;
+  longint took;
+  longint delay;
+  longint sym_nominal;
+  longint sc_nominal;
+  longint sym_bound;
+  longint sc_bound;
+  longint sym_worst;
+  longint sc_worst;
+  longint since_start;
+  longint longest;
+  logic [31:0] ctrl;
+  void'($value$plusargs("starts=%d", starts));
+  sig_sc_hz = 64000.0;
+  sig_bit_rate = 32000.0 * (1.0 + rate_offset);
+  sig_index = 1.0;
+  sig_amp = 5000.0;
+  sig_sigma = 30.0;
+  setup(64000.0, 32000.0, 320.0, 320.0, 4, 4, 4, 8);
+  ctrl = 32'h1 | (32'd4 << 8) | (32'd4 << 16) | (32'd6 << 24);
+  cfg_next[32*RBX_TCD_W_COSTAS_K1+:32] = 32'h000A8E65;
+  cfg_next[32*RBX_TCD_W_COSTAS_K2+:32] = 32'h0011F312;
+  cfg_next[32*RBX_TCD_W_DTTL_K1+:32] = 32'h0008DFAC;
+  cfg_next[32*RBX_TCD_W_DTTL_K2+:32] = 32'h000EBEE8;
+  sym_nominal = {cfg_next[32*RBX_TCD_W_SYM_FREQ_HI+:8], cfg_next[32*RBX_TCD_W_SYM_FREQ_LO+:32]};
+  sc_nominal = {cfg_next[32*RBX_TCD_W_SC_FREQ_HI+:8], cfg_next[32*RBX_TCD_W_SC_FREQ_LO+:32]};
+  sym_bound = sym_nominal / 4 + sym_nominal / 128 + 2;
+  sc_bound = sc_nominal / 4 + sc_nominal / 128 + 2;
+  for (int k = 0; k < starts; k++) begin
+    sig_on = 0;
+    cfg_next[32*RBX_TCD_W_CTRL+:32] = ctrl;
+    commit(10, waited);
+    delay = 20000 + longint'(uniform() * 60000.0);
+    wait_clocks(delay);
+    sig_sc_phase = uniform();
+    sig_bit_phase = uniform();
+    sig_on = 1;
+
+    // watch both words and the symbol starts until bit lock
+    took = 0;
+    since_start = 0;
+    longest = 0;
+    sym_worst = 0;
+    sc_worst = 0;
+    while (!tc_lock && took < 2000 * 1000) begin
+      @(posedge clk);
+      took++;
+      since_start = dut.tcd_sym_start ? 0 : since_start + 1;
+      if (since_start > longest) longest = since_start;
+      if (longint'(dut.tcd_sym_freq) - sym_nominal > sym_worst) sym_worst = longint'(dut.tcd_sym_freq) - sym_nominal;
+      if (sym_nominal - longint'(dut.tcd_sym_freq) > sym_worst) sym_worst = sym_nominal - longint'(dut.tcd_sym_freq);
+      if (longint'(dut.tcd_sc_freq) - sc_nominal > sc_worst) sc_worst = longint'(dut.tcd_sc_freq) - sc_nominal;
+      if (sc_nominal - longint'(dut.tcd_sc_freq) > sc_worst) sc_worst = sc_nominal - longint'(dut.tcd_sc_freq);
+    end
+    $display("%s: start %0d, command after %0d clocks: bit lock %0d after %0d symbols, longest symbol %0d clocks, words off by up to %0d (symbol) and %0d (subcarrier)",
+             test_name, k, delay, tc_lock, took / 2000, longest, sym_worst, sc_worst);
+    if (sym_worst > sym_bound)
+      fail($sformatf("start %0d: symbol word %0d off the nominal word, bound %0d", k, sym_worst, sym_bound));
+    if (sc_worst > sc_bound)
+      fail($sformatf("start %0d: subcarrier word %0d off the nominal word, bound %0d", k, sc_worst, sc_bound));
+    if (longest > 2 * 2000) fail($sformatf("start %0d: no symbol for %0d clocks", k, longest));
+    if (!tc_lock) begin
+      fail($sformatf("start %0d: no bit lock within 1000 symbols of the command", k));
+    end else begin
+      skip = stream_bits.size();
+      wait_clocks(2000 * 70);
+      check_bits("stream", stream_bits, skip, 64, errs);
+      if (errs != 0) fail($sformatf("start %0d: %0d stream bit errors after bit lock", k, errs));
+    end
+
+    // disable for the next start
+    cfg_next[32*RBX_TCD_W_CTRL+:32] = ctrl & ~32'h1;
+    commit(10, waited);
+    wait_clocks(100);
+  end
+endtask
+
 task automatic run_case();
   case (test_name)
     "tcd_cic": case_cic();
@@ -1017,6 +1103,7 @@ task automatic run_case();
     "tcd_chan_reset": case_chan_reset();
     "tcd_release_mid_bit": case_release_mid_bit();
     "tcd_lock_4": case_lock_4();
+    "tcd_late_signal": case_late_signal();
     default:
     if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
     else fail("unknown test");
