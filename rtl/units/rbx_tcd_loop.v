@@ -73,8 +73,6 @@ module rbx_tcd_loop #(
   localparam integer MUL_A = 40;
   localparam integer MUL_B = 24;
   localparam integer MUL_P = MUL_A + MUL_B;
-  localparam [IW-1:0] INT_MAX = {1'b0, {(IW - 1) {1'b1}}};
-  localparam [IW-1:0] INT_MIN = {1'b1, {(IW - 1) {1'b0}}};
   localparam integer TW = IW + 2;
   localparam [MUL_A-1:0] PRESET_WORD = {{(MUL_A - 32) {1'b0}}, PRESET_GAIN[31:0]};
 
@@ -453,13 +451,28 @@ module rbx_tcd_loop #(
   wire loop_above = (loop_quo_q > loop_top) | ((loop_quo_q == loop_top) & loop_up_q);
   wire loop_below = (loop_quo_q < -loop_top - 1) | ((loop_quo_q == -loop_top - 1) & ~loop_up_q);
 
-  // the proportional term leaves the integrator range only if the quotient does, or if it is the
-  // largest value and rounds up
-  localparam signed [TW-1:0] INT_TOP = {{(TW - IW) {1'b0}}, INT_MAX};
-  wire loop_quo_wide = (loop_quo_q[TW-1:IW-1] != {(TW - IW + 1) {1'b0}}) &&
-      (loop_quo_q[TW-1:IW-1] != {(TW - IW + 1) {1'b1}});
-  wire loop_prop_over = loop_quo_wide | ((loop_quo_q == INT_TOP) & loop_up_q);
-  wire signed [IW-1:0] loop_prop_limit = loop_quo_q[TW-1] ? INT_MIN : INT_MAX;
+  // Limits of the proportional term and the integrator, a quarter and 1/128 of the nominal word,
+  // so the NCO word stays within 26 percent of it. Without them one error normalized by an amplitude
+  // loaded from noise can take the symbol word to zero, and the DTTL, which updates only when a
+  // symbol closes, never moves it again. A value is in range when its whole words lie from -L - 1
+  // to L, so both ends are plain wiring of L.
+  localparam integer WW = TW - IF;
+  wire signed [WW-1:0] loop_prop_top = {4'd0, loop_nominal[39:2]};
+  wire signed [WW-1:0] loop_prop_bottom = ~loop_prop_top;
+  wire signed [IW-1:0] loop_prop_max = {loop_prop_top[IW-IF-1:0], {IF{1'b1}}};
+  wire signed [IW-1:0] loop_prop_min = {loop_prop_bottom[IW-IF-1:0], {IF{1'b0}}};
+  wire signed [WW-1:0] loop_int_top = {9'd0, loop_nominal[39:7]};
+  wire signed [WW-1:0] loop_int_bottom = ~loop_int_top;
+  wire signed [IW-1:0] loop_int_max = {loop_int_top[IW-IF-1:0], {IF{1'b1}}};
+  wire signed [IW-1:0] loop_int_min = {loop_int_bottom[IW-IF-1:0], {IF{1'b0}}};
+
+  // A quotient that rounds up comes from a right shift, so it is below 2^38 and under the lowest
+  // limit (the nominal word is at least 68719), and its round-up bit can be left out of the test.
+  wire signed [WW-1:0] loop_quo_words = loop_quo_q[TW-1:IF];
+  wire loop_prop_high = loop_quo_words > loop_prop_top;
+  wire loop_prop_low = loop_quo_words < loop_prop_bottom;
+  wire loop_prop_over = loop_prop_high | loop_prop_low;
+  wire signed [IW-1:0] loop_prop_limit = loop_prop_low ? loop_prop_min : loop_prop_max;
 
   // soft value: 8 (dump / amplitude), limited to plus or minus 31 and never zero
   reg [SW-1:0] loop_soft_q;
@@ -496,21 +509,6 @@ module rbx_tcd_loop #(
   reg loop_update_q;
   reg loop_sat_q;
 
-  function automatic over_int(input signed [TW-1:0] value);
-    begin
-      over_int = (value > $signed({{(TW - IW) {1'b0}}, INT_MAX})) ||
-          (value < $signed({{(TW - IW) {1'b1}}, INT_MIN}));
-    end
-  endfunction
-
-  function automatic signed [IW-1:0] sat_int(input signed [TW-1:0] value);
-    begin
-      if (value > $signed({{(TW - IW) {1'b0}}, INT_MAX})) sat_int = INT_MAX;
-      else if (value < $signed({{(TW - IW) {1'b1}}, INT_MIN})) sat_int = INT_MIN;
-      else sat_int = value[IW-1:0];
-    end
-  endfunction
-
   // The wide sums are split in two halves of HW bits, each in a clock of its own, with the carry
   // registered between them: the integrator plus the k2 term at steps 14 and 15, and the new
   // integrator plus the proportional term at steps 17 and 18. The addend register holds the k2 term
@@ -531,7 +529,11 @@ module rbx_tcd_loop #(
   wire [TW-HW-1:0] loop_sum_hi = loop_int_ext[TW-1:HW] + loop_sum_b_q[TW-1:HW] +
       {{(TW - HW - 1) {1'b0}}, loop_sum_carry_q};
   wire signed [TW-1:0] loop_sum_full = {loop_sum_hi, loop_sum_lo_q};
-  wire signed [IW-1:0] loop_int_next = sat_int(loop_sum_q);
+  wire signed [WW-1:0] loop_sum_words = loop_sum_q[TW-1:IF];
+  wire loop_int_high = loop_sum_words > loop_int_top;
+  wire loop_int_low = loop_sum_words < loop_int_bottom;
+  wire signed [IW-1:0] loop_int_next = loop_int_high ? loop_int_max :
+      loop_int_low ? loop_int_min : loop_sum_q[IW-1:0];
 
   // The NCO word F0 + aid + round((I + P) 2^-24) is also summed in halves, the base word F0 + aid at
   // steps 8 and 9 and the word at steps 19 and 20. The round-up bits of the aid and of the control
@@ -643,7 +645,7 @@ module rbx_tcd_loop #(
         end
         5'd16: begin
           loop_int_q    <= loop_int_next;
-          loop_sat_q    <= over_int(loop_sum_q);
+          loop_sat_q    <= loop_int_high | loop_int_low;
           loop_sum_b_q  <= loop_prop_ext;
           loop_sum_up_q <= loop_prop_up_q;
         end

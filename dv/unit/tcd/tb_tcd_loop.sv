@@ -1,5 +1,5 @@
-// rbx_tcd_loop: start-up load, hold, and the error, soft value, integrator and frequency word against an
-// integer model (60 k clocks)
+// rbx_tcd_loop: start-up load, hold, the edges of the limits, and the error, soft value, integrator and
+// frequency word against an integer model (60 k clocks)
 module tb_tcd_loop;
 
   localparam int TRIALS = 300;
@@ -132,6 +132,12 @@ module tb_tcd_loop;
     return (shift <= 24) ? (product <<< (24 - shift)) : round_div(product, shift - 24);
   endfunction
 
+  // Limits of the proportional term and the integrator: whole words from -L - 1 to L, with L the
+  // nominal word over 4 and over 128.
+  function automatic longint limit(input longint value, input longint words);
+    return clamp(value, -(words + 1) <<< 24, ((words + 1) <<< 24) - 1);
+  endfunction
+
   longint model_int = 0;
   longint model_freq;
   longint recip;
@@ -229,15 +235,79 @@ module tb_tcd_loop;
       start_dump(3000, 20000, 1, 0, 0, 1'b0, "first dump after the hold");
       start_dump(3000, 20000, 7000, 0, 0, 1'b0, "loading dump after the hold");
       start_dump(-3000, 7000, 7000, 0, norm_error(-3000, 7000), 1'b1, "first update after the hold");
-      // back to the reset state for the trials
+      loop_amp_shift = 4'd0;
+      restart(1000);
+    end
+  endtask
+
+  // back to the reset state, with the amplitude loaded and the reciprocal ready
+  task automatic restart(input int amp_in);
+    begin
       loop_en = 1'b0;
       repeat (2) @(posedge clk);
       loop_en = 1'b1;
-      loop_amp_shift = 4'd0;
-      dump(0, 1000, 0);
-      dump(0, 1000, 0);
+      dump(0, amp_in, 0);
+      dump(0, amp_in, 0);
       repeat (132) @(posedge clk);
       model_int = 0;
+    end
+  endtask
+
+  // One update at the edge of a limit. An amplitude of 2^16 makes the normalized error the dump
+  // error itself, and a mantissa of one with shift s gives a term of e 2^(24 - s).
+  task automatic limit_edge(input int e_value, input int shift, input bit integral, input bit sat_expect,
+                            input string what);
+    bit sat_seen;
+    begin
+      loop_k1 = integral ? 22'd0 : {6'(shift), 16'd1};
+      loop_k2 = integral ? {6'(shift), 16'd1} : 22'd0;
+      prop = integral ? 0 : limit(term_model(e_value, shift), longint'(loop_nominal) / 4);
+      if (integral) model_int = limit(model_int + term_model(e_value, shift), longint'(loop_nominal) / 128);
+      model_freq = longint'(loop_nominal) + round_div(model_int + prop, 24);
+      sat_seen = 1'b0;
+      fork
+        dump(e_value, 1 << 16, 0);
+        begin
+          @(posedge clk iff loop_update);
+          @(posedge clk);
+        end
+        while (!loop_update) begin
+          @(posedge clk);
+          sat_seen |= loop_sat;
+        end
+      join
+      if ($signed(loop_integ) != model_int || loop_freq != 40'(model_freq) || sat_seen != sat_expect) begin
+        errors++;
+        $display("%s: integ %0d/%0d freq %0d/%0d sat %0d/%0d", what, $signed(loop_integ), model_int, loop_freq,
+                 model_freq, sat_seen, sat_expect);
+      end
+      repeat (132) @(posedge clk);
+    end
+  endtask
+
+  // The proportional term and the integrator pass whole words from -L - 1 to L, with L the
+  // nominal word over 4 and over 128, and saturate one word beyond.
+  task automatic limit_edges();
+    int lp;
+    int li;
+    begin
+      loop_nominal = 40'd16000000;
+      lp = 4000000;
+      li = 125000;
+      restart(1 << 16);
+      limit_edge(lp, 0, 1'b0, 1'b0, "proportional term at L");
+      limit_edge(lp + 1, 0, 1'b0, 1'b1, "proportional term above L");
+      limit_edge(-lp - 1, 0, 1'b0, 1'b0, "proportional term at -L - 1");
+      limit_edge(-lp - 2, 0, 1'b0, 1'b1, "proportional term below -L - 1");
+      limit_edge(2 * lp + 1, 1, 1'b0, 1'b0, "proportional term half a word above L");
+      limit_edge(-2 * lp - 1, 1, 1'b0, 1'b0, "proportional term half a word above -L - 1");
+      limit_edge(li, 0, 1'b1, 1'b0, "integrator at L");
+      limit_edge(1, 0, 1'b1, 1'b1, "integrator above L");
+      restart(1 << 16);
+      limit_edge(-li - 1, 0, 1'b1, 1'b0, "integrator at -L - 1");
+      limit_edge(-1, 1, 1'b1, 1'b1, "integrator below -L - 1");
+      loop_nominal = 40'd1099511628;
+      restart(1000);
     end
   endtask
 
@@ -250,6 +320,7 @@ module tb_tcd_loop;
     loop_nominal = 40'd1099511628;
     loop_en = 1'b1;
     start_and_hold();
+    limit_edges();
     for (int t = 0; t < TRIALS; t++) begin
       // amplitude from 16 to 2^22 with a log-uniform spread, floor sometimes above it
       amp_value = 16 << $urandom_range(0, 18);
@@ -275,8 +346,9 @@ module tb_tcd_loop;
       err_model = clamp(round_div(longint'(e_value) * recip, 13), -(1 << 23) + 1, (1 << 23) - 1);
       soft_model = clamp(round_div(longint'(s_value) * recip, 26), -31, 31);
       if (soft_model == 0) soft_model = (s_value < 0) ? -1 : 1;
-      prop = term_model(longint'(k1_mant) * err_model, k1_shift);
-      model_int = model_int + term_model(longint'(k2_mant) * err_model, k2_shift);
+      prop = limit(term_model(longint'(k1_mant) * err_model, k1_shift), longint'(loop_nominal) / 4);
+      model_int = limit(model_int + term_model(longint'(k2_mant) * err_model, k2_shift),
+                        longint'(loop_nominal) / 128);
       aid = loop_aid_en ? aid_model($signed(cpll_freq), $signed(loop_aid_ratio)) : 0;
       model_freq = clamp(longint'(loop_nominal) + aid + round_div(model_int + prop, 24), 0,
                          (64'sd1 <<< 40) - 1);
@@ -300,16 +372,6 @@ module tb_tcd_loop;
           end
         end
       join
-      // the integrator keeps growing across trials; restart it before it nears its limit
-      if (model_int > (64'sd1 <<< 60) || model_int < -(64'sd1 <<< 60)) begin
-        loop_en = 1'b0;
-        repeat (2) @(posedge clk);
-        loop_en = 1'b1;
-        dump(0, 1000, 0);
-        dump(0, 1000, 0);
-        repeat (132) @(posedge clk);
-        model_int = 0;
-      end
       checked++;
     end
     if (errors == 0) $display("TEST PASSED: tcd_loop");
