@@ -100,7 +100,7 @@ least 24 clocks between chip integrals at 2 Mchip/s.
 Measured
 --------
 
-The testbench tb_racq runs rbx_racq with rbx_rdll at 2 Mchip/s on a noise-free uplink through the
+The testbench tb_racq (``make test TESTS=racq``) runs rbx_racq with rbx_rdll at 2 Mchip/s on a noise-free uplink through the
 same 2 MHz filter as the DLL bench, with RATIO = 2.0, SHIFT = 4 and CLK_THR = 400000 unless the table says otherwise. With a clock weight
 of 4 the composite follows the range clock in 31 chips of 32, and every other component correlates
 with it at 1/16 only, so the window is eight times longer.
@@ -111,17 +111,17 @@ with it at 1/16 only, so the window is eight times longer.
    * - case
      - result
    * - six components, lengths 2, 7, 11, 15, 19, 23, weights 2, 1, 1, 1, 1, 1, WINDOW 2048
-     - code lock after 84155 clocks, first window, every phase right, later windows confirm
+     - code lock after 84475 clocks, first window, every phase right, later windows confirm
    * - one uplink component moved by four chips for one window length (1536 chips) while tracking
      - one failed window, code lock kept
    * - one uplink component moved by four chips while tracking
-     - code lock dropped after 149025 clocks (three windows at LOSS_WIN 0), reacquired with every phase right
+     - code lock dropped after 149249 clocks (three windows at LOSS_WIN 0), reacquired with every phase right
    * - the same lengths with weights 4, 1, 1, 1, 1, 1, WINDOW 16384, SHIFT 6
-     - code lock after 535999 clocks, first window, every phase right
+     - code lock after 535935 clocks, first window, every phase right
    * - lengths 2, 3, 5, 7 (period 210 chips), WINDOW 1000
      - code lock on the first window, every phase right
    * - core reset during tracking, then the committed words reloaded
-     - outputs quiet in the reset clock, code lock again after 48154 clocks, every phase right
+     - outputs quiet in the reset clock, code lock again after 48603 clocks, every phase right
    * - noise alone (sigma 8000 on Q), DLL held in acquisition
      - 7 failed windows in 500000 clocks, no load
 
