@@ -4,6 +4,7 @@
 // reciprocal of a low-passed amplitude, so the loop gain does not follow the signal level. The
 // amplitude is loaded from the first full dump after an enable or a carrier drop, and the error stays
 // zero until the reciprocal of that load is ready, so the first updates run at the designed gain.
+// A full dump more than four times the amplitude restarts the amplitude in the same way.
 // Then PRESETS rounds of eight errors step the NCO phase by their mean (PRESET_GAIN words per unit
 // error) instead of driving the loop, each only if the eight agree within 0.75, so noise does not.
 // While loop_hold is high the error is zero, so the integrator holds. The integrator and the
@@ -132,6 +133,7 @@ module rbx_tcd_loop #(
       loop_start_sum[DW-1:0];
   reg [2:0] loop_amp_go_q;
   reg loop_amp_loaded_q;
+  reg loop_restart_q;
   wire signed [A_W:0] loop_amp_diff = {dump_amp[DW-1], dump_amp, {AF{1'b0}}} - {loop_amp_q[A_W-1], loop_amp_q};
   wire [3:0] loop_amp_shift_used = loop_amp_shift;
   wire signed [A_W:0] loop_amp_quo = loop_amp_diff_q >>> loop_amp_shift_used;
@@ -148,6 +150,13 @@ module rbx_tcd_loop #(
 
   reg signed [DW:0] loop_el_q;
   wire signed [DW-1:0] loop_amp_int = loop_amp_q[A_W-1:AF];
+  wire [DW-1:0] loop_amp_mag = loop_amp_int[DW-1] ? -loop_amp_int : loop_amp_int;
+
+  // A signal that comes in on an amplitude that followed noise would run the loop at up to 128
+  // times its gain. A start value above four times the amplitude therefore drops the update of its
+  // dump and leaves the filter to be loaded again from the next full dump.
+  wire loop_amp_jump = loop_amp_go_q[2] & loop_amp_loaded_q &
+      ({2'b00, loop_amp_start_q} > {loop_amp_mag, 2'b00});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,6 +169,7 @@ module rbx_tcd_loop #(
       loop_start_quarter_q <= {(DW - 2) {1'b0}};
       loop_amp_go_q        <= 3'b000;
       loop_amp_loaded_q    <= 1'b0;
+      loop_restart_q       <= 1'b0;
       loop_el_q            <= {(DW + 1) {1'b0}};
     end else if (!loop_en) begin
       loop_amp_q           <= {A_W{1'b0}};
@@ -171,9 +181,11 @@ module rbx_tcd_loop #(
       loop_start_quarter_q <= {(DW - 2) {1'b0}};
       loop_amp_go_q        <= 3'b000;
       loop_amp_loaded_q    <= 1'b0;
+      loop_restart_q       <= 1'b0;
       loop_el_q            <= {(DW + 1) {1'b0}};
     end else begin
       loop_amp_go_q   <= loop_hold ? 3'b000 : {loop_amp_go_q[1:0], loop_take & dump_amp_update};
+      loop_restart_q  <= loop_amp_jump & ~loop_hold;
       loop_amp_step_q <= loop_amp_quo;
       loop_amp_up_q   <= loop_amp_up;
       if (dump_valid) begin
@@ -185,7 +197,7 @@ module rbx_tcd_loop #(
         loop_start_quarter_q <= dump_start_small[DW-1:2];
       end
       if (loop_amp_go_q[1]) loop_amp_start_q <= loop_start;
-      if (loop_hold) begin
+      if (loop_hold || loop_amp_jump) begin
         loop_amp_loaded_q <= 1'b0;
       end else if (loop_amp_go_q[1] && loop_amp_loaded_q) begin
         loop_amp_q <= loop_amp_next[A_W-1:0];
@@ -208,7 +220,6 @@ module rbx_tcd_loop #(
 
   // Reciprocal of the amplitude magnitude, rerun continuously. The divisor is registered, so a
   // division sees the load one clock after it.
-  wire [DW-1:0] loop_amp_mag = loop_amp_int[DW-1] ? -loop_amp_int : loop_amp_int;
   wire [DW-1:0] loop_floor = (loop_amp_floor < RBX_TCD_AMP_FLOOR_MIN[DW-1:0]) ? RBX_TCD_AMP_FLOOR_MIN[DW-1:0] : loop_amp_floor;
   reg [DW-1:0] loop_den_q;
   reg loop_den_loaded_q;
@@ -258,8 +269,9 @@ module rbx_tcd_loop #(
       loop_recip_q      <= {RW{1'b0}};
     end else begin
       loop_div_start <= loop_en & ~loop_div_busy & ~loop_div_start;
-      if (loop_div_start) loop_div_loaded_q <= loop_den_loaded_q;
-      if (!loop_en || loop_hold) loop_ready_q <= 1'b0;
+      if (loop_restart_q) loop_div_loaded_q <= 1'b0;
+      else if (loop_div_start) loop_div_loaded_q <= loop_den_loaded_q;
+      if (!loop_en || loop_hold || loop_restart_q) loop_ready_q <= 1'b0;
       else if (loop_div_done) loop_ready_q <= loop_div_loaded_q;
       if (loop_div_done) begin
         if (|loop_div_quo[RBX_TCD_RECIP_NUM_W-1:RW-1]) loop_recip_q <= {1'b0, {(RW - 1) {1'b1}}};
@@ -283,6 +295,9 @@ module rbx_tcd_loop #(
     end else if (dump_valid) begin
       loop_use_q    <= loop_en & loop_ready_q & loop_take;
       loop_preset_q <= loop_en & loop_ready_q & loop_take & (loop_rounds_q != 2'd0);
+    end else if (loop_restart_q) begin
+      loop_use_q    <= 1'b0;
+      loop_preset_q <= 1'b0;
     end
   end
 

@@ -1,5 +1,5 @@
 // rbx_tcd unit tests: CIC response, loop lock at several rates, stream, overflow, lock loss, commit, range,
-// channel reset, a command that starts after the carrier
+// channel reset, a command that starts after the carrier or into a false bit lock
 module tb_tcd;
 
   // verilator lint_off UNUSEDPARAM

@@ -1085,6 +1085,93 @@ task automatic case_late_signal();
   end
 endtask
 
+// Command into a false bit lock. One-symbol windows may declare bit lock on noise alone, and then
+// both amplitudes follow the noise dumps until the command starts. While bit lock is high, before
+// and after the command, the symbol word in use must stay within 5 percent of the nominal word,
+// and tc_bit must be stable 14 us before every rise of tc_clk, as the serial output requires at
+// 32 kbit/s. At least one start must have bit lock when the command comes.
+task automatic case_lock_before_signal();
+  int waited;
+  int starts = 24;
+  int locked_starts = 0;
+  longint sym_nominal;
+  longint sym_bound;
+  longint sym_worst;
+  longint sym_off;
+  longint last_change;
+  longint shortest;
+  longint lock_rise;
+  logic [31:0] ctrl;
+  bit bit_last;
+  bit clk_last;
+  bit locked_at_command;
+  void'($value$plusargs("starts=%d", starts));
+  sig_sc_hz = 64000.0;
+  sig_bit_rate = 32000.0 * (1.0 + rate_offset);
+  sig_index = 1.0;
+  sig_amp = 5000.0;
+  sig_sigma = 30.0;
+  setup(64000.0, 32000.0, 320.0, 320.0, 0, 4, 4, 8);
+  ctrl = 32'h1 | (32'd4 << 8) | (32'd4 << 16) | (32'd6 << 24);
+  cfg_next[32*RBX_TCD_W_COSTAS_K1+:32] = 32'h000A8E65;
+  cfg_next[32*RBX_TCD_W_COSTAS_K2+:32] = 32'h0011F312;
+  cfg_next[32*RBX_TCD_W_DTTL_K1+:32] = 32'h0008DFAC;
+  cfg_next[32*RBX_TCD_W_DTTL_K2+:32] = 32'h000EBEE8;
+  sym_nominal = {cfg_next[32*RBX_TCD_W_SYM_FREQ_HI+:8], cfg_next[32*RBX_TCD_W_SYM_FREQ_LO+:32]};
+  sym_bound = sym_nominal / 20;
+  for (int k = 0; k < starts; k++) begin
+    sig_on = 0;
+    cfg_next[32*RBX_TCD_W_CTRL+:32] = ctrl;
+    commit(10, waited);
+
+    // 30 symbols of bare carrier, then 200 of command
+    lock_rise = -1;
+    sym_worst = 0;
+    shortest = -1;
+    last_change = 0;
+    bit_last = tc_bit;
+    clk_last = tc_clk;
+    locked_at_command = 1'b0;
+    for (longint t = 0; t < 60000 + 2000 * 200; t++) begin
+      if (t == 60000) begin
+        locked_at_command = tc_lock;
+        if (locked_at_command) locked_starts++;
+        sig_sc_phase = uniform();
+        sig_bit_phase = uniform();
+        sig_on = 1;
+      end
+      @(posedge clk);
+      if (t < 60000 && tc_lock && lock_rise < 0) lock_rise = t;
+      if (t < 60000 && !tc_lock) lock_rise = -1;
+      if (tc_bit != bit_last) last_change = t;
+      if (tc_lock && tc_clk && !clk_last && (shortest < 0 || t - last_change < shortest))
+        shortest = t - last_change;
+      bit_last = tc_bit;
+      clk_last = tc_clk;
+      if (tc_lock) begin
+        sym_off = longint'(dut.tcd_sym_freq) - sym_nominal;
+        if (sym_off < 0) sym_off = -sym_off;
+        if (sym_off > sym_worst) sym_worst = sym_off;
+      end
+    end
+    $display("%s: start %0d, bit lock at the command %0d (from %0d clocks before it), symbol word off by up to %0d, tc_bit stable at least %0d clocks before a rise",
+             test_name, k, locked_at_command, (lock_rise < 0) ? 0 : 60000 - lock_rise, sym_worst,
+             shortest);
+    if (sym_worst > sym_bound)
+      fail($sformatf("start %0d: symbol word %0d off the nominal word under bit lock, bound %0d", k,
+                     sym_worst, sym_bound));
+    if (shortest >= 0 && shortest < 896)
+      fail($sformatf("start %0d: tc_bit stable %0d clocks before a rise, 896 needed", k, shortest));
+
+    // disable for the next start
+    cfg_next[32*RBX_TCD_W_CTRL+:32] = ctrl & ~32'h1;
+    commit(10, waited);
+    wait_clocks(100);
+  end
+  $display("%s: bit lock at the command in %0d of %0d starts", test_name, locked_starts, starts);
+  if (locked_starts == 0) fail("no start had bit lock at the command");
+endtask
+
 task automatic run_case();
   case (test_name)
     "tcd_cic": case_cic();
@@ -1104,6 +1191,7 @@ task automatic run_case();
     "tcd_release_mid_bit": case_release_mid_bit();
     "tcd_lock_4": case_lock_4();
     "tcd_late_signal": case_late_signal();
+    "tcd_lock_before_signal": case_lock_before_signal();
     default:
     if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
     else fail("unknown test");
