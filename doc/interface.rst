@@ -774,6 +774,21 @@ of that amplitude is ready, so that its first updates run at the designed loop g
 SNR the Costas loop uses its first errors to step the subcarrier phase directly, so that it
 starts close to zero phase error.
 
+When the command modulation starts some time after EN, both estimates have been loaded and
+filtered on noise alone and are far below the signal. Each loop therefore compares the load value
+of every full dump with four times its estimate, and a larger value restarts the loop as above
+from that dump on. Its update is dropped, the next full dump loads the estimate, the error stays
+zero until the new reciprocal is ready, and the Costas loop runs its phase presets again. The
+first updates on the signal then run at the designed gain, whether bit lock is high or not. A
+signal too weak to pass the comparison starts at up to four times the designed gain, until the
+filter has followed it.
+
+The proportional term and the integrator of each loop are limited (telecommand numerics, Units),
+so that no single update can take an NCO where the loop cannot bring it back. Each NCO word stays
+within floor(F0 / 4) + floor(F0 / 128) + 2 LSB of F0 plus the carrier aid, with F0 the nominal
+word. The symbol word is thus at least about 0.74 F0, and symbols start at most about 1.35
+nominal symbols apart.
+
 While ``cpll_lock`` is low both loops hold: their integrators keep their values, the proportional
 terms are zero, so the NCOs run at the nominal word plus the aid plus the integrator, the
 amplitude estimates are not updated, and bit lock and the timing test are off. No bit enters the

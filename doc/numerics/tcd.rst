@@ -35,7 +35,9 @@ Units
    * - error e
      - signed 24 bits, 16 fraction bits, saturating at its word range (about plus or minus 128)
    * - integrator and proportional term
-     - frequency word with 24 fraction bits, signed 64 bits, saturating
+     - frequency word with 24 fraction bits, signed 64 bits, limited to whole words from -L - 1 to
+       L, with L = floor(F0 / 4) for the proportional term and floor(F0 / 128) for the
+       integrator (F0 the nominal word), and raising evt_sat at the limit
    * - soft bit
      - signed 6 bits, 8 D / A, limited to plus or minus 31, never zero
    * - EBN0
@@ -141,8 +143,8 @@ Accumulator widths
      - 2^8 transitions of min(abs(e), 1) with 16 fraction bits
    * - loop integrator
      - 64
-     - a full-range word (2^40) with 24 fraction bits needs 65 bits of range; the integrator
-       saturates at plus or minus 2^39 words and raises evt_sat, far beyond any Doppler
+     - the limit of floor(F0 / 128) words is below 2^33 words, and a k2 term is below 2^39 words
+       (k below 2^32 times an error below 128), so both fit with 24 fraction bits
 
 Loop gains
 ----------
@@ -192,6 +194,14 @@ the start does. The reciprocal is rerun about every 33 clocks, and the error sta
 division that started after the load has finished (within about 70 clocks of it, while dumps are
 at least 2000 clocks apart). The first error that moves a loop is therefore normalized by the loaded
 amplitude, and the loop starts at its designed gain.
+
+A restart on a signal that comes in (specification, Start-up and carrier drop) runs the same
+way. Its threshold of four times the estimate sits well away from normal running. On noise alone
+the estimate is about 0.8 and a load value about 1.4 times the dump noise RMS, and about 1 percent
+of symbol dumps and 0.6 percent of Costas segments restart a loop, which costs nothing there. In
+lock at 7 dB Eb/N0 a restart would take a noise excursion of about 9 times the dump noise RMS. A
+signal comes in with a restart when its dump amplitude exceeds about 3.2 times the dump noise RMS
+(about 7 dB Eb/N0 at the dump).
 
 The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
 eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each

@@ -48,8 +48,8 @@ Configuration words
      -
      - 27:24
      - AMP_SHIFT. The Costas and symbol amplitude filters move by 2^-AMP_SHIFT of the difference
-       per update. Each filter is loaded from its first full dump after EN is set or the carrier
-       returns.
+       per update. Each filter is loaded from one full dump after EN is set, after the carrier
+       returns and when a signal comes in on an estimate that followed noise.
    * - 1
      - SC_FREQ_LO
      - 31:0
