@@ -196,12 +196,13 @@ at least 2000 clocks apart). The first error that moves a loop is therefore norm
 amplitude, and the loop starts at its designed gain.
 
 A restart on a signal that comes in (specification, Start-up and carrier drop) runs the same
-way. Its threshold of four times the estimate sits well away from normal running. On noise alone
-the estimate is about 0.8 and a load value about 1.4 times the dump noise RMS, and about 1 percent
-of symbol dumps and 0.6 percent of Costas segments restart a loop, which costs nothing there. In
-lock at 7 dB Eb/N0 a restart would take a noise excursion of about 9 times the dump noise RMS. A
-signal comes in with a restart when its dump amplitude exceeds about 3.2 times the dump noise RMS
-(about 7 dB Eb/N0 at the dump).
+way. Its threshold of four times the estimate sits well away from normal running. For Gaussian
+dump noise alone the estimate settles near 0.8 and a load value near 1.4 times the dump noise RMS,
+so a calculation (not a measurement) puts restarts at about 1 percent of symbol dumps and 0.6
+percent of Costas segments, which costs nothing there. In lock at 7 dB Eb/N0 a restart would take
+a noise excursion of about 9 times the dump noise RMS. A signal that comes in restarts the loop
+when its dump amplitude exceeds about 3.2 times the dump noise RMS (about 7 dB Eb/N0 at the dump).
+A weaker one starts at up to four times the designed gain until the filter has followed it.
 
 The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
 eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each
@@ -216,10 +217,8 @@ Gaussian errors of 0.18 rad (a segment SNR of 12 dB) a round passes with 0.94, w
 0.32 rad (7 dB) with 0.29, and with errors of 1.25 rad (the segments at 4 bit/s near 7 dB Eb/N0,
 about -17 dB) with about 1e-4, so there the start is that of the plain loop. The DTTL has no preset.
 
-Before, the estimate was filtered up from zero, so the first errors were normalized by the
-amplitude floor and were limited to plus or minus 2 only to keep the integrator in range. At
-4 bit/s on 2 kHz that kicked the subcarrier word by about 20 Hz. That limit is gone, and the error
-now saturates only at its word range, which takes an error of 128 amplitudes and raises evt_sat.
+The error saturates only at its word range, which takes an error of 128 amplitudes and raises
+evt_sat.
 
 While ``cpll_lock`` is low the loops take no dumps: the error of each update is zero, so the
 integrator holds and the proportional term is zero, and the amplitude estimate is neither updated
