@@ -35,7 +35,9 @@ Units
    * - error e
      - signed 24 bits, 16 fraction bits, saturating at its word range (about plus or minus 128)
    * - integrator and proportional term
-     - frequency word with 24 fraction bits, signed 64 bits, saturating
+     - frequency word with 24 fraction bits, signed 64 bits, limited to whole words from -L - 1 to
+       L, with L = floor(F0 / 4) for the proportional term and floor(F0 / 128) for the
+       integrator (F0 the nominal word), and raising evt_sat at the limit
    * - soft bit
      - signed 6 bits, 8 D / A, limited to plus or minus 31, never zero
    * - EBN0
@@ -141,8 +143,8 @@ Accumulator widths
      - 2^8 transitions of min(abs(e), 1) with 16 fraction bits
    * - loop integrator
      - 64
-     - a full-range word (2^40) with 24 fraction bits needs 65 bits of range; the integrator
-       saturates at plus or minus 2^39 words and raises evt_sat, far beyond any Doppler
+     - the limit of floor(F0 / 128) words is below 2^33 words, and a k2 term is below 2^39 words
+       (k below 2^32 times an error below 128), so both fit with 24 fraction bits
 
 Loop gains
 ----------
@@ -193,6 +195,15 @@ division that started after the load has finished (within about 70 clocks of it,
 at least 2000 clocks apart). The first error that moves a loop is therefore normalized by the loaded
 amplitude, and the loop starts at its designed gain.
 
+A restart on a signal that comes in (specification, Start-up and carrier drop) runs the same
+way. Its threshold of four times the estimate sits well away from normal running. For Gaussian
+dump noise alone the estimate settles near 0.8 and a load value near 1.4 times the dump noise RMS,
+so a calculation (not a measurement) puts restarts at about 1 percent of symbol dumps and 0.6
+percent of Costas segments, which costs nothing there. In lock at 7 dB Eb/N0 a restart would take
+a noise excursion of about 9 times the dump noise RMS. A signal that comes in restarts the loop
+when its dump amplitude exceeds about 3.2 times the dump noise RMS (about 7 dB Eb/N0 at the dump).
+A weaker one starts at up to four times the designed gain until the filter has followed it.
+
 The Costas loop uses its first 16 errors after the start as phase presets, in two rounds of
 eight, and keeps them from the loop filter. A round whose eight errors lie within 0.75 rad of each
 other steps the subcarrier NCO phase by their mean (the mean times 2670177 words, round(2^24 /
@@ -206,10 +217,8 @@ Gaussian errors of 0.18 rad (a segment SNR of 12 dB) a round passes with 0.94, w
 0.32 rad (7 dB) with 0.29, and with errors of 1.25 rad (the segments at 4 bit/s near 7 dB Eb/N0,
 about -17 dB) with about 1e-4, so there the start is that of the plain loop. The DTTL has no preset.
 
-Before, the estimate was filtered up from zero, so the first errors were normalized by the
-amplitude floor and were limited to plus or minus 2 only to keep the integrator in range. At
-4 bit/s on 2 kHz that kicked the subcarrier word by about 20 Hz. That limit is gone, and the error
-now saturates only at its word range, which takes an error of 128 amplitudes and raises evt_sat.
+The error saturates only at its word range, which takes an error of 128 amplitudes and raises
+evt_sat.
 
 While ``cpll_lock`` is low the loops take no dumps: the error of each update is zero, so the
 integrator holds and the proportional term is zero, and the amplitude estimate is neither updated
