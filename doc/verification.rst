@@ -212,8 +212,8 @@ Test plan
      - ``sincos_error``, ``sincos_sfdr``, ``divu_random``, ``mul_random``, ``fifo_random``, ``ramsp_random``
    * - down-converter response, DC removal
      - ``ddc_response`` (passband ripple and alias rejection of both chains), ``ddc_dcround``
-   * - AGC detector, loop, step compensation, 20 dB step
-     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_step``
+   * - AGC detector, loop, step compensation, dB conversion, 20 dB step
+     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_convert``, ``agc_step``
    * - FFT acquisition, detection, noise alone, cycle counts
      - ``acq_fft``, ``acq_peak``, ``acq_detect``, ``acq_blocks16``, ``acq_noise``, ``acq_noise_top``
    * - acquisition hand-over and re-acquisition at the top level

@@ -50,7 +50,7 @@ module rbx_agc_loop (
   localparam [11:0] GAIN_PIPE = 12'd3;
   localparam [7:0] WORD_MAX = 8'd255;
   // log2 units per dB, 1/(20 log10 2), with 19 fraction bits
-  localparam signed [MUL_W-1:0] LOG2_PER_DB = 20'sd87083;
+  localparam signed [MUL_W-1:0] LOG2_PER_DB = 20'sd87082;
   // digital gain range, -4 to +4 in log2 (-24 dB to +24 dB)
   localparam signed [WIDE_W-1:0] DIG_MIN = -(26'sd4 <<< GAIN_FRAC);
   localparam signed [WIDE_W-1:0] DIG_MAX = 26'sd4 <<< GAIN_FRAC;
