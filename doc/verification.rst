@@ -234,6 +234,9 @@ Test plan
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
+   * - turnaround STATE.BUSY and STATE.READY at every clock of the word cycle, after commits out of coherent mode,
+       reference switches 0 to 50 clocks after the old reference's word in both directions, and holds
+     - ``xnco_status_word``, ``xnco_status_switch``
    * - reference selection between the uplink channels: fixed and automatic policies, takes on commit and
        reload, events and the change count
      - ``refsel_rules``

@@ -76,11 +76,12 @@ Status words
    * -
      -
      - 3
-     - BUSY. The divider is computing q and r.
+     - BUSY. The divider is computing q and r that are still to be loaded.
    * -
      -
      - 4
-     - READY. q and r for the newest uplink word are waiting for the apply.
+     - READY. q and r are computed and wait for their load. It reads 0 from the clock after the
+       load, when Q and REM show them.
    * - 33
      - Q_LO
      - 31:0
@@ -97,3 +98,8 @@ Status words
      -
      - 27:16
      - Remainder step r in force.
+
+For a word made at k = 0 in coherent mode, BUSY reads 1 at k = 0 to 23 and READY at k = 24 to 48,
+the apply that loads q and r. Both bits read 0 outside coherent mode. A reference switch or a
+channel reset of the reference abandons the division in flight, so both read 0 from the switch
+clock until the switch's own division starts (rows T12 to T16 of the Turnaround section).

@@ -318,8 +318,30 @@ module rbx_xnco #(
     end
   end
 
+  // Status of the divider. The ratio unit's busy and ready follow its latest start, whether or not
+  // the result will ever be loaded, so BUSY and READY are kept to a run whose result is still due.
+  // A run is due from a start in coherent mode until its load. A switch, an apply that arms the
+  // switch again and a commit out of coherent mode drop it, because no result of it is loaded then.
+  reg xnco_run_due_q;
+  wire xnco_start_due = xnco_ratio_start & ~xnco_apply_unseen & ~xnco_leave_coherent &
+      (xnco_coherent_q | xnco_enter_coherent);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xnco_run_due_q <= 1'b0;
+    end else if (xnco_ratio_start) begin
+      xnco_run_due_q <= xnco_start_due;
+    end else if (xnco_ref_event | xnco_apply_unseen | xnco_leave_coherent | xnco_increment_load) begin
+      xnco_run_due_q <= 1'b0;
+    end
+  end
+
+  wire xnco_status_busy = xnco_ratio_start ? xnco_start_due & xnco_coherent_q :
+      xnco_ratio_busy & xnco_run_due_q;
+  wire xnco_status_ready = xnco_ratio_ready & xnco_run_due_q;
+
   // phase accumulator
-  reg  [NW-1:0] xnco_phase_q;
+  reg [NW-1:0] xnco_phase_q;
   wire [NW-1:0] xnco_phase_step = xnco_phase_q + xnco_inc_q;
   wire [NW-1:0] xnco_phase_carry = xnco_phase_q + xnco_inc_q + {{(NW - 1) {1'b0}}, 1'b1};
 
@@ -347,8 +369,8 @@ module rbx_xnco #(
     xnco_stat_state[RBX_XNCO_STATE_EN] = xnco_en_q;
     xnco_stat_state[RBX_XNCO_STATE_COHERENT] = xnco_coherent_q;
     xnco_stat_state[RBX_XNCO_STATE_EXACT] = xnco_exact;
-    xnco_stat_state[RBX_XNCO_STATE_BUSY] = xnco_ratio_busy;
-    xnco_stat_state[RBX_XNCO_STATE_READY] = xnco_ratio_ready;
+    xnco_stat_state[RBX_XNCO_STATE_BUSY] = xnco_status_busy;
+    xnco_stat_state[RBX_XNCO_STATE_READY] = xnco_status_ready;
     xnco_stat_rem = 32'd0;
     xnco_stat_rem[RBX_XNCO_REM_ACC_LSB+:MW] = xnco_rem_q;
     xnco_stat_rem[RBX_XNCO_REM_STEP_LSB+:MW] = xnco_frac_q;
