@@ -212,8 +212,8 @@ Test plan
      - ``sincos_error``, ``sincos_sfdr``, ``divu_random``, ``mul_random``, ``fifo_random``, ``ramsp_random``
    * - down-converter response, DC removal
      - ``ddc_response`` (passband ripple and alias rejection of both chains), ``ddc_dcround``
-   * - AGC detector, loop, step compensation, 20 dB step
-     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_step``
+   * - AGC detector, loop, step compensation, dB conversion, 20 dB step
+     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_convert``, ``agc_step``
    * - FFT acquisition, detection, noise alone, cycle counts
      - ``acq_fft``, ``acq_peak``, ``acq_detect``, ``acq_blocks16``, ``acq_noise``, ``acq_noise_top``
    * - acquisition hand-over and re-acquisition at the top level
@@ -234,6 +234,9 @@ Test plan
      - ``bw_commit_ramp``
    * - exact turnaround, coherent and non-coherent switching
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
+   * - turnaround STATE.BUSY and STATE.READY at every clock of the word cycle, after commits out of coherent mode,
+       reference switches 0 to 50 clocks after the old reference's word in both directions, and holds
+     - ``xnco_status_word``, ``xnco_status_switch``
    * - reference selection between the uplink channels: fixed and automatic policies, takes on commit and
        reload, events and the change count
      - ``refsel_rules``
