@@ -29,7 +29,22 @@ export TNS_END_PERCENT = 100
 # Decap cells break rule M1.b of the sign-off deck, so the rows are filled with fill cells alone.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-# hooks: recovery and removal from the clock tree on, and the figures of the routed block
+# hooks: reset arcs from placement on, recovery and removal from the clock tree on, and the figures
+# of the routed block
+# The timer's setting for the reset arcs lasts one stage, so every stage from placement on sets it
+# again. The clock tree stage takes it from its own hook.
+RESET_ARCS_TCL = $(LAYOUT_DIR)/reset_arcs.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(RESET_ARCS_TCL)
+export PRE_IO_PLACEMENT_TCL = $(RESET_ARCS_TCL)
+export PRE_GLOBAL_PLACE_TCL = $(RESET_ARCS_TCL)
+export PRE_RESIZE_TCL = $(RESET_ARCS_TCL)
+export PRE_DETAIL_PLACE_TCL = $(RESET_ARCS_TCL)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(RESET_ARCS_TCL)
 export PRE_CTS_TCL = $(LAYOUT_DIR)/async_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RESET_ARCS_TCL)
+export PRE_DETAIL_ROUTE_TCL = $(RESET_ARCS_TCL)
+export PRE_FILLCELL_TCL = $(RESET_ARCS_TCL)
+export PRE_DENSITY_FILL_TCL = $(RESET_ARCS_TCL)
+export PRE_FINAL_REPORT_TCL = $(RESET_ARCS_TCL)
 export POST_CTS_TCL = $(LAYOUT_DIR)/async_report.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff_report.tcl

@@ -17,17 +17,17 @@ proc signoff_line {text} {
   close $fh
 }
 
-# setup at the slow corner, hold at the fast corner
-signoff_section "setup worst slow"
-report_checks -path_delay max -scenes slow -format end -group_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
-signoff_section "setup failing slow"
-report_checks -path_delay max -scenes slow -format end -slack_max 0 -group_path_count 100000 \
-  -endpoint_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
-signoff_section "hold worst fast"
-report_checks -path_delay min -scenes fast -format end -group_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
-signoff_section "hold failing fast"
-report_checks -path_delay min -scenes fast -format end -slack_max 0 -group_path_count 100000 \
-  -endpoint_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
+# setup and hold at both corners
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    signoff_section "$check worst $corner"
+    report_checks -path_delay $delay -scenes $corner -format end -group_path_count 1 -digits 3 \
+      -no_line_splits >> $::signoff_file
+    signoff_section "$check failing $corner"
+    report_checks -path_delay $delay -scenes $corner -format end -slack_max 0 -group_path_count 100000 \
+      -endpoint_path_count 1 -digits 3 -no_line_splits >> $::signoff_file
+  }
+}
 
 # asynchronous pins
 signoff_section "recovery removal"
@@ -48,6 +48,137 @@ proc signoff_slack {scene delay args} {
   return none
 }
 
+# setup and hold at both corners, in the order setup slow, setup fast, hold slow, hold fast
+proc signoff_slacks {args} {
+  set slacks {}
+  foreach {delay corner} {max slow max fast min slow min fast} {
+    lappend slacks [signoff_slack $corner $delay {*}$args]
+  }
+  return [join $slacks]
+}
+
+# Reset arcs
+#
+# Every path through a set or clear pin that ends at a data pin or an output, as the constraints leave
+# it timed. Paths that end at a set or clear pin are the recovery and removal checks above. The search
+# runs once from each startpoint that reaches a set or clear pin (the reset pins and the registers
+# that drive the reset nets), so that a source is never hidden behind a worse one at the same endpoint.
+# A source line gives its worst slack and its timed and failing endpoints, and a unit line the same for
+# the endpoints in one unit. An arc line gives a failing path with the first and the last set or clear
+# pin that it passes through. A count that reaches the limit means that the list may be short, and the
+# reader refuses it.
+set ::reset_arc_limit 500000
+set ::async_pin_list [all_registers -async_pins]
+set ::async_pins {}
+foreach pin $::async_pin_list {
+  dict set ::async_pins [get_full_name $pin] 1
+}
+set ::reset_sources {}
+if {[llength $::async_pin_list]} {
+  set ::reset_sources [get_fanin -to $::async_pin_list -startpoints_only]
+}
+
+# slack, startpoint, first and last set or clear pin passed through, and endpoint of one path
+proc reset_arc_line {end} {
+  set names {}
+  foreach point [get_property $end points] {
+    lappend names [get_full_name [get_property $point pin]]
+  }
+  set first -
+  set last -
+  for {set i 0} {$i < [llength $names] - 1} {incr i} {
+    set name [lindex $names $i]
+    if {[dict exists $::async_pins $name]
+        && [file dirname [lindex $names [expr {$i + 1}]]] eq [file dirname $name]} {
+      if {$first eq "-"} {
+        set first $name
+      }
+      set last $name
+    }
+  }
+  set start [get_full_name [get_property $end startpoint]]
+  return [format "%.3f %s %s %s %s" [get_property $end slack] $start $first $last [lindex $names end]]
+}
+
+# Path objects do not outlive the next search, so each is turned into its line at once.
+proc reset_arc_section {check delay corner} {
+  signoff_section "reset arcs $check $corner"
+  set timed 0
+  set worst ""
+  foreach source $::reset_sources {
+    set ends [find_timing_paths -from $source -through $::async_pin_list -scenes $corner \
+      -path_delay $delay -group_path_count $::reset_arc_limit -endpoint_path_count 1]
+    if {[llength $ends] >= $::reset_arc_limit} {
+      signoff_line "limit $::reset_arc_limit reached"
+    }
+    set count 0
+    set low ""
+    set failing {}
+    set units {}
+    foreach end $ends {
+      set endpoint [get_full_name [get_property $end endpoint]]
+      if {[dict exists $::async_pins $endpoint]} {
+        continue
+      }
+      incr count
+      set slack [get_property $end slack]
+      if {$low eq "" || $slack < [lindex $low 0]} {
+        set low [list $slack [reset_arc_line $end]]
+      }
+      if {$slack < 0} {
+        lappend failing [reset_arc_line $end]
+      }
+
+      # unit of the endpoint, the first instance below the top, kept or flattened
+      set parts [split $endpoint /]
+      if {[llength $parts] > 2} {
+        set unit [lindex $parts 0]
+      } elseif {[llength $parts] == 2 && [string first . [lindex $parts 0]] > 0} {
+        set unit [lindex [split [lindex $parts 0] .] 0]
+      } else {
+        set unit (top)
+      }
+      if {[dict exists $units $unit]} {
+        lassign [dict get $units $unit] unit_low unit_count unit_failing
+      } else {
+        lassign [list $slack 0 0] unit_low unit_count unit_failing
+      }
+      dict set units $unit [list [expr {min($unit_low, $slack)}] [incr unit_count] \
+        [expr {$unit_failing + ($slack < 0)}]]
+    }
+    if {$count == 0} {
+      continue
+    }
+    set name [get_full_name $source]
+    signoff_line [format "source %s %.3f %d %d" $name [lindex $low 0] $count [llength $failing]]
+    foreach unit [lsort [dict keys $units]] {
+      lassign [dict get $units $unit] unit_low unit_count unit_failing
+      signoff_line [format "unit %s %s %.3f %d %d" $name $unit $unit_low $unit_count $unit_failing]
+    }
+    foreach line $failing {
+      signoff_line "arc $line"
+    }
+    incr timed $count
+    if {$worst eq "" || [lindex $low 0] < [lindex $worst 0]} {
+      set worst $low
+    }
+  }
+  if {$worst ne ""} {
+    signoff_line "worst [lindex $worst 1]"
+  }
+  signoff_line "timed $timed"
+}
+
+signoff_section "reset arcs"
+signoff_line "enabled $::sta_preset_clear_arcs_enabled"
+signoff_line "pins [llength $::async_pin_list]"
+signoff_line "sources [llength $::reset_sources]"
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    reset_arc_section $check $delay $corner
+  }
+}
+
 # Reference decision. Both channels' lock flags come from the carrier sequencer's state, and the
 # selection reaches the turnaround NCO, the ranging units and its own registers in the same clock.
 set lock_regs [get_cells -quiet -hierarchical */u_seq.seq_state_q*]
@@ -62,14 +193,14 @@ foreach {name pattern} {refsel g_rx1.u_refsel.* xnco g_downlink.u_xnco/* rdll g_
 if {[llength [get_cells -quiet g_rx1.u_refsel.*]]} {
   signoff_section "reference decision"
   foreach {name cells} $decision_ends {
-    signoff_line "$name setup [signoff_slack slow max -from $lock_regs -to $cells] hold [signoff_slack fast min -from $lock_regs -to $cells]"
+    signoff_line "$name [signoff_slacks -from $lock_regs -to $cells]"
   }
   signoff_section "reference decision path slow"
   report_checks -path_delay max -scenes slow -from $lock_regs -to [get_cells g_rx1.u_refsel.*] \
     -fields {fanout} -digits 3 -no_line_splits >> $::signoff_file
 }
 
-# every signal port but the clock, setup slack at the slow corner and hold slack at the fast one
+# every signal port but the clock
 signoff_section "ports"
 foreach port [get_ports *] {
   set name [get_full_name $port]
@@ -78,9 +209,9 @@ foreach port [get_ports *] {
   }
   set direction [get_property $port direction]
   if {$direction eq "input"} {
-    signoff_line "$name in [signoff_slack slow max -from $port] [signoff_slack fast min -from $port]"
+    signoff_line "$name in [signoff_slacks -from $port]"
   } elseif {$direction eq "output"} {
-    signoff_line "$name out [signoff_slack slow max -to $port] [signoff_slack fast min -to $port]"
+    signoff_line "$name out [signoff_slacks -to $port]"
   }
 }
 
