@@ -36,11 +36,14 @@ signoff_section "recovery removal failing"
 report_check_types -recovery -removal -violators -format end -digits 3 -no_line_splits >> $::signoff_file
 
 # Worst slack of the paths given. A path that exists but has no constraint reads unconstrained, and
-# none means there is no path at all (a tied output or an input that drives nothing).
+# none means there is no path at all (a tied output or an input that drives nothing). The search gives
+# one path per group, and the worst of them is taken, so that a reset pin's data path is not hidden
+# behind its recovery or removal check.
 proc signoff_slack {scene delay args} {
   set ends [find_timing_paths {*}$args -scenes $scene -path_delay $delay -group_path_count 1 -endpoint_path_count 1]
   if {[llength $ends]} {
-    return [format "%.3f" [get_property [lindex $ends 0] slack]]
+    set slacks [lmap end $ends {get_property $end slack}]
+    return [format "%.3f" [tcl::mathfunc::min {*}$slacks]]
   }
   if {[llength [find_timing_paths {*}$args -scenes $scene -path_delay $delay -unconstrained -group_path_count 1]]} {
     return unconstrained
