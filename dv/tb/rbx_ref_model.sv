@@ -71,6 +71,36 @@ module rbx_ref_model #(
   endfunction
 
   // ---------------------------------------------------------------------
+  // AGC
+
+  // dB to log2 of amplitude, 1 / (20 log10 2) with 19 fraction bits, nearest
+  function automatic longint agc_log2_per_db();
+    return longint'($floor(524288.0 / (20.0 * $log10(2.0)) + 0.5));
+  endfunction
+
+  // x / 2^shift rounded to nearest, ties to even
+  function automatic longint round_convergent(input longint x, input int shift);
+    longint q;
+    longint rem;
+    longint half;
+    q = x >>> shift;
+    rem = x - (q <<< shift);
+    half = longint'(1) <<< (shift - 1);
+    if (rem > half || (rem == half && q[0])) q = q + 1;
+    return q;
+  endfunction
+
+  // a dB word of `frac` fraction bits as log2 with 16 fraction bits
+  function automatic longint agc_db_to_log2(input longint db_word, input int frac);
+    return round_convergent(db_word * agc_log2_per_db(), 19 + frac - RBX_AGC_GAIN_FRAC);
+  endfunction
+
+  // total gain of a loop that has just been enabled: INIT analog steps and a digital gain of one
+  function automatic longint agc_start_gain(input int init_word, input int step_word);
+    return longint'(init_word) * agc_db_to_log2(longint'(step_word), 12);
+  endfunction
+
+  // ---------------------------------------------------------------------
   // measurement latch
 
   // 72-bit phase P (2^-40 cycle) as signed cycles

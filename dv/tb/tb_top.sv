@@ -750,6 +750,7 @@ module tb_top;
   `include "reset_tests.svh"
   `include "coh_switch.svh"
   `include "agc_step.svh"
+  `include "agc_constant.svh"
   `include "sfdr.svh"
   `include "dlmod_phase.svh"
   `include "regs_top.svh"
@@ -957,6 +958,7 @@ module tb_top;
   `RBX_TEST("reset_commit_race", test_reset_commit_race())
   `RBX_TEST("coh_switch", test_coh_switch())
   `RBX_TEST("agc_step", test_agc_step())
+  `RBX_TEST("agc_constant", test_agc_constant())
   `RBX_TEST_IF(test_name == "sfdr_carrier" || test_name == "sfdr_tm", test_sfdr(test_name == "sfdr_tm"))
   `RBX_TEST("dlmod_phase", test_dlmod_phase())
   `RBX_TEST("regs_top", test_regs_top())
