@@ -770,6 +770,7 @@ module tb_top;
   `include "rng_coh_switch.svh"
   `include "rng_jitter.svh"
   `include "rng_arrival.svh"
+  `include "rng_fold_bins.svh"
   `RBX_TEST_IF(rng_delay_point(test_name), test_rng_delay(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_delay_sub_point(test_name), test_rng_delay_sub(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_arrival_point(test_name), test_rng_arrival(rng_arrival_rate, rng_arrival_carrier_deg, rng_arrival_first, rng_arrival_count))
@@ -781,6 +782,7 @@ module tb_top;
   `RBX_TEST("rng_loss", test_rng_loss())
   `RBX_TEST("rng_coh_switch", test_rng_coh_switch())
   `RBX_TEST("rng_jitter_top", test_rng_jitter_top())
+  `RBX_TEST("rng_fold_bins", test_rng_fold_bins())
 `endif
 `ifdef RBX_TC_TESTS
   `define RBX_TC_COMMON
