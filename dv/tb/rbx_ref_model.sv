@@ -65,6 +65,52 @@ module rbx_ref_model #(
     r = int'(rem);
   endtask
 
+  // Turnaround STATE.BUSY, READY and EXACT in clock t, with no commit and no held apply, from the
+  // clocks of the active reference's words and the switch clocks. The divider runs from the clock
+  // of a word, its result is ready 24 clocks later and the apply at k = 48 loads it. A switch
+  // drops the division in flight and its result, and the next division starts with the first word
+  // made in the switch clock or later, whose apply sets EXACT again. READY is left open in the
+  // apply clock, and nothing is known before the first word.
+  localparam int XNCO_READY_CLOCKS = 24;
+  localparam int XNCO_APPLY_CLOCKS = 48;
+
+  function automatic void xnco_status_expect(
+      input longint t, input longint words[$], input longint switches[$], output bit known,
+      output bit busy, output bit ready, output bit ready_known, output bit exact);
+    longint last_switch;
+    longint start;
+    longint first_after;
+    longint k;
+    last_switch = -1;
+    foreach (switches[i]) begin
+      if (switches[i] <= t && switches[i] > last_switch) last_switch = switches[i];
+    end
+    start = -1;
+    first_after = -1;
+    foreach (words[i]) begin
+      if (words[i] <= t && words[i] > start) start = words[i];
+      if (last_switch >= 0 && words[i] >= last_switch &&
+          (first_after < 0 || words[i] < first_after))
+        first_after = words[i];
+    end
+    known = 1'b0;
+    busy = 1'b0;
+    ready = 1'b0;
+    ready_known = 1'b1;
+    exact = 1'b0;
+    if (last_switch >= 0 && start < last_switch) begin
+      known = 1'b1;
+      return;
+    end
+    if (start < 0) return;
+    k = t - start;
+    known = 1'b1;
+    busy = k < XNCO_READY_CLOCKS;
+    ready = k >= XNCO_READY_CLOCKS && k <= XNCO_APPLY_CLOCKS;
+    ready_known = k != XNCO_APPLY_CLOCKS;
+    exact = last_switch < 0 || start != first_after || k > XNCO_APPLY_CLOCKS;
+  endfunction
+
   // mean downlink offset from fs/4 for an uplink word in coherent mode
   function automatic real coherent_downlink_hz(input longint up_fcw, input int m, input int n);
     return fcw_to_hz(up_fcw) * m / n;

@@ -994,6 +994,9 @@ module tb_top;
   `include "xnco_order.svh"
   `RBX_TEST("xnco_disable_held", test_xnco_disable_held())
   `RBX_TEST("xnco_write_after_take", test_xnco_write_after_take())
+  // STATE.BUSY and READY at every offset from the carrier word
+  `include "xnco_status.svh"
+  `RBX_TEST("xnco_status", test_xnco_status())
   // carrier loop register limits and the hand-over at them
   `include "cpll_limits.svh"
   `RBX_TEST("cpll_settle_min", test_cpll_settle_min())
