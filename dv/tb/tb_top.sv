@@ -881,6 +881,10 @@ module tb_top;
   `RBX_TEST("dual_hold_other", test_dual_hold_other())
   `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
   `RBX_TEST("dual_hold_offsets", test_dual_hold_offsets())
+  // STATE.BUSY and READY across reference switches
+  `include "xnco_status.svh"
+  `include "xnco_switch_status.svh"
+  `RBX_TEST("xnco_switch_status", test_xnco_switch_status())
 `endif
 `ifdef RBX_SWITCH_TRANSP_TESTS
   `include "transp_common.svh"
