@@ -65,9 +65,85 @@ module rbx_ref_model #(
     r = int'(rem);
   endtask
 
+  // Turnaround STATE.BUSY, READY and EXACT in clock t, with no commit and no held apply, from the
+  // clocks of the active reference's words and the switch clocks. The divider runs from the clock
+  // of a word, its result is ready 24 clocks later and the apply at k = 48 loads it. A switch
+  // drops the division in flight and its result, and the next division starts with the first word
+  // made in the switch clock or later, whose apply sets EXACT again. READY is left open in the
+  // apply clock, and nothing is known before the first word.
+  localparam int XNCO_READY_CLOCKS = 24;
+  localparam int XNCO_APPLY_CLOCKS = 48;
+
+  function automatic void xnco_status_expect(
+      input longint t, input longint words[$], input longint switches[$], output bit known,
+      output bit busy, output bit ready, output bit ready_known, output bit exact);
+    longint last_switch;
+    longint start;
+    longint first_after;
+    longint k;
+    last_switch = -1;
+    foreach (switches[i]) begin
+      if (switches[i] <= t && switches[i] > last_switch) last_switch = switches[i];
+    end
+    start = -1;
+    first_after = -1;
+    foreach (words[i]) begin
+      if (words[i] <= t && words[i] > start) start = words[i];
+      if (last_switch >= 0 && words[i] >= last_switch &&
+          (first_after < 0 || words[i] < first_after))
+        first_after = words[i];
+    end
+    known = 1'b0;
+    busy = 1'b0;
+    ready = 1'b0;
+    ready_known = 1'b1;
+    exact = 1'b0;
+    if (last_switch >= 0 && start < last_switch) begin
+      known = 1'b1;
+      return;
+    end
+    if (start < 0) return;
+    k = t - start;
+    known = 1'b1;
+    busy = k < XNCO_READY_CLOCKS;
+    ready = k >= XNCO_READY_CLOCKS && k <= XNCO_APPLY_CLOCKS;
+    ready_known = k != XNCO_APPLY_CLOCKS;
+    exact = last_switch < 0 || start != first_after || k > XNCO_APPLY_CLOCKS;
+  endfunction
+
   // mean downlink offset from fs/4 for an uplink word in coherent mode
   function automatic real coherent_downlink_hz(input longint up_fcw, input int m, input int n);
     return fcw_to_hz(up_fcw) * m / n;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // AGC
+
+  // dB to log2 of amplitude, 1 / (20 log10 2) with 19 fraction bits, nearest
+  function automatic longint agc_log2_per_db();
+    return longint'($floor(524288.0 / (20.0 * $log10(2.0)) + 0.5));
+  endfunction
+
+  // x / 2^shift rounded to nearest, ties to even
+  function automatic longint round_convergent(input longint x, input int shift);
+    longint q;
+    longint rem;
+    longint half;
+    q = x >>> shift;
+    rem = x - (q <<< shift);
+    half = longint'(1) <<< (shift - 1);
+    if (rem > half || (rem == half && q[0])) q = q + 1;
+    return q;
+  endfunction
+
+  // a dB word of `frac` fraction bits as log2 with 16 fraction bits
+  function automatic longint agc_db_to_log2(input longint db_word, input int frac);
+    return round_convergent(db_word * agc_log2_per_db(), 19 + frac - RBX_AGC_GAIN_FRAC);
+  endfunction
+
+  // total gain of a loop that has just been enabled: INIT analog steps and a digital gain of one
+  function automatic longint agc_start_gain(input int init_word, input int step_word);
+    return longint'(init_word) * agc_db_to_log2(longint'(step_word), 12);
   endfunction
 
   // ---------------------------------------------------------------------

@@ -750,6 +750,7 @@ module tb_top;
   `include "reset_tests.svh"
   `include "coh_switch.svh"
   `include "agc_step.svh"
+  `include "agc_constant.svh"
   `include "sfdr.svh"
   `include "dlmod_phase.svh"
   `include "regs_top.svh"
@@ -769,6 +770,7 @@ module tb_top;
   `include "rng_coh_switch.svh"
   `include "rng_jitter.svh"
   `include "rng_arrival.svh"
+  `include "rng_fold_bins.svh"
   `RBX_TEST_IF(rng_delay_point(test_name), test_rng_delay(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_delay_sub_point(test_name), test_rng_delay_sub(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_arrival_point(test_name), test_rng_arrival(rng_arrival_rate, rng_arrival_carrier_deg, rng_arrival_first, rng_arrival_count))
@@ -780,6 +782,7 @@ module tb_top;
   `RBX_TEST("rng_loss", test_rng_loss())
   `RBX_TEST("rng_coh_switch", test_rng_coh_switch())
   `RBX_TEST("rng_jitter_top", test_rng_jitter_top())
+  `RBX_TEST("rng_fold_bins", test_rng_fold_bins())
 `endif
 `ifdef RBX_TC_TESTS
   `define RBX_TC_COMMON
@@ -878,6 +881,10 @@ module tb_top;
   `RBX_TEST("dual_hold_other", test_dual_hold_other())
   `RBX_TEST("dual_chan_reset", test_dual_chan_reset())
   `RBX_TEST("dual_hold_offsets", test_dual_hold_offsets())
+  // STATE.BUSY and READY across reference switches
+  `include "xnco_status.svh"
+  `include "xnco_switch_status.svh"
+  `RBX_TEST("xnco_switch_status", test_xnco_switch_status())
 `endif
 `ifdef RBX_SWITCH_TRANSP_TESTS
   `include "transp_common.svh"
@@ -957,6 +964,7 @@ module tb_top;
   `RBX_TEST("reset_commit_race", test_reset_commit_race())
   `RBX_TEST("coh_switch", test_coh_switch())
   `RBX_TEST("agc_step", test_agc_step())
+  `RBX_TEST("agc_constant", test_agc_constant())
   `RBX_TEST_IF(test_name == "sfdr_carrier" || test_name == "sfdr_tm", test_sfdr(test_name == "sfdr_tm"))
   `RBX_TEST("dlmod_phase", test_dlmod_phase())
   `RBX_TEST("regs_top", test_regs_top())
@@ -990,6 +998,9 @@ module tb_top;
   `include "xnco_order.svh"
   `RBX_TEST("xnco_disable_held", test_xnco_disable_held())
   `RBX_TEST("xnco_write_after_take", test_xnco_write_after_take())
+  // STATE.BUSY and READY at every offset from the carrier word
+  `include "xnco_status.svh"
+  `RBX_TEST("xnco_status", test_xnco_status())
   // carrier loop register limits and the hand-over at them
   `include "cpll_limits.svh"
   `RBX_TEST("cpll_settle_min", test_cpll_settle_min())
