@@ -68,6 +68,8 @@ module rbx_top #(
   // resets
   wire core_rst_n;
   wire apb_rst_n;
+  wire core_live;
+  wire apb_live;
   wire cfg_reload;
 
   rbx_rst_ctrl u_rst (
@@ -76,6 +78,8 @@ module rbx_top #(
       .presetn   (presetn),
       .core_rst_n(core_rst_n),
       .apb_rst_n (apb_rst_n),
+      .core_live (core_live),
+      .apb_live  (apb_live),
       .cfg_reload(cfg_reload)
   );
 
@@ -226,6 +230,11 @@ module rbx_top #(
   wire [RBX_FLAG_N-1:0] evt;
   wire [RBX_FLAG_N-1:0] evt1;
 
+  // The events come from registers that the core reset clears through their clear pins, so the
+  // register file reads them through core_live. They are zero in reset.
+  wire [RBX_FLAG_N-1:0] core_evt = evt & {RBX_FLAG_N{core_live}};
+  wire [RBX_FLAG_N-1:0] core_evt1 = evt1 & {RBX_FLAG_N{core_live}};
+
   assign evt[RBX_FLAG_AGC_FULLSCALE] = agc_evt_fullscale;
   assign evt[RBX_FLAG_AGC_SAT] = agc_evt_sat;
   assign evt[RBX_FLAG_ACQ_DONE] = acq_evt_done;
@@ -256,7 +265,8 @@ module rbx_top #(
   ) u_regs (
       .clk                (clk),
       .apb_rst_n          (apb_rst_n),
-      .core_rst_n         (core_rst_n),
+      .apb_live           (apb_live),
+      .core_live          (core_live),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -268,7 +278,7 @@ module rbx_top #(
       .pready             (pready),
       .pslverr            (pslverr),
       .irq                (irq),
-      .evt                (evt),
+      .evt                (core_evt),
       .ddc_cfg_shadow     (ddc_cfg_shadow),
       .ddc_cfg_committed  (ddc_cfg_committed),
       .ddc_cfg_pending    (ddc_cfg_pending),
@@ -356,7 +366,7 @@ module rbx_top #(
       .ref_cfg_pending    (ref_cfg_pending),
       .ref_cfg_ack        (ref_cfg_ack),
       .ref_stat_data      (ref_stat_data),
-      .evt1               (evt1),
+      .evt1               (core_evt1),
       .chan_reset         (chan_reset)
   );
 

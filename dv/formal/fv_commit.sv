@@ -16,6 +16,8 @@ module fv_commit (
 
   logic core_rst_n;
   logic apb_rst_n;
+  logic core_live;
+  logic apb_live;
   logic cfg_reload;
   logic [32*NCFG-1:0] cfg_shadow;
   logic [32*NCFG-1:0] cfg_committed;
@@ -34,6 +36,8 @@ module fv_commit (
       .presetn   (presetn),
       .core_rst_n(core_rst_n),
       .apb_rst_n (apb_rst_n),
+      .core_live (core_live),
+      .apb_live  (apb_live),
       .cfg_reload(cfg_reload)
   );
 
@@ -43,7 +47,8 @@ module fv_commit (
   ) u_group (
       .clk             (clk),
       .rst_n           (apb_rst_n),
-      .core_rst_n      (core_rst_n),
+      .core_live       (core_live),
+      .apb_live        (apb_live),
       .wr_en           (wr_en),
       .wr_index        (wr_index),
       .wr_data         (wr_data),

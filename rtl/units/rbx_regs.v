@@ -10,7 +10,8 @@
 module rbx_regs (
     clk,
     apb_rst_n,
-    core_rst_n,
+    apb_live,
+    core_live,
     paddr,
     psel,
     penable,
@@ -137,7 +138,8 @@ module rbx_regs (
 
   input wire clk;
   input wire apb_rst_n;
-  input wire core_rst_n;
+  input wire apb_live;
+  input wire core_live;
 
   input wire [RBX_APB_AW-1:0] paddr;
   input wire psel;
@@ -357,7 +359,8 @@ module rbx_regs (
   ) u_group_ddc (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_DDC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -382,7 +385,8 @@ module rbx_regs (
   ) u_group_agc (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_AGC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -407,7 +411,8 @@ module rbx_regs (
   ) u_group_acq (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_ACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -432,7 +437,8 @@ module rbx_regs (
   ) u_group_cpll (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_CPLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -457,7 +463,8 @@ module rbx_regs (
   ) u_group_xnco (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_XNCO]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -482,7 +489,8 @@ module rbx_regs (
   ) u_group_racq (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_RACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -507,7 +515,8 @@ module rbx_regs (
   ) u_group_rdll (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_RDLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -532,7 +541,8 @@ module rbx_regs (
   ) u_group_rgen (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_RGEN]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -557,7 +567,8 @@ module rbx_regs (
   ) u_group_tcd (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_TCD]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -582,7 +593,8 @@ module rbx_regs (
   ) u_group_dlmod (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_DLMOD]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -607,7 +619,8 @@ module rbx_regs (
   ) u_group_meas (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_MEAS]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -633,7 +646,8 @@ module rbx_regs (
   ) u_group_ref (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[RBX_GRP_REF]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -659,7 +673,8 @@ module rbx_regs (
   ) u_group_ddc1 (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_DDC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -684,7 +699,8 @@ module rbx_regs (
   ) u_group_agc1 (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_AGC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -709,7 +725,8 @@ module rbx_regs (
   ) u_group_acq1 (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_ACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -734,7 +751,8 @@ module rbx_regs (
   ) u_group_cpll1 (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_CPLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -759,7 +777,8 @@ module rbx_regs (
   ) u_group_tcd1 (
       .clk(clk),
       .rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_TCD]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -964,7 +983,7 @@ module rbx_regs (
   // access phase
   wire access = psel & penable;
   wire pending_error = |(req_cfg_write_q & grp_pending);
-  wire commit_in_reset = req_commit_q & ~core_rst_n;
+  wire commit_in_reset = req_commit_q & ~core_live;
   wire access_error = req_error_q | pending_error | commit_in_reset;
   wire access_ok = access & ~access_error;
   wire rd_ok = access_ok & req_read_q;
@@ -1074,7 +1093,7 @@ module rbx_regs (
         SYS_W_IRQ_EN: sys_rd_data[RBX_FLAG_N-1:0] = irq_en_q;
         SYS_W_IRQ_STATUS: sys_rd_data[RBX_FLAG_N-1:0] = flags_q & irq_en_q;
         SYS_W_SCRATCH: sys_rd_data = scratch_q;
-        SYS_W_STATUS: sys_rd_data[RBX_STATUS_CORE_RESET] = ~core_rst_n;
+        SYS_W_STATUS: sys_rd_data[RBX_STATUS_CORE_RESET] = ~core_live;
         SYS_W_CHAN_RESET: sys_rd_data[1:0] = chan_reset_q;
         default: sys_rd_data = {WORD_W{1'b0}};
       endcase
@@ -1087,7 +1106,7 @@ module rbx_regs (
   assign pready = apb_rst_n;
   assign pslverr = access & access_error & apb_rst_n;
   assign irq = irq_q;
-  assign chan_reset = chan_reset_q;
+  assign chan_reset = chan_reset_q & {2{apb_live}};
 
   // accepted status read of the MEAS block, in its access-phase clock
   assign meas_stat_rd = rd_ok & apb_rst_n & req_meas_stat_q;

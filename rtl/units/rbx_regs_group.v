@@ -3,6 +3,8 @@
 // Software writes the shadow, a COMMIT write raises pending, and the unit's acknowledge copies
 // the shadow into the committed copy and drops pending on the same edge. A core reset cancels
 // pending but leaves both copies alone. With PRESENT = 0 the group is tied to its reset values.
+// The unit reads pending through both domains' live flops, so that a reset of either domain
+// reaches it only at a clock edge.
 module rbx_regs_group #(
     parameter integer               NCFG      = 1,
     parameter integer               NSTAT     = 1,
@@ -11,7 +13,8 @@ module rbx_regs_group #(
 ) (
     input  wire                clk,
     input  wire                rst_n,
-    input  wire                core_rst_n,
+    input  wire                core_live,
+    input  wire                apb_live,
     input  wire                wr_en,
     input  wire [         4:0] wr_index,
     input  wire [        31:0] wr_data,
@@ -53,7 +56,7 @@ module rbx_regs_group #(
       reg  [32*NCFG-1:0] committed_q;
       reg                pending_q;
 
-      wire               pending_live = pending_q & core_rst_n;
+      wire               pending_live = pending_q & core_live & apb_live;
       wire               take = pending_live & cfg_ack;
 
       // shadow words
@@ -83,7 +86,7 @@ module rbx_regs_group #(
         if (!rst_n) begin
           pending_q <= 1'b0;
         end else begin
-          pending_q <= core_rst_n & ((pending_live & ~take) | (commit_set & ~pending_live));
+          pending_q <= core_live & ((pending_live & ~take) | (commit_set & ~pending_live));
         end
       end
 
@@ -93,7 +96,9 @@ module rbx_regs_group #(
     end else begin : g_absent
       // verilator lint_off UNUSEDSIGNAL
       // an absent group ignores its write, commit and acknowledge inputs
-      wire unused_inputs = &{1'b0, clk, rst_n, core_rst_n, wr_en, wr_index, wr_data, commit_set, cfg_ack};
+      wire unused_inputs = &{
+        1'b0, clk, rst_n, core_live, apb_live, wr_en, wr_index, wr_data, commit_set, cfg_ack
+      };
       // verilator lint_on UNUSEDSIGNAL
 
       assign cfg_shadow    = CFG_RESET;

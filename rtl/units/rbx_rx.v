@@ -6,6 +6,8 @@
 // this chain's reset, so every channel delivers its 8 Msps samples on the same clocks. The channel
 // reset bit (hold) holds the units in reset, through a flop, while the register file and the other
 // channel run, and the units load their committed copies in the first clock after it is released.
+// The carrier and wipe-off outputs, the gain word and the events are masked with chan_held on the
+// way out.
 module rbx_rx #(
     parameter integer DDC_NCFG   = 2,
     parameter integer DDC_NSTAT  = 4,
@@ -124,6 +126,81 @@ module rbx_rx #(
   assign cpll_cfg_ack = cpll_unit_ack | (chan_held & cpll_cfg_pending);
   assign tcd_cfg_ack  = tcd_unit_ack | (chan_held & tcd_cfg_pending);
 
+  // Outputs of the units, before the mask. The units of the channel read them unmasked.
+  wire [ 7:0] unit_agc_gain;
+  wire [39:0] unit_cpll_phase;
+  wire [39:0] unit_cpll_freq;
+  wire [39:0] unit_cpll_freq_next;
+  wire        unit_cpll_freq_new;
+  wire        unit_cpll_apply;
+  wire        unit_cpll_lock;
+  wire        unit_cpll_run;
+  wire        unit_wo_valid;
+  wire [15:0] unit_wo_i;
+  wire [15:0] unit_wo_q;
+  wire        unit_ddc_evt_sat;
+  wire        unit_agc_evt_fullscale;
+  wire        unit_agc_evt_sat;
+  wire        unit_acq_evt_done;
+  wire        unit_acq_evt_fail;
+  wire        unit_cpll_evt_lock;
+  wire        unit_cpll_evt_loss;
+  wire        unit_cpll_evt_timeout;
+  wire        unit_cpll_evt_false_lock;
+  wire        unit_cpll_evt_sat;
+  wire        unit_tcd_evt_lock;
+  wire        unit_tcd_evt_loss;
+  wire        unit_tcd_evt_fifo_ovf;
+  wire        unit_tcd_evt_sat;
+
+  // The units' outputs change through the channel reset's clear pins, which are not timed, so
+  // logic outside the channel reads them through chan_held. They are zero in reset.
+  wire        chan_live = ~chan_held;
+
+  assign agc_gain = unit_agc_gain & {8{chan_live}};
+  assign cpll_phase = unit_cpll_phase & {40{chan_live}};
+  assign cpll_freq = unit_cpll_freq & {40{chan_live}};
+  assign cpll_freq_next = unit_cpll_freq_next & {40{chan_live}};
+  assign cpll_freq_new = unit_cpll_freq_new & chan_live;
+  assign cpll_apply = unit_cpll_apply & chan_live;
+  assign cpll_lock = unit_cpll_lock & chan_live;
+  assign cpll_run = unit_cpll_run & chan_live;
+  assign wo_valid = unit_wo_valid & chan_live;
+  assign wo_i = unit_wo_i & {16{chan_live}};
+  assign wo_q = unit_wo_q & {16{chan_live}};
+
+  assign {
+    ddc_evt_sat,
+    agc_evt_fullscale,
+    agc_evt_sat,
+    acq_evt_done,
+    acq_evt_fail,
+    cpll_evt_lock,
+    cpll_evt_loss,
+    cpll_evt_timeout,
+    cpll_evt_false_lock,
+    cpll_evt_sat,
+    tcd_evt_lock,
+    tcd_evt_loss,
+    tcd_evt_fifo_ovf,
+    tcd_evt_sat
+  } = {
+    unit_ddc_evt_sat,
+    unit_agc_evt_fullscale,
+    unit_agc_evt_sat,
+    unit_acq_evt_done,
+    unit_acq_evt_fail,
+    unit_cpll_evt_lock,
+    unit_cpll_evt_loss,
+    unit_cpll_evt_timeout,
+    unit_cpll_evt_false_lock,
+    unit_cpll_evt_sat,
+    unit_tcd_evt_lock,
+    unit_tcd_evt_loss,
+    unit_tcd_evt_fifo_ovf,
+    unit_tcd_evt_sat
+  } & {14{chan_live}};
+
   // front end
   wire        ddc_valid;
   wire [15:0] ddc_i;
@@ -160,7 +237,7 @@ module rbx_rx #(
       .acq_valid    (acq_valid),
       .acq_i        (acq_i),
       .acq_q        (acq_q),
-      .evt_sat      (ddc_evt_sat)
+      .evt_sat      (unit_ddc_evt_sat)
   );
 
   rbx_agc #(
@@ -182,9 +259,9 @@ module rbx_rx #(
       .agc_valid    (agc_valid),
       .agc_i        (agc_i),
       .agc_q        (agc_q),
-      .agc_gain     (agc_gain),
-      .evt_fullscale(agc_evt_fullscale),
-      .evt_sat      (agc_evt_sat)
+      .agc_gain     (unit_agc_gain),
+      .evt_fullscale(unit_agc_evt_fullscale),
+      .evt_sat      (unit_agc_evt_sat)
   );
 
   // acquisition and carrier loop
@@ -212,8 +289,8 @@ module rbx_rx #(
       .acq_done     (acq_done),
       .acq_found    (acq_found),
       .acq_freq     (acq_freq),
-      .evt_done     (acq_evt_done),
-      .evt_fail     (acq_evt_fail)
+      .evt_done     (unit_acq_evt_done),
+      .evt_fail     (unit_acq_evt_fail)
   );
 
   rbx_cpll #(
@@ -236,21 +313,21 @@ module rbx_rx #(
       .acq_freq      (acq_freq),
       .acq_start     (acq_start),
       .apply_hold    (apply_hold),
-      .cpll_phase    (cpll_phase),
-      .cpll_freq     (cpll_freq),
-      .cpll_freq_next(cpll_freq_next),
-      .cpll_freq_new (cpll_freq_new),
-      .cpll_apply    (cpll_apply),
-      .wo_valid      (wo_valid),
-      .wo_i          (wo_i),
-      .wo_q          (wo_q),
-      .cpll_lock     (cpll_lock),
-      .cpll_run      (cpll_run),
-      .evt_lock      (cpll_evt_lock),
-      .evt_loss      (cpll_evt_loss),
-      .evt_timeout   (cpll_evt_timeout),
-      .evt_false_lock(cpll_evt_false_lock),
-      .evt_sat       (cpll_evt_sat)
+      .cpll_phase    (unit_cpll_phase),
+      .cpll_freq     (unit_cpll_freq),
+      .cpll_freq_next(unit_cpll_freq_next),
+      .cpll_freq_new (unit_cpll_freq_new),
+      .cpll_apply    (unit_cpll_apply),
+      .wo_valid      (unit_wo_valid),
+      .wo_i          (unit_wo_i),
+      .wo_q          (unit_wo_q),
+      .cpll_lock     (unit_cpll_lock),
+      .cpll_run      (unit_cpll_run),
+      .evt_lock      (unit_cpll_evt_lock),
+      .evt_loss      (unit_cpll_evt_loss),
+      .evt_timeout   (unit_cpll_evt_timeout),
+      .evt_false_lock(unit_cpll_evt_false_lock),
+      .evt_sat       (unit_cpll_evt_sat)
   );
 
   // telecommand demodulator
@@ -268,20 +345,20 @@ module rbx_rx #(
       .cfg_pending  (tcd_cfg_pending),
       .cfg_ack      (tcd_unit_ack),
       .stat_data    (tcd_stat_data),
-      .wo_valid     (wo_valid),
-      .wo_q         (wo_q),
-      .cpll_freq    (cpll_freq),
-      .cpll_lock    (cpll_lock),
+      .wo_valid     (unit_wo_valid),
+      .wo_q         (unit_wo_q),
+      .cpll_freq    (unit_cpll_freq),
+      .cpll_lock    (unit_cpll_lock),
       .tc_tdata     (tc_tdata),
       .tc_tvalid    (tc_tvalid),
       .tc_tready    (tc_tready),
       .tc_bit       (tc_bit),
       .tc_clk       (tc_clk),
       .tc_lock      (tc_lock),
-      .evt_lock     (tcd_evt_lock),
-      .evt_loss     (tcd_evt_loss),
-      .evt_fifo_ovf (tcd_evt_fifo_ovf),
-      .evt_sat      (tcd_evt_sat)
+      .evt_lock     (unit_tcd_evt_lock),
+      .evt_loss     (unit_tcd_evt_loss),
+      .evt_fifo_ovf (unit_tcd_evt_fifo_ovf),
+      .evt_sat      (unit_tcd_evt_sat)
   );
 
 endmodule

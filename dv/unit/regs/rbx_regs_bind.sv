@@ -21,7 +21,7 @@ bind rbx_regs_group rbx_regs_chk #(
 ) u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .core_rst_n(core_rst_n),
+    .core_rst_n(core_live),
     .commit_set(commit_set),
     .wr_en(wr_en),
     .cfg_shadow(cfg_shadow),

@@ -45,6 +45,8 @@ module tb_rbx_regs #(
 
   logic core_rst_n;
   logic apb_rst_n;
+  logic core_live;
+  logic apb_live;
   logic cfg_reload;
 
   rbx_rst_ctrl u_rst (
@@ -53,6 +55,8 @@ module tb_rbx_regs #(
       .presetn(presetn_pin),
       .core_rst_n(core_rst_n),
       .apb_rst_n(apb_rst_n),
+      .core_live(core_live),
+      .apb_live(apb_live),
       .cfg_reload(cfg_reload)
   );
 
@@ -132,7 +136,8 @@ module tb_rbx_regs #(
   ) u_dut (
       .clk(clk),
       .apb_rst_n(apb_rst_n),
-      .core_rst_n(core_rst_n),
+      .apb_live(apb_live),
+      .core_live(core_live),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
