@@ -27,8 +27,10 @@ Formats
      - log2, rounded to 1/256, limited to -4 .. +4 - 1/256 (-24 dB to +24 dB)
 
 The dB registers are converted to log2 with one constant, 1 / (20 log10 2) = 0.16609640, held
-with 19 fraction bits (relative error 4.0e-6). The loop multiplier does these conversions in turn
-with the products word x step and 255 x step, so the loop owns exactly one multiplier.
+with 19 fraction bits (relative error 4.0e-6). A step is converted once, to log2 with 16 fraction
+bits rounded convergently, and the products word x step and 255 x step are taken of that converted
+step (INIT 200 and STEP 0x1758 give 200 x 15881). The loop multiplier does these conversions and
+products in turn, so the loop owns exactly one multiplier.
 
 Detector
 --------
