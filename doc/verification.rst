@@ -16,12 +16,16 @@ Each test has a cycle watchdog. Assertions sit in bound checkers in ``dv/chk/`` 
 (``rbx_apb_chk``), the commit handshake (``rbx_regs_chk``), the carrier loop's apply timing and reset quiet (``rbx_cpll_chk``),
 no regenerated chip gained or lost in code lock (``rbx_rgen_chk``, bound in the regeneration unit test and at the
 top level, where every test adds its failures to the verdict), and the telecommand outputs of each channel at the
-top-level ports (``rbx_tc_serial_chk``). That checker takes the committed symbol rate from the APB writes to the
-channel's telecommand group and asserts that every high and low phase of ``tc_clk`` lasts at least half a bit period
-(0.5 % and one clock allowed for the DTTL, and a high phase cut by a commit that parks the outputs excepted), that
-``tc_bit`` changes only while ``tc_clk`` is low and is stable for the times of the interface specification around
-each rising edge, and that ``tc_tvalid`` never falls and ``tc_tdata`` never changes while a beat waits for
-``tc_tready``. It counts the phases it checked, which the channel reset tests compare with the command decoder.
+top-level ports (``rbx_tc_serial_chk``). That checker follows the symbol word in use, status words 35 and 36 of the
+channel's demodulator, through a tap bound in ``rbx_tcd`` (``rbx_tc_word_tap``). Every high and low phase of ``tc_clk``
+must last at least the shortest half period of the words that the serial stage has followed, less one clock for the
+status word's lag, and this holds under holds too. Outside holds, restarts and cuts each phase must be exactly a
+half of the symbol clock, that is the words added over it must come to half a turn within two words (beyond whole
+turns for a low phase). Only a commit that clears EN and the reload after ``presetn`` may cut a high phase, and both
+must leave ``tc_clk`` and ``tc_bit`` low. The checker also asserts that ``tc_bit`` changes only while ``tc_clk`` is
+low and is stable for the times of the interface specification around each rising edge, scaled from the committed
+rate, and that ``tc_tvalid`` never falls and ``tc_tdata`` never changes while a beat waits for ``tc_tready``. It
+counts the phases it checked, which the channel reset tests compare with the command decoder.
 
 The statistical targets need seconds of signal. The carrier phase error is therefore measured on a bench of ``rbx_cpll`` fed
 at 8 Msps with the generator's baseband through a model of the DDC response. ``make test`` runs it at a short length, where
@@ -303,6 +307,8 @@ Test plan
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
        ``tc_overflow``, ``tc_lock_drop_queued``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_commit_idle``, ``tc_reset_core``, ``tc_reset_apb``, ``tc_cmdrx``
+   * - serial output timing: phases under the 1 percent acquisition DTTL at 9 dB, a high phase cut by ``presetn``
+     - ``tc_serial_rule``, ``tc_serial_presetn``
    * - telecommand loss at 32 kbit/s and Eb/N0 estimate, and the jitter and loss estimate at 4 bit/s
      - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
        level through the AGC (``make bench-top-tcd``)

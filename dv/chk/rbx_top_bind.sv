@@ -83,6 +83,14 @@ bind rbx_meas rbx_meas_chk #(
     .evt_overrun(evt_overrun)
 );
 
+// symbol word in use of each channel's demodulator, for the serial checkers
+bind rbx_tcd rbx_tc_word_tap #(
+    .NSTAT(NSTAT)
+) u_sym_tap (
+    .clk      (clk),
+    .stat_data(stat_data)
+);
+
 // serial and stream outputs of each channel, at the ports
 bind rbx_top rbx_tc_serial_chk #(
     .CHANNEL(0)

@@ -815,6 +815,9 @@ module tb_top;
   `include "tc_step.svh"
   `include "tc_reset.svh"
   `include "tc_cmdrx.svh"
+  `include "tc_serial.svh"
+  `RBX_TEST("tc_serial_rule", test_tc_serial_rule())
+  `RBX_TEST("tc_serial_presetn", test_tc_serial_presetn())
 `endif
 `ifdef RBX_DUAL_TESTS
   // both uplink channels, and channel 1's pages in either channel count
