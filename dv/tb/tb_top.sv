@@ -818,6 +818,8 @@ module tb_top;
   `include "tc_serial.svh"
   `RBX_TEST("tc_serial_rule", test_tc_serial_rule())
   `RBX_TEST("tc_serial_presetn", test_tc_serial_presetn())
+  `include "tc_late.svh"
+  `RBX_TEST("tc_late_start", test_tc_late_start())
 `endif
 `ifdef RBX_DUAL_TESTS
   // both uplink channels, and channel 1's pages in either channel count
