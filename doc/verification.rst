@@ -308,9 +308,11 @@ Test plan
        ``tc_overflow``, ``tc_lock_drop_queued``, ``tc_carrier_loss``, ``tc_signal_step``, ``tc_commit_running``,
        ``tc_commit_idle``, ``tc_reset_core``, ``tc_reset_apb``, ``tc_cmdrx``
    * - serial output timing: phases under the 1 percent acquisition DTTL at 9 dB, a high phase cut by ``presetn``,
-       and a command that starts 20,000 to 80,000 clocks after EN (symbol word never 0 and within half the rate, bit
-       lock within 2,000 symbols)
-     - ``tc_serial_rule``, ``tc_serial_presetn``, ``tc_late_start``
+       a command that starts 20,000 to 80,000 clocks after EN (symbol word never 0 and within half the rate, bit lock
+       within 2,000 symbols), and the same with one-symbol lock windows that may lock on the bare carrier, also with
+       the command switched on just after such a lock (symbol word within 5 percent of SYM_FREQ while ``tc_lock`` is
+       high)
+     - ``tc_serial_rule``, ``tc_serial_presetn``, ``tc_late_start``, ``tc_false_lock_start``, ``tc_false_lock_wait``
    * - telecommand loss at 32 kbit/s and Eb/N0 estimate, and the jitter and loss estimate at 4 bit/s
      - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
        level through the AGC (``make bench-top-tcd``)

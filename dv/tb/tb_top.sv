@@ -820,6 +820,8 @@ module tb_top;
   `RBX_TEST("tc_serial_presetn", test_tc_serial_presetn())
   `include "tc_late.svh"
   `RBX_TEST("tc_late_start", test_tc_late_start())
+  `include "tc_false_lock.svh"
+  `RBX_TEST_IF(test_name == "tc_false_lock_start" || test_name == "tc_false_lock_wait", test_tc_false_lock_start())
 `endif
 `ifdef RBX_DUAL_TESTS
   // both uplink channels, and channel 1's pages in either channel count
