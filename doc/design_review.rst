@@ -618,3 +618,86 @@ rows 64 and 66 to 68 name the model runs and unit benches that cover them so far
      - medium
      - The bands carry a margin, 4.0016 < r <= 8.0032.
      - ``sctc_krate``. Not built: timing lock at words just inside each band edge, 200 ppm fast and slow.
+
+Faults found on release 1.1
+---------------------------
+
+Rows 69 to 76 are faults found on the release 1.1 tree after it was closed, by cases worked through the
+specification in the same way. Each fix is built, and each design fault has a test that failed before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 69
+     - Carrier locked first, then a command at 32 kbit/s with the 1 percent acquisition DTTL. The DTTL's amplitude
+       was loaded from noise, its first errors saturate at 128 amplitudes, and DTTL_K1 times 128 exceeds the nominal
+       word, so the word is clamped to zero. The symbol NCO then makes no symbol and the DTTL, which updates only at
+       symbols, never moves it again.
+     - high
+     - Each loop limits its proportional term to floor(F0 / 4) and its integrator to floor(F0 / 128), so the NCO
+       word stays within floor(F0 / 4) + floor(F0 / 128) + 2 LSB of F0 plus the aid (specification, Start-up and
+       carrier drop).
+     - ``tcd_late_signal``, ``tc_late_start``
+   * - 70
+     - One-symbol lock windows declare bit lock on the bare carrier, then the command starts. Its first errors,
+       normalized by an amplitude that followed the noise, run the loops at up to 128 times their gain, the
+       proportional term sits at its limit and the symbol clock runs 25 percent fast while ``tc_lock`` is high, so
+       ``tc_bit`` is stable only about 760 clocks before the rise of ``tc_clk``.
+     - high
+     - A full dump whose start value exceeds four times the amplitude estimate drops its update and restarts the
+       amplitude, which the next full dump loads, as after EN. This holds for both loops.
+     - ``tcd_lock_before_signal``, ``tc_false_lock_start``, ``tc_false_lock_wait``
+   * - 71
+     - A carrier word every 64 clocks at d = 3: STATE.READY of the turnaround NCO stays set after the apply that
+       loaded q and r, and after a reference switch BUSY shows the abandoned division and READY its result, which is
+       never loaded.
+     - low
+     - BUSY and READY are masked by a flag that a division started in coherent mode sets and the load, a switch, a
+       hold and leaving coherent mode clear.
+     - ``xnco_status_word``, ``xnco_status_switch``, ``xnco_status``, ``xnco_switch_status``
+   * - 72
+     - A composite of three components with components 3 to 5 at length 0. Their fold bins are read, added to and
+       written back on every chip and never restarted, so they sum from the RAM's power-up contents without bound and
+       saturate in code lock.
+     - medium
+     - Components of length 0 or 1 are never read or written, and a length change or an out-of-range fold restarts
+       the window.
+     - ``racq_bins``, ``rng_fold_bins``
+   * - 73
+     - STEP 0x1758 and INIT 200 with the AGC frozen: TOTAL_GAIN reads 200 x 15882, because the dB-to-log2 constant
+       was 87083 instead of the nearest 19-bit value 87082.
+     - low
+     - The constant is 87082.
+     - ``agc_convert``, ``agc_constant``
+   * - 74
+     - The serial-output checker bound each ``tc_clk`` phase by 99 percent of the committed half period, which the
+       acquisition DTTL passes, and exempted only cuts by a commit, not by the reload after ``presetn``. It stopped
+       legal runs.
+     - medium
+     - The checker follows the symbol word in use and bounds each phase by the shortest half period it followed, and
+       it accepts a cut by EN or by the reload after ``presetn`` that leaves both pins low.
+     - ``tc_serial_rule``, ``tc_serial_presetn``
+   * - 75
+     - A COMMIT in the access clock before ``presetn`` takes the register file: the unit's acknowledge reads
+       ``cfg_pending`` before the clear of the pending flop arrives, because paths through clear pins were not timed,
+       and its active copy can take a mix of words. A status read in the first clock of a core reset and the channel
+       reset into the turnaround and ranging units are paths of the same kind.
+     - high
+     - Logic of one domain reads the other domain's registers through flops that copy the synchronizers' second
+       stages (``core_live``, ``apb_live``), and each channel's outputs are masked with its hold flop. The layout
+       times paths through preset and clear arcs from placement on, and only the both-pins-low power-up term and a
+       domain's reset into registers it holds itself are cut, each with its reason in the constraints.
+     - reset-arc sections of the sign-off report in ``make pnr-BUILD``
+   * - 76
+     - Sign-off reported hold only at the fast corner and setup only at the slow corner, for the path groups and the
+       ports. A short input path (``adc_data`` with a minimum input delay of 1.0 ns) is tightest for hold at the slow
+       corner.
+     - medium
+     - The report gives and the layout summary judges setup and hold at both corners, for the groups and every port.
+     - ``make pnr-BUILD`` of each build
