@@ -217,7 +217,7 @@ Test plan
    * - down-converter response, DC removal
      - ``ddc_response`` (passband ripple and alias rejection of both chains), ``ddc_dcround``
    * - AGC detector, loop, step compensation, dB conversion, 20 dB step
-     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_convert``, ``agc_step``
+     - ``agc_detector``, ``agc_loop``, ``agc_ddc``, ``agc_convert``, ``agc_step``, ``agc_constant``
    * - FFT acquisition, detection, noise alone, cycle counts
      - ``acq_fft``, ``acq_peak``, ``acq_detect``, ``acq_blocks16``, ``acq_noise``, ``acq_noise_top``
    * - acquisition hand-over and re-acquisition at the top level
@@ -240,7 +240,7 @@ Test plan
      - ``xnco_exact``, ``xnco_commits``, ``coh_switch``
    * - turnaround STATE.BUSY and STATE.READY at every clock of the word cycle, after commits out of coherent mode,
        reference switches 0 to 50 clocks after the old reference's word in both directions, and holds
-     - ``xnco_status_word``, ``xnco_status_switch``
+     - ``xnco_status_word``, ``xnco_status_switch``, ``xnco_status``, ``xnco_switch_status``
    * - reference selection between the uplink channels: fixed and automatic policies, takes on commit and
        reload, events and the change count
      - ``refsel_rules``
@@ -270,8 +270,9 @@ Test plan
        so its spectrum is lines at the carrier plus every multiple of 1 MHz. These are masked like the telemetry
        lines of ``sfdr_tm``, and every other bin counts against 75 dBc
      - ``sfdr_ranging``
-   * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while ranging
-     - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``
+   * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while
+       ranging, fold bins of unused components from a fold RAM preset at its limits
+     - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``, ``rng_fold_bins``
    * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
      - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
        ``regs_transp``, ``regs_cmdrx``, ``regs_top``
