@@ -275,7 +275,7 @@ synth-%:
 # Layout. The netlist for the router and the equivalence check is synthesized again with the
 # inner stages kept, from the same constraints and kept units as make synth.
 BUILD ?= regen
-LAYOUT_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh rtl/common/*.v rtl/units/*.v) $(SYNTH_SDC) syn/rbx.sdc
+LAYOUT_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh rtl/common/*.v rtl/units/*.v) $(SYNTH_SDC) syn/rbx.sdc syn/rbx_reset.sdc
 
 $(BUILD_DIR)/layout/%/synth/$(TOP).v: $(LAYOUT_SOURCES) tools/layout_synth.tcl
 	@test -n "$(build_code.$(call build_of,$*))" || { echo "unknown build $*"; exit 1; }

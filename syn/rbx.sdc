@@ -34,3 +34,6 @@ set_output_delay -clock clk -min -0.5 $other_out
 # port loading
 set_input_transition 0.2 [all_inputs]
 set_load 0.02 [all_outputs]
+
+# exceptions of the reset-assertion paths
+source [file join [file dirname [info script]] rbx_reset.sdc]
