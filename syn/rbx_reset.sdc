@@ -67,7 +67,8 @@ if {[llength $rbx_powerup_registers]} {
 
 # A domain's reset into registers that the same reset holds, whose inputs do not matter while
 # they are cleared. The core reset also holds every channel, because it clears each channel's
-# reset flop at once. The reset flops drive nothing but clear pins.
+# reset flop at once. The register file also reads its reset flop as data, but only for the APB
+# outputs and the core, which stay timed.
 proc rbx_cut_held {reset held} {
   set pins [rbx_data_pins $held]
   if {[llength $reset] && [llength $pins]} {
