@@ -285,16 +285,16 @@ module rbx_racq #(
   // load phases: generator phase of the next chip plus the offset, modulo the length
   reg [35:0] racq_target;
   reg [6:0] racq_sum;
-  reg [6:0] racq_wrap;
+  reg [PW-1:0] racq_wrap;
   integer k;
 
   always @(*) begin
     for (k = 0; k < NCOMP; k = k + 1) begin
       racq_sum = {1'b0, rdll_comp_phase[k*PW+:PW]} + {1'b0, racq_off_q[k*PW+:PW]} + 7'd1;
-      racq_wrap = racq_sum - rdll_comp_len[k*LW+:LW];
+      racq_wrap = racq_sum[PW-1:0] - rdll_comp_len[k*LW+:PW];
       if (rdll_comp_len[k*LW+:LW] < 7'd2) racq_target[k*PW+:PW] = {PW{1'b0}};
       else if (racq_sum >= rdll_comp_len[k*LW+:LW])
-        racq_target[k*PW+:PW] = racq_wrap[PW-1:0];
+        racq_target[k*PW+:PW] = racq_wrap;
       else racq_target[k*PW+:PW] = racq_sum[PW-1:0];
     end
   end
