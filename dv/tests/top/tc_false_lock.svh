@@ -64,12 +64,12 @@ task automatic test_tc_false_lock_start();
     tc_command(1'b1);
 
     // the symbol word in use while bit lock is high, over the first 20 symbols of the command at
-    // least and 20 symbols of lock
+    // least and 20 symbols of lock, and on until bit lock is high
     failures_before = u_dut.u_tc_serial_chk.fail_count;
     worst = 0;
     misses = 0;
     since = 0;
-    while ((since < 40_000 || lock_at < 0 || cycle - lock_at < 40_000) &&
+    while ((since < 40_000 || lock_at < 0 || cycle - lock_at < 40_000 || tc_lock !== 1'b1) &&
            since < longint'(TC_LATE_LOCK_SYMBOLS) * 2000) begin
       longint start;
       start = cycle;
