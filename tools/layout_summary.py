@@ -335,7 +335,8 @@ def main():
     for name, figures in sorted(decision.items()):
         for check, corner in FIGURES:
             value = figures[(check, corner)]
-            met = isinstance(value, float) and value >= 0
+            # none: the lock registers reach no register of that unit in one clock
+            met = value == "none" or (isinstance(value, float) and value >= 0)
             text = "%.3f" % value if isinstance(value, float) else value
             row("reference decision %s, %s %s (ns)" % (name, check, corner), text, ">= 0", met)
     for check, corner in FIGURES:
