@@ -256,6 +256,9 @@ it within its time on two cores. The verification plan lists them in its section
      - 66 CPU seconds for ``dual_fade_switch`` and 34 for ``dual_hold_other`` in Verilator (``dual_hold_other``
        passed there with ``make test-long``); the others not run in Verilator yet. The command
        receiver and transparent two-channel builds have no Verilator build in CI.
+   * - ``tc_late_start``
+     - six late command starts, 26 CPU seconds in the simulator; its Verilator run, kept out of CI for its time,
+       passed once by hand with the runner's command line
    * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
      - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
        passed in Verilator with ``make test`` and ``TEST_MODE=long`` on the integrated tree.
@@ -320,7 +323,12 @@ Weaknesses
        wide loop's integrator noise to the narrow loop as a rate error, so the timing can wander by about 0.2 symbol for a
        few hundred symbols (seen at 32 kbit/s from 320 Hz to 32 Hz); the keep limit of the timing test (5/8 symbol) holds
        bit lock through it. The timing test needs transitions, so a constant bit stream keeps the last result. The Eb/N0
-       estimate reads 1.4 dB high at 0 dB, as the specification states.
+       estimate reads 1.4 dB high at 0 dB, as the specification states. A command that comes in on an amplitude that
+       followed noise restarts a loop only when its dump exceeds four times the estimate, about 7 dB Eb/N0 at the
+       dump, so a weaker one starts at up to four times the designed gain until the amplitude filter has followed
+       it. The serial timing of such a start under a false bit lock was not tested, because
+       ``tcd_lock_before_signal`` and ``tc_false_lock_start`` start the command at 1.0 rad with little noise. The
+       restart rates on noise alone in the numerics section are a calculation, not a measurement.
    * - rbx_rx, rbx_tcd_out (channel reset)
      - The channel reset is a flop (``rbx_chan_rst``) cleared by the core reset and clocked from the hold bit, and
        ``tc_clk`` and ``tc_bit`` are flops, so neither can glitch, but the channel and its serial pins now act a
@@ -454,6 +462,11 @@ Weaknesses
        and the resets themselves still get no row. The rows of ``rbx_top`` are
        killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
+   * - serial-output checker
+     - ``rbx_tc_serial_chk`` takes the symbol word in use from a tap bound into each telecommand unit and picks a
+       channel's tap by the receiver's instance name (``rx0``, ``rx1``); a checker that finds no tap fails. The
+       command decoder model ``rbx_tc_sink`` counts a legal cut of a high phase (EN cleared, or the reload after
+       ``presetn``) as two timing errors, which ``tc_serial_presetn`` allows for.
    * - ``dual_hold_other``
      - Both channels' streams carry their samples on the same clocks, so a multiplexer that took the other channel's
        sample valid (M150) passed every other two-channel test. With channel 1 held for 65,536 clocks the DLL
