@@ -33,6 +33,11 @@ def main():
         "budget_wall_s: %d" % int(os.environ.get("EQUIV_BUDGET", "3600")),
         "threads: %d" % int(os.environ.get("EQUIV_THREADS", "2")),
     ]
+    # EQUIV_RESET names the reset inputs, held low for EQUIV_RESET_CYCLES ticks before the compare
+    resets = os.environ.get("EQUIV_RESET", "").split()
+    if resets:
+        lines.append("reset: {%s}" % ", ".join("%s: 0" % name for name in resets))
+        lines.append("reset_cycles: %d" % int(os.environ.get("EQUIV_RESET_CYCLES", "3")))
     if stages:
         lines.append("hints: ['%s']" % stages)
     with open(workdir + "/job.yaml", "w") as job:
