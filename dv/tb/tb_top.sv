@@ -818,6 +818,8 @@ module tb_top;
   `include "tc_step.svh"
   `include "tc_reset.svh"
   `include "tc_cmdrx.svh"
+`ifdef RBX_TC_SERIAL_CHK
+  // these read the serial checker, which a netlist run does not bind
   `include "tc_serial.svh"
   `RBX_TEST("tc_serial_rule", test_tc_serial_rule())
   `RBX_TEST("tc_serial_presetn", test_tc_serial_presetn())
@@ -825,6 +827,7 @@ module tb_top;
   `RBX_TEST("tc_late_start", test_tc_late_start())
   `include "tc_false_lock.svh"
   `RBX_TEST_IF(test_name == "tc_false_lock_start" || test_name == "tc_false_lock_wait", test_tc_false_lock_start())
+`endif
 `endif
 `ifdef RBX_DUAL_TESTS
   // both uplink channels, and channel 1's pages in either channel count
