@@ -159,6 +159,8 @@ module rbx_top #(
   wire [47:0] rdll_chip_count = u_rtl.rdll_chip_count;
   wire rdll_code_lock = u_rtl.rdll_code_lock;
   wire ref_sel = u_rtl.ref_sel;
+  wire rx0_wo_valid = u_rtl.rx0_wo_valid;
+  wire wo_valid = u_rtl.wo_valid;
 
   // checkers of dv/chk/rbx_top_bind.sv
   rbx_turnaround_chk u_turnaround_chk (
