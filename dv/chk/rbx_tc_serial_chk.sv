@@ -58,6 +58,7 @@ module rbx_tc_serial_chk #(
   // Taps register under their instance paths. The one inside this rbx_top whose path names the
   // channel's receiver (rx0 or rx1) is ours.
   string tap_key = "";
+  int tap_slot = -1;
   bit tap_looked = 1'b0;
 
   function automatic bit has_part(input string text, input string part);
@@ -74,7 +75,7 @@ module rbx_tc_serial_chk #(
     last_dot = -1;
     for (int k = 0; k < own.len(); k++) if (own[k] == ".") last_dot = k;
     prefix = own.substr(0, last_dot);
-    foreach (rbx_tc_word_pkg::sym_word[key]) begin
+    foreach (rbx_tc_word_pkg::slot_of[key]) begin
       if (key.len() <= prefix.len() || key.substr(0, prefix.len() - 1) != prefix) continue;
       below = key.substr(prefix.len(), key.len() - 1);
       if (has_part(below, $sformatf("rx%0d.", CHANNEL))) return key;
@@ -85,6 +86,7 @@ module rbx_tc_serial_chk #(
   always @(posedge clk) begin
     if (!tap_looked) begin
       tap_key = find_tap($sformatf("%m"));
+      if (tap_key != "") tap_slot = rbx_tc_word_pkg::slot_of[tap_key];
       tap_looked = 1'b1;
       $display("rbx_tc_serial_chk %0d: symbol word from %s", CHANNEL,
                tap_key == "" ? "no demodulator" : tap_key);
@@ -93,8 +95,8 @@ module rbx_tc_serial_chk #(
 
   // The tap stores on the falling edge, so a read on the rising edge never races it.
   function automatic longint unsigned word_in_use();
-    if (tap_key == "" || !rbx_tc_word_pkg::sym_word.exists(tap_key)) return 0;
-    return rbx_tc_word_pkg::sym_word[tap_key];
+    if (tap_slot < 0) return 0;
+    return rbx_tc_word_pkg::slot_word[tap_slot];
   endfunction
 
   // channel's telecommand group and reset bit, from the APB writes
@@ -353,7 +355,7 @@ module rbx_tc_serial_chk #(
   end
 
   tap_found :
-  assert property (clk_edge |-> tap_key != "")
+  assert property (clk_edge |-> tap_slot >= 0)
   else begin
     fail_count++;
     $error("rbx_tc_serial_chk %0d: tc_clk moved and no symbol word of this channel was found",
