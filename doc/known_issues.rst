@@ -57,9 +57,10 @@ Features not built yet
        and ``make formal-long`` were not run on this tree.
    * - Second uplink channel
      - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,
-       ``cmdrx2``) are synthesized, laid out and meet 64 MHz (``make pnr-regen2``, ``make pnr-cmdrx2``), and pass
-       their gate-level tests (``make gate-sim-regen2``, ``make gate-sim-cmdrx2``), but their netlists are not proved
-       equal to the RTL (under Targets). The transparent build with two channels has not been synthesized or laid
+       ``cmdrx2``) are synthesized and laid out (``make pnr-regen2``, ``make pnr-cmdrx2``), ``cmdrx2`` meets 64 MHz
+       and ``regen2`` misses it on one status read path (under Targets), both pass their gate-level tests
+       (``make gate-sim-regen2``, ``make gate-sim-cmdrx2``), and their netlists are not proved equal to the RTL
+       (under Targets). The transparent build with two channels has not been synthesized or laid
        out. The carrier and telecommand targets were measured once each on channel 1 at the top level. The
        selection rule, the turnaround relation across a switch and the switch rows are proved (``refsel``,
        ``xnco_switch_step``, ``xnco_switch_return``), and so are the telecommand outputs and the channel reset flop
@@ -198,31 +199,37 @@ Failing tests
        fan-out in the last run and passed by 0.26 ns in an earlier one. Synthesis also moves paths of units that
        did not change. Over four runs that differed only in the divider, the build had 196 to 363 failing
        endpoints (worst -2.18 to -2.92 ns, always in rbx_cpll), rbx_racq's correlation sum and match registers
-       failed by 0.43 to 2.80 ns (59 to 71 levels) and rbx_tcd by 0.19 to 1.96 ns (59 to 72 levels). The layout
-       meets timing with them (below), so they cost repair buffers, not the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release,
+       failed by 0.43 to 2.80 ns (59 to 71 levels) and rbx_tcd by 0.19 to 1.96 ns (59 to 72 levels). The layouts
+       of this tree meet timing with them (below), so they cost repair buffers, not the clock. The transparent path's CORDIC and halfbands at 32 Msps, added after the release,
        were pipelined and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under
-       Weaknesses). The transparent build has not been laid out with them.
+       Weaknesses).
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in every build on the release 1.0 tree (``make pnr-regen``, ``make pnr-transp``, ``make pnr-cmdrx``), and not run
-       since its RTL changed (turnaround commits, register limits, the receiver channel module and the transparent path): worst
-       setup slack +1.334 ns, +1.613 ns and +0.857 ns at the slow corner, worst hold slack +0.100 ns, +0.132 ns and
-       +0.116 ns at the fast corner, no DRC or antenna violation left by the router. The DRC count is the router's own.
-       The sign-off DRC deck and LVS of the kit have not been run on the GDS. The builds with two uplink channels
-       meet it on this tree (``make pnr-regen2``, ``make pnr-cmdrx2``): setup +0.972 ns and +0.916 ns, hold
-       +0.122 ns and +0.107 ns, routed recovery +3.072 ns and +2.645 ns and removal +0.275 ns and +0.294 ns, no
-       DRC or antenna violation. The one-channel builds have not been laid out again on this tree.
+     - Met on this tree in ``regen``, ``transp``, ``cmdrx`` and ``cmdrx2`` (``make pnr-BUILD``), with setup and
+       hold judged at both corners for every path group, every port and every path through a preset or clear
+       pin: worst setup +0.326, +0.677, +0.456 and +0.214 ns at the slow corner, worst hold +0.106, +0.131,
+       +0.134 and +0.132 ns at the fast corner (+0.268 ns and more at the slow one), no DRC or antenna
+       violation left by the router. Missed in ``regen2`` after two attempts (``make pnr-regen2``): a status
+       read in the first clock of a core reset, from the core reset flop through channel 1's reset flop and
+       reset tree into its carrier loop's registers and on through the read multiplexer to ``prdata``, missed
+       setup at the slow corner by 0.800 ns on 9 ends at 45% utilization and by 0.207 ns on 4 ends
+       (``prdata[8]`` to ``prdata[11]``) on the denser floorplan of the second attempt, which meets every other
+       check. Such a read can return unsettled bits of channel 1's carrier status. Closing it needs the status
+       words masked to their reset values in the read path, or channel 1's reset taken from the core reset
+       without the flop's clear arc, neither of which is built. The DRC count is the router's own. The sign-off
+       DRC deck and LVS of the kit have not been run on the GDS.
    * - Synthesized and routed netlists equal to the RTL
-     - Proved in every build on the release 1.0 tree (``make equiv``). For the builds with two channels not met: no check
-       gave an answer within its one-hour budget (``make equiv-regen2``, ``make equiv-cmdrx2``, also with
-       ``EQUIV_NETLIST=routed``). The synthesized netlists ran out of it twice, the second time with 342,763 and 12
-       compare points undecided, the routed netlist of ``cmdrx2`` ran out of it without relating the registers, and
-       the routed check of ``regen2`` was stopped after 16 minutes. A further attempt for ``cmdrx2`` on a lightly
-       loaded machine (``EQUIV_THREADS=4`` for the synthesized netlist, 2 for the routed one, one hour each) ended
-       the same way: 12 compare points of the synthesized netlist undecided (two internal nets of six bits), and no
-       relation between the registers for the routed one. The best figure is thus 12 undecided points of
-       ``cmdrx2``'s synthesized netlist. A check unit by unit, as the one-channel builds did not need, is the next
-       step. The gate-level tests compare every output bit of the synthesized netlists with the RTL's over one test each,
-       which is no proof.
+     - Not met on this tree after two attempts (``make equiv-regen`` without a reset and ``make equiv-cmdrx`` with
+       ``EQUIV_RESET='rst_n presetn'``), both on the synthesized netlists, and none of the other checks gave an
+       answer either. The best figure is that of ``regen``: no relation between the registers found after 45
+       minutes, six compare points near the telecommand unit open, 3,758 registers without a partner. The check of
+       ``cmdrx`` with the reset used its 40-minute budget with its open points in the telecommand unit, that of
+       ``cmdrx2`` its hour, and the checks of ``transp`` and of the routed netlists were stopped unfinished. The
+       builds with two channels have not been proved on any tree (three runs of each synthesized netlist on the
+       release 1.1 tree, the best with 12 compare points of ``cmdrx2`` open). The release 1.0 tree's one-channel
+       netlists were all proved, so the cause lies in what changed since in the telecommand unit or the reset
+       structure. Letting the registers that the reset leaves unset be chosen after the reset, which the checker
+       suggests, and a check unit by unit are the next steps. The gate-level tests compare every output bit of
+       the synthesized netlists with the RTL's over one test each, which is no proof.
 
 Tests that do not run in both engines in CI
 -------------------------------------------
@@ -334,8 +341,7 @@ Weaknesses
        ``tc_clk`` and ``tc_bit`` are flops, so neither can glitch, but the channel and its serial pins now act a
        clock later than the bit. Timing analysis and the equivalence checker do not judge glitches, so this rests on
        the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter and two 24-bit phase
-       lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The netlists and
-       the equivalence proofs of the builds predate the flop. The 15-entry queue behind the stream register gives a
+       lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The 15-entry queue behind the stream register gives a
        synthesis lint warning for the read index past the last entry, which the pointer never reaches. After an
        rst_n or a release of the channel bit in mid-traffic, bit lock at 32 kbit/s took 0.4 to 1.1 M clocks against
        0.15 M after carrier lock at start-up (``dual_reset_relock``, ``dual_hold_offsets``), while the carrier
@@ -358,16 +364,12 @@ Weaknesses
        ranging tone of 0.25 rad comes out 0.5% low. With the pipelined CORDIC and four halfbands the unit has 44,193
        cells (16,583 on the release 1.0 tree, 45,358 with four time-shared CORDICs) and the transparent build 222,060
        (``make synth-transp``), and no path of the unit fails before repair. The time-shared CORDICs on 19-bit samples
-       had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. The transparent
-       layout, its equivalence proofs and its gate-level test have not been run since the angle moved to 32 Msps, and
-       their figures are those of the release 1.0 tree. Uplink indices that add up past pi wrap the demodulated phase.
+       had failed by up to 4.10 ns (61 to 70 levels) and the halfband accumulators by up to 0.51 ns. Uplink indices that add up past pi wrap the demodulated phase.
    * - rbx_rgen (regenerative), rbx_divu
      - The shaped chip edge brings the unit to 6,973 cells and 678 registers (``make synth-regen``, 4,724 cells with
        the one-sample edge), and no path of it fails before repair by its logic depth. A quarter product of the edge
        fraction multiplier failed by 0.34 ns on its fan-out in one run and passed in others. The reciprocal's split
-       subtraction (``SPLIT_W`` of ``rbx_divu``) has no mutant row of its own lines. The layouts, equivalence proofs
-       and gate-level tests of the regenerative builds predate the shaped edge, the split divider and the channel
-       reset flop, so their figures are those of the trees they name. The CORDIC keeps two mutant rows until the
+       subtraction (``SPLIT_W`` of ``rbx_divu``) has no mutant row of its own lines. The CORDIC keeps two mutant rows until the
        next draw, because the pipeline took the lines of the other four.
    * - rbx_sctc front end, Farrow interpolator, matched filter and timing detector
      - The derotator needs its input strobes at least 5 clocks apart and the halfband cascade at least 8, which the
@@ -415,6 +417,12 @@ Weaknesses
        its request-error flag from ``paddr[12]`` (the channel-1 page bit) fails before repair by fan-out, by 0.73
        to 0.75 ns in both two-channel builds. The one-channel regenerative and command-receiver builds have not
        been synthesized with the limits by ``make synth``.
+   * - CI time on two cores
+     - A full ``.ci/run`` of this tree on two cores was stopped after 77 minutes with about 40% of the test runs
+       done, because the port-level serial checker, bound in every top-level test, made the Verilator runs of the
+       top-level tests 1.6 to 2.3 times longer than before (``tc_overflow`` 86 s against 37 s). The checker's
+       symbol-word tap was then given a fixed slot, which brought ``tc_overflow`` to 60 s. See the README for the
+       run of the tree with that change.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the
@@ -514,10 +522,12 @@ Weaknesses
        K1 fixed through a run, so a commit of new sets in lock is a step that software takes. The shift clamp in
        ``rbx_cpll`` lies outside the proof, which takes K1 as K1_track 4^k.
    * - layout
-     - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes.
-       A denser floorplan has not been tried, so the die (9.1 mm2 in the regenerative build) is larger than the cells
-       need. The dual builds kept the same settings, which gives a die of 15.3 mm2 for ``regen2`` and 12.6 mm2
-       for ``cmdrx2``. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's
+     - The floorplan is a square sized for 45% core utilization (54% after repair), chosen so that a first run routes,
+       so the die (9.2 mm2 in the regenerative build) is larger than the cells need. ``cmdrx2`` keeps the same
+       settings (12.6 mm2), and ``regen2`` was laid out at 55% (66% after repair, 12.7 mm2) in its second attempt.
+       The two reset exceptions of ``syn/rbx_reset.sdc`` find their registers by following each reset net in the
+       netlist, so a reset net that passed through a cell other than a buffer or an inverter would leave timed
+       registers that could be cut. Hold repair at the 0.2 ns margin adds about 40,000 buffers per build. The power figures are the flow's
        vectorless estimate. The static IR drop of the regenerative build's grid is 3.1 mV (0.25%).
    * - equivalence check
      - The proof is one-way (every start state of the netlist acts as one of the RTL) with free registers and one clock,

@@ -1947,8 +1947,13 @@ every start state of the netlist behaves as some start state of the RTL (registe
 clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
 time-out of the one-hour budget or any other end fails.
 
-On the release 1.0 tree the synthesized and the routed netlists of all three builds were proved. The synthesized ones
-(``make equiv-BUILD``) took 5, 4 and 3 minutes for the regenerative, transparent and command receiver builds.
+On this tree no check gave an answer. ``make equiv-regen`` ran for 45 minutes on the synthesized netlist and found
+no relation between the registers, with six compare points near the telecommand unit open. ``make equiv-cmdrx``
+with ``EQUIV_RESET='rst_n presetn'``, which holds both resets low for three clocks before the compare, used its
+40-minute budget with its open points again in the telecommand unit, and ``make equiv-cmdrx2`` used its hour. The
+checks of the transparent build and of the routed netlists were stopped unfinished. The figures below are those of
+the release 1.0 tree, where the synthesized and the routed netlists of all three builds were proved. The synthesized
+ones (``make equiv-BUILD``) took 5, 4 and 3 minutes for the regenerative, transparent and command receiver builds.
 
 .. list-table::
    :header-rows: 1
@@ -2000,10 +2005,8 @@ The two-channel tests also run on the RTL, in the simulator in ``make test-long`
 (``dv/gate/top_regen2_rtl_files.f`` and ``dv/gate/top_cmdrx2_rtl_files.f``) put ``rbx_top`` itself under the testbench
 and define ``RBX_GATE_RTL``, which leaves out the netlist comparison. Both passed there in 542,000 and 549,000 clocks.
 
-Every row below ran on this tree, the one-channel rows with the stricter verdict that fails on an unknown control
-output, and the one-channel rows also on the release 1.0 tree. The two-channel rows took the netlists of
-``make layout-synth-regen2`` and ``make layout-synth-cmdrx2``, and the one-channel rows those of ``make gate-sim``
-with ``BUILDS='regen transp cmdrx'``, which synthesizes them first.
+Every row below ran on this tree, on the netlists that ``make layout-synth-BUILD`` synthesized for the layouts of
+``make pnr-BUILD`` (the ``regen2`` netlist of its second layout attempt), with ``make gate-sim-BUILD``.
 
 .. list-table::
    :header-rows: 1
@@ -2015,32 +2018,31 @@ with ``BUILDS='regen transp cmdrx'``, which synthesizes them first.
      - Result (``make gate-sim-BUILD``)
    * - regenerative
      - ``gate_lock``
-     - ``build/layout/regen/synth/rbx_top.v`` (235,467 cells on this tree, 234,644 on the release 1.0 tree)
-     - passed on both trees: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no
-       mismatch; 1 minute on this tree
+     - ``build/layout/regen/synth/rbx_top.v`` (239,013 cells)
+     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
+       1 minute
    * - transparent
      - ``gate_lock``
-     - ``build/layout/transp/synth/rbx_top.v`` (222,985 cells on this tree, 193,333 on the release 1.0 tree)
-     - passed on both trees: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no
-       mismatch; 1 minute on this tree
+     - ``build/layout/transp/synth/rbx_top.v`` (223,644 cells)
+     - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
+       1 minute
    * - command receiver
      - ``gate_tc``
-     - ``build/layout/cmdrx/synth/rbx_top.v`` (159,332 cells on this tree, 157,111 on the release 1.0 tree)
-     - passed on both trees: carrier lock after 262,155 clocks, bit lock 153,904 clocks later, 64 bits checked with
-       no error on either interface, 545,199 clocks compared with no mismatch; 1 minute on this tree
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (159,158 cells)
+     - passed: carrier lock after 262,155 clocks, 64 bits checked with no error on either interface, 545,199
+       clocks compared with no mismatch; 2 minutes
    * - regenerative, two channels (``regen2``)
      - ``gate_dual_switch``
-     - ``build/layout/regen2/synth/rbx_top.v`` (393,835 cells)
+     - ``build/layout/regen2/synth/rbx_top.v`` (397,510 cells)
      - passed: lock after 262,265 clocks on channel 0 and 262,268 on channel 1, switch to channel 1 228,930 clocks
        after the block, EXACT back 102 clocks after the switch clock, DAC phase step 0.00047 cycle at the switch
        (0.00046 before), 0.00065 cycle peak-to-peak against the reference, turnaround checked in 541,593 of 541,818
        clocks, 541,803 clocks compared with no mismatch; 8 minutes
    * - command receiver, two channels (``cmdrx2``)
      - ``gate_dual_tc``
-     - ``build/layout/cmdrx2/synth/rbx_top.v`` (316,247 cells)
-     - passed: carrier lock after 262,265 and 262,268 clocks, bit lock on both 153,440 clocks later, 66 and 82 bits
-       checked with no error on either interface of either channel, 549,183 clocks compared with no mismatch; 7
-       minutes
+     - ``build/layout/cmdrx2/synth/rbx_top.v`` (317,487 cells)
+     - passed: carrier lock after 262,265 and 262,268 clocks, 66 and 82 bits checked with no error on either
+       interface of either channel, 549,183 clocks compared with no mismatch; 3 minutes
 
 The gate-level tests run the netlist that was synthesized for the layout, not the routed one, which the equivalence
 proof ties to it. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see

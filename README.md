@@ -132,6 +132,18 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
 - The transparent path's CORDIC is one unrolled pipeline and its halfband accumulators are split, and the
   reciprocal of regeneration splits its trial subtraction, so no path of `rbx_rgen` fails before repair by its
   logic depth in `make synth-regen` or `make synth-transp`.
+- Each telecommand loop limits its proportional term to a quarter and its integrator to 1/128 of the nominal word,
+  so no update can stop the symbol or subcarrier NCO, and a full dump above four times the amplitude estimate
+  restarts the amplitude, so that a command that starts after the carrier, or during a false bit lock, meets the
+  loops at their designed gain (interface specification, Start-up and carrier drop).
+- The turnaround NCO's STATE.BUSY and STATE.READY show only a division whose result will be loaded, the code
+  acquisition leaves the fold bins of components of length 0 and 1 alone and restarts its window on a length
+  change, and the AGC converts dB with the constant 87082 x 2^-19.
+- Logic of one reset domain reads the other domain's registers, and logic outside a channel reads the channel's
+  outputs, through flops that change on the reset's own edge. The layouts time paths through preset and clear
+  arcs from placement on, with two exceptions whose reasons are in `syn/rbx_reset.sdc`, and sign-off reports and
+  judges setup and hold at both corners for every path group and every port.
+- The serial-output checker follows the symbol word in use and accepts the cuts that the specification allows.
 - The suppressed-carrier telecommand mode is specified (interface specification, Suppressed-carrier telecommand)
   and modelled (`make sctc-model`), and most of `rbx_sctc` is written as separate modules with bit-exact unit
   benches: derotation, halfband cascade, low-pass FIR, Farrow interpolator, matched filter, Gardner detector,
@@ -139,12 +151,12 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   the shared output stage are not built, none of it is in a build yet, and its registers are reserved.
 
 The figures below name the tree they were measured on: "release 1.0 tree" and "release 1.1 tree" for those not
-repeated since, and "this tree" for the rest. The layouts and gate-level tests of the two-channel builds ran on the
-release 1.1 tree, and their equivalence checks gave no answer within the one-hour budget. Those of the one-channel
-builds ran on the release 1.0 tree, except the gate-level tests, which were run again on netlists of the release 1.1
-tree (`make gate-sim`). No build has been laid out or proved since. Every target is met. Paths that fail before repair
-by their logic depth remain in the carrier loop, the code acquisition and the telecommand lock detector, and the
-layouts of the earlier trees met 64 MHz with them. Every mutant is killed by a test or proved equivalent, and none is
+repeated since, and "this tree" for the rest. All five builds were laid out on this tree (`syn/README.rst`), with
+setup and hold judged at both corners and the paths through preset and clear pins timed. Four meet 64 MHz, and the
+two-channel regenerative build misses it by 0.207 ns on one status read path after two attempts. Their netlists pass
+their gate-level tests, but no equivalence check of this tree gave an answer. Every other target is met. Paths that
+fail before repair by their logic depth remain in the carrier loop, the code acquisition and the telecommand lock
+detector, and the layouts meet timing with them. Every mutant is killed by a test or proved equivalent, and none is
 waived, except M179 and M184 in the suppressed-carrier derotator and halfband cascade, which survive their unit tests
 while their miters show them not equivalent (open survivors). These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -170,9 +182,9 @@ while their miters show them not equivalent (open survivors). These and every ot
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.7% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC | met | regenerative: setup +1.334 ns at the slow corner, hold +0.100 ns at the fast corner, recovery +3.20 ns and removal +0.185 ns routed, no DRC or antenna violation (300,223 cells, die 3.01 mm square); transparent: +1.613 ns, +0.132 ns, +6.08 ns, +0.200 ns, none (251,196 cells, 2.74 mm); command receiver: +0.857 ns, +0.116 ns, +4.58 ns, +0.222 ns, none (202,645 cells, 2.51 mm); on the release 1.0 tree. Two-channel regenerative: +0.972 ns, +0.122 ns, +3.07 ns, +0.275 ns, none (516,840 cells, 3.91 mm); two-channel command receiver: +0.916 ns, +0.107 ns, +2.65 ns, +0.294 ns, none (408,099 cells, 3.55 mm); on the release 1.1 tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
-| synthesized and routed netlists equal to the RTL | proved | equivalent in all three builds, both netlists, with the SRAM macros compared at their pins, on the release 1.0 tree; not proved for the builds with two channels, whose checks gave no answer within the one-hour budget, on the release 1.1 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
-| gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the synthesized netlists of all five builds of this tree | `make gate-sim` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.326 ns (slow corner), hold +0.106 ns (fast corner), recovery +7.49 ns and removal +0.180 ns routed, no DRC or antenna violation (306,373 cells, die 3.03 mm square); transparent: +0.677 ns, +0.131 ns, +8.22 ns, +0.181 ns, none (288,687 cells, 2.92 mm); command receiver: +0.456 ns, +0.134 ns, +8.13 ns, +0.204 ns, none (207,802 cells, 2.52 mm); two-channel command receiver: +0.214 ns, +0.132 ns, +7.47 ns, +0.190 ns, none (412,477 cells, 3.55 mm); two-channel regenerative: missed after two attempts, a status read in the first clock of a core reset from channel 1's carrier loop to `prdata` at -0.207 ns on 4 ends at the slow corner on the denser floorplan, every other figure met (+0.119 ns hold, +6.53 ns and +0.178 ns, none, 513,462 cells, 3.56 mm); on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
+| synthesized and routed netlists equal to the RTL | proved | not proved on this tree: the checks of the synthesized netlists of `regen` (45 minutes), `cmdrx` (with the resets held, 40 minutes) and `cmdrx2` (one hour) gave no answer, with the open points in the telecommand unit; equivalent in all three one-channel builds, both netlists, on the release 1.0 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the netlists of this tree's layouts of all five builds | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
 at a shorter length in `make test`. The carrier phase error and the telecommand loss are also measured at full length at the
