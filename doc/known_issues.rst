@@ -119,7 +119,7 @@ Failing tests
      - Survive because they are equivalent, which the sequential miters from reset of ``make mutants-equiv`` prove
        (M10, M16 and M19 also have their eqy proofs). M86 holds the multiplier's input valid high, and the valid pipe
        it feeds has no reader. M78 and M93 show on an output of ``rbx_sincos`` and ``rbx_xnco_ratio`` and are proved
-       at their users. M10 and M93 were proved on the release 1.0 tree's RTL of the turnaround unit.
+       at their users. M93 was proved on the release 1.0 tree's RTL of the turnaround unit, and M10 again on this tree's (``dv/mutants/equiv/run.sh M10``).
        M124 changes the product register of the three-stage ``rbx_mul`` and shows on ``p`` in the reset clock and
        the clock after, so it is proved at every user, ``rbx_acq_fft`` with its power RAM cut out. M98 needs an
        invariant on the comb valid flags of the transparent filter, and M121 is proved at ``rbx_racq`` with its
