@@ -38,6 +38,9 @@ def main():
     if resets:
         lines.append("reset: {%s}" % ", ".join("%s: 0" % name for name in resets))
         lines.append("reset_cycles: %d" % int(os.environ.get("EQUIV_RESET_CYCLES", "3")))
+        # EQUIV_UNSET: what registers that the reset leaves unset may start as
+        if os.environ.get("EQUIV_UNSET"):
+            lines.append("unset_registers: %s" % os.environ["EQUIV_UNSET"])
     if stages:
         lines.append("hints: ['%s']" % stages)
     with open(workdir + "/job.yaml", "w") as job:

@@ -6,6 +6,8 @@ EQUIV_THREADS ?= 2
 EQUIV_BUDGET ?= 3600
 # reset inputs held low before the compare (empty: every start state of the netlist)
 EQUIV_RESET ?=
+# with a reset: what the registers that it leaves unset may start as (empty: the checker's default)
+EQUIV_UNSET ?=
 PNR_CORES ?= 4
 SRAM_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 CELL_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -48,7 +50,7 @@ EQUIV_CMD = rm -rf $(6) && mkdir -p $(6)/in && cp $(4) $(6)/in/netlist.v && \
     $(foreach m,$(ELAB_BLACKBOX),--lib $(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib --blackbox $(m)) \
     --findings $(6)/in/findings.txt -o $(6)/in/ref.v \
     -I rtl/include -G BUILD=$(3) -G CHANNELS=$(7) -f rtl/rbx_ram_models.f -f $(1) && \
-  EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_RESET="$(EQUIV_RESET)" python3 tools/equiv_job.py $(6) $(2) $(if $(strip $(5)),in/stages) \
+  EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_RESET="$(EQUIV_RESET)" EQUIV_UNSET="$(EQUIV_UNSET)" python3 tools/equiv_job.py $(6) $(2) $(if $(strip $(5)),in/stages) \
     $(CELL_LIB_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(foreach m,$(ELAB_BLACKBOX),$(SRAM_LIB_DIR)/lib/$(m)_slow_1p08V_125C.lib) && \
   cd $(6) && eqcheck --config job.yaml
