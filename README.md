@@ -156,7 +156,7 @@ setup and hold judged at both corners and the paths through preset and clear pin
 two-channel regenerative build misses it by 0.207 ns on one status read path after two attempts. Their netlists pass
 their gate-level tests, but no equivalence check of this tree gave an answer. Every other target is met. Paths that
 fail before repair by their logic depth remain in the carrier loop, the code acquisition and the telecommand lock
-detector, and the layouts meet timing with them. Every mutant is killed by a test or proved equivalent, and none is
+detector, and no layout misses timing on them. Every mutant is killed by a test or proved equivalent, and none is
 waived, except M179 and M184 in the suppressed-carrier derotator and halfband cascade, which survive their unit tests
 while their miters show them not equivalent (open survivors). These and every other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
