@@ -223,12 +223,13 @@ Failing tests
        answer either. The best figure is that of ``regen``: no relation between the registers found after 45
        minutes, six compare points near the telecommand unit open, 3,758 registers without a partner. The check of
        ``cmdrx`` with the reset used its 40-minute budget with its open points in the telecommand unit, that of
-       ``cmdrx2`` its hour, and the checks of ``transp`` and of the routed netlists were stopped unfinished. The
+       ``cmdrx2`` its hour, and the checks of ``transp`` and of the routed netlists were stopped unfinished. A
+       third run of ``cmdrx`` with the reset and ``EQUIV_UNSET=chosen_after_reset`` also used its 40 minutes
+       without relating the registers. The
        builds with two channels have not been proved on any tree (three runs of each synthesized netlist on the
        release 1.1 tree, the best with 12 compare points of ``cmdrx2`` open). The release 1.0 tree's one-channel
        netlists were all proved, so the cause lies in what changed since in the telecommand unit or the reset
-       structure. Letting the registers that the reset leaves unset be chosen after the reset, which the checker
-       suggests, and a check unit by unit are the next steps. The gate-level tests compare every output bit of
+       structure. A check unit by unit is the next step. The gate-level tests compare every output bit of
        the synthesized netlists with the RTL's over one test each, which is no proof.
 
 Tests that do not run in both engines in CI
