@@ -267,6 +267,13 @@ it within its time on two cores. The verification plan lists them in its section
    * - ``tc_late_start``
      - six late command starts, 26 CPU seconds in the simulator; its Verilator run, kept out of CI for its time,
        passed once by hand with the runner's command line
+   * - ``tc_serial_rule``, ``tc_serial_presetn``, ``tc_false_lock_start``, ``tc_false_lock_wait``,
+       ``rng_fold_bins``, ``xnco_status``, ``xnco_switch_status``, ``rng_delay_0_500k``
+     - 17 to 141 CPU seconds each in Verilator on two cores, about 11 CPU minutes together, moved to
+       ``make test-long`` to keep CI within its time on two cores. The four telecommand tests passed in
+       Verilator on this tree's final RTL and checker, and ``rng_fold_bins``, ``xnco_status`` and
+       ``xnco_switch_status`` on the RTL before the reset-domain masks. ``rng_delay_0_500k`` ran in Verilator
+       only in CI runs that were stopped, and its result there was not kept.
    * - ``dual_lock_cmd``, ``dual_step_20db``, ``dual_lock_cmd_regen``, ``dual_both_loss``, ``dual_relock_stays``
      - 48 to 99 CPU seconds each, and the two-channel command receiver has no Verilator build in CI. All five
        passed in Verilator with ``make test`` and ``TEST_MODE=long`` on the integrated tree.
