@@ -426,11 +426,11 @@ Weaknesses
        to 0.75 ns in both two-channel builds. The one-channel regenerative and command-receiver builds have not
        been synthesized with the limits by ``make synth``.
    * - CI time on two cores
-     - A full ``.ci/run`` of this tree on two cores was stopped after 77 minutes with about 40% of the test runs
-       done, because the port-level serial checker, bound in every top-level test, made the Verilator runs of the
-       top-level tests 1.6 to 2.3 times longer than before (``tc_overflow`` 86 s against 37 s). The checker's
-       symbol-word tap was then given a fixed slot, which brought ``tc_overflow`` to 60 s. See the README for the
-       run of the tree with that change.
+     - The port-level serial checker, bound in every top-level test, follows the symbol word in use every clock,
+       and the Verilator runs of the top-level tests take about 1.6 times as long as before it did. A full
+       ``.ci/run`` took 69.3 minutes on two cores after the Verilator runs of eight slow top-level tests moved to
+       ``make test-long`` (see the verification plan), which leaves about 20 minutes of the 90-minute limit. A
+       cheaper checker, one that works only at the edges of ``tc_clk`` and ``tc_bit``, was not written.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the

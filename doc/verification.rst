@@ -505,7 +505,15 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of this tree (811162f, every RTL and test change; the later commits change documents only), from
+A full ``.ci/run`` of this tree (a688c7a, every RTL and test change; the later commits change documents only), from
+a fresh clone with an empty home folder, took 69.3 minutes (4,159 s) on two cores (``taskset -c 0,1``) with the rest
+of the machine idle, and passed with 406 checks, three of them the known mutants M10, M16 and M19. Its ``make test``
+recorded 35.5 CPU minutes in 59 builds and 94.3 in 414 runs. Coverage: 99.5% of lines, 98.8% of branches, 28 of 28
+cover points. The runs of the top-level tests in Verilator take about 1.6 times as long as before the port-level
+serial checker followed the symbol word in use, and the Verilator runs of eight slow top-level tests moved to
+``make test-long`` for that (see the known issues). The table above is that of the run below.
+
+A full ``.ci/run`` of the tree before that (811162f, every RTL and test change; the later commits change documents only), from
 a fresh clone with an empty home folder, took 37.7 minutes (2,261 s) on two cores (``taskset -c 0,1``) with the rest of the
 machine idle, and passed with 391 checks, three of them known mutants (M10, M16 and M19, proved equivalent). Its ``make test`` recorded
 24.0 CPU minutes in 56 builds and 45.3 in 393 runs. Coverage: 99.5% of lines, 98.7% of

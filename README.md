@@ -181,7 +181,7 @@ while their miters show them not equivalent (open survivors). These and every ot
 | the same at 4 bit/s | listed once | not measured as a BER (a 95% bound at 1e-3 needs 1.0e11 clocks); estimated at 0.20 dB on 2 kHz and 0.21 dB on 64 kHz from the Costas and DTTL jitter over 6 s of signal at 7 dB, on the release 1.0 tree | `make bench-tcd-4bps` |
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
-| line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.7% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
+| line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.8% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
 | no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.326 ns (slow corner), hold +0.106 ns (fast corner), recovery +7.49 ns and removal +0.180 ns routed, no DRC or antenna violation (306,373 cells, die 3.03 mm square); transparent: +0.677 ns, +0.131 ns, +8.22 ns, +0.181 ns, none (288,687 cells, 2.92 mm); command receiver: +0.456 ns, +0.134 ns, +8.13 ns, +0.204 ns, none (207,802 cells, 2.52 mm); two-channel command receiver: +0.214 ns, +0.132 ns, +7.47 ns, +0.190 ns, none (412,477 cells, 3.55 mm); two-channel regenerative: missed after two attempts, a status read in the first clock of a core reset from channel 1's carrier loop to `prdata` at -0.207 ns on 4 ends at the slow corner on the denser floorplan, every other figure met (+0.119 ns hold, +6.53 ns and +0.178 ns, none, 513,462 cells, 3.56 mm); on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
 | synthesized and routed netlists equal to the RTL | proved | not proved on this tree: the checks of the synthesized netlists of `regen` (45 minutes), `cmdrx` (with the resets held, 40 minutes) and `cmdrx2` (one hour) gave no answer, with the open points in the telecommand unit; equivalent in all three one-channel builds, both netlists, on the release 1.0 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the netlists of this tree's layouts of all five builds | `make gate-sim` |
@@ -222,7 +222,7 @@ their multiplier).
 channels), elaboration of the same six combinations by the synthesis lint with the chip rules, every self-checking test
 in `dv/tests/tests.list` in the simulator and in Verilator from a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
-what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 37.7 minutes (2,261 s) on two cores (`taskset -c 0,1`, 391 checks passed, none failed) with the rest of the machine idle. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
+what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 69.3 minutes (4,159 s) on two cores (`taskset -c 0,1`, 406 checks passed, none failed) with the rest of the machine idle. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
 `make pnr`, `make equiv`, `make gate-sim`, `make mutants-full`, `make formal-long` and the full-length benches. The
 two-channel builds go by `regen2` and `cmdrx2` in the synthesis, layout, equivalence and gate-level targets (for
