@@ -78,8 +78,9 @@ Compensation of analog steps
 When the word settles on a new value it is put on agc_gain at once. The analog part used by the
 digital gain changes DELAY clocks later, so the digital gain (G minus the analog part) makes the
 opposite step at the same sample as the analog step arrives from the VGA. Only one word change is
-in flight at a time. A new word waits until the previous compensation has landed, which matters
-only when DELAY exceeds the window length.
+in flight at a time. For a word first present on agc_gain in clock n, a waiting word goes out in
+clock n + DELAY - 1 at the earliest, the clock in which DIGITAL_GAIN takes the change. The wait
+matters only when DELAY exceeds the window length.
 
 The rule is exact at the port: a word first present on agc_gain in clock n is compensated from the
 first sample whose ddc_valid is high in clock n + DELAY or later. DELAY must be at least 3, the
