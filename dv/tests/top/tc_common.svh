@@ -129,6 +129,57 @@ function automatic cpll_setup_t tc_cpll_setup(input real preset_hz, input real a
   return s;
 endfunction
 
+// acquisition group of the telecommand register section: Costas and DTTL of 1 percent of the bit
+// rate at 32 kbit/s on 64 kHz
+localparam logic [39:0] TC_ACQ_SC_WORD = 40'h004189374C;
+localparam logic [39:0] TC_ACQ_SYM_WORD = 40'h0020C49BA6;
+
+task automatic tc_acq_group_write(input int lock_win, input bit enable);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_FREQ_LO, TC_ACQ_SC_WORD[31:0]);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_FREQ_HI, 32'(TC_ACQ_SC_WORD[39:32]));
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SYM_FREQ_LO, TC_ACQ_SYM_WORD[31:0]);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SYM_FREQ_HI, 32'(TC_ACQ_SYM_WORD[39:32]));
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_AID, 32'd0);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_COSTAS_K1, 32'h000A8E65);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_COSTAS_K2, 32'h0011F312);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_DTTL_K1, 32'h0008DFAC);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_DTTL_K2, 32'h000EBEE8);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_LOCK_THR,
+            (32'h4000 << RBX_TCD_THR_LSB) | (32'(lock_win) << RBX_TCD_LOCK_WIN_LSB) |
+            (32'd8 << RBX_TCD_EBN0_WIN_LSB));
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_AMP_FLOOR, 32'd64);
+  tc_acq_ctrl_write(enable);
+endtask
+
+task automatic tc_acq_ctrl_write(input bit enable);
+  cfg_write(RBX_BLK_TCD, RBX_TCD_W_CTRL,
+            (32'(enable) << RBX_TCD_CTRL_EN) | (32'd4 << RBX_TCD_CTRL_LOCK_CNT_LSB) |
+            (32'd4 << RBX_TCD_CTRL_LOSS_CNT_LSB) | (32'd6 << RBX_TCD_CTRL_AMP_SHIFT_LSB));
+endtask
+
+// Uplink carrier alone at amp_lsb in white noise of noise_lsb rms at the ADC, DDC with DC removal,
+// AGC off and the carrier loop preset on the carrier, committed on the page of rx_page
+localparam real TC_ADC_FULL_SCALE = 8191.0;
+
+task automatic tc_bare_carrier(input real offset_hz, input real amp_lsb, input real noise_lsb,
+                               input int amp_floor, output real cn0);
+  real amp;
+  real noise;
+  cpll_setup_t carrier;
+  amp = amp_lsb / TC_ADC_FULL_SCALE;
+  noise = noise_lsb / TC_ADC_FULL_SCALE;
+  cn0 = 10.0 * $log10(amp * amp * FS_HZ / (4.0 * noise * noise));
+  uplink_carrier(amp, offset_hz, 0.0, cn0);
+  u_gen.set_rf(TC_RF_HZ);
+  cfg_write(RBX_BLK_DDC, RBX_DDC_W_CTRL, (32'd1 << RBX_DDC_CTRL_EN) | (32'd1 << RBX_DDC_CTRL_DC_EN));
+  cfg_write(RBX_BLK_DDC, RBX_DDC_W_DC, 32'd10 << RBX_DDC_DC_SHIFT_LSB);
+  carrier = cpll_default(offset_hz);
+  carrier.lock_count = 1;
+  carrier.amp_floor = amp_floor;
+  cpll_write(carrier);
+  commit((1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL), 2000);
+endtask
+
 longint unsigned tc_serial_base = 0;
 
 // DDC, carrier loop and demodulator committed together

@@ -6,31 +6,16 @@
 localparam real TC_PASS_OFFSET_HZ = 10.0e3;
 localparam real TC_PASS_AMP_LSB = 2500.0;
 localparam real TC_PASS_NOISE_LSB = 40.0;
-localparam real TC_PASS_FULL_SCALE = 8191.0;
 
 // Bit lock within a few thousand symbols of the command, and the symbol clock near the rate.
 localparam int TC_LATE_LOCK_SYMBOLS = 2000;
 localparam real TC_LATE_WORD_SPAN = 0.5;
 
-// Uplink carrier alone, DDC with DC removal, AGC off and the carrier loop locked on it
+// the pass geometry's carrier, with the carrier loop locked on it
 task automatic tc_pass_carrier();
-  real amp;
-  real noise;
   real cn0;
-  cpll_setup_t carrier;
   longint unsigned clocks;
-  amp = TC_PASS_AMP_LSB / TC_PASS_FULL_SCALE;
-  noise = TC_PASS_NOISE_LSB / TC_PASS_FULL_SCALE;
-  cn0 = 10.0 * $log10(amp * amp * FS_HZ / (4.0 * noise * noise));
-  uplink_carrier(amp, TC_PASS_OFFSET_HZ, 0.0, cn0);
-  u_gen.set_rf(TC_RF_HZ);
-  cfg_write(RBX_BLK_DDC, RBX_DDC_W_CTRL, (32'd1 << RBX_DDC_CTRL_EN) | (32'd1 << RBX_DDC_CTRL_DC_EN));
-  cfg_write(RBX_BLK_DDC, RBX_DDC_W_DC, 32'd10 << RBX_DDC_DC_SHIFT_LSB);
-  carrier = cpll_default(TC_PASS_OFFSET_HZ);
-  carrier.lock_count = 1;
-  carrier.amp_floor = 640000;
-  cpll_write(carrier);
-  commit((1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL), 2000);
+  tc_bare_carrier(TC_PASS_OFFSET_HZ, TC_PASS_AMP_LSB, TC_PASS_NOISE_LSB, 640000, cn0);
   wait_lock(TC_CARRIER_LOCK_MAX, clocks);
   $display("carrier lock after %0d clocks, C/N0 %.1f dBHz", clocks, cn0);
 endtask

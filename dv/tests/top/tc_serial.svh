@@ -2,34 +2,6 @@
 // by the register-file reset
 // tc_serial_rule and tc_serial_presetn 1.2e6 clocks each.
 
-// acquisition group of the telecommand register section: Costas and DTTL of 1 percent of the bit
-// rate at 32 kbit/s on 64 kHz
-localparam logic [39:0] TC_ACQ_SC_WORD = 40'h004189374C;
-localparam logic [39:0] TC_ACQ_SYM_WORD = 40'h0020C49BA6;
-
-task automatic tc_acq_group_write(input int lock_win, input bit enable);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_FREQ_LO, TC_ACQ_SC_WORD[31:0]);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_FREQ_HI, 32'(TC_ACQ_SC_WORD[39:32]));
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SYM_FREQ_LO, TC_ACQ_SYM_WORD[31:0]);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SYM_FREQ_HI, 32'(TC_ACQ_SYM_WORD[39:32]));
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_SC_AID, 32'd0);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_COSTAS_K1, 32'h000A8E65);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_COSTAS_K2, 32'h0011F312);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_DTTL_K1, 32'h0008DFAC);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_DTTL_K2, 32'h000EBEE8);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_LOCK_THR,
-            (32'h4000 << RBX_TCD_THR_LSB) | (32'(lock_win) << RBX_TCD_LOCK_WIN_LSB) |
-            (32'd8 << RBX_TCD_EBN0_WIN_LSB));
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_AMP_FLOOR, 32'd64);
-  tc_acq_ctrl_write(enable);
-endtask
-
-task automatic tc_acq_ctrl_write(input bit enable);
-  cfg_write(RBX_BLK_TCD, RBX_TCD_W_CTRL,
-            (32'(enable) << RBX_TCD_CTRL_EN) | (32'd4 << RBX_TCD_CTRL_LOCK_CNT_LSB) |
-            (32'd4 << RBX_TCD_CTRL_LOSS_CNT_LSB) | (32'd6 << RBX_TCD_CTRL_AMP_SHIFT_LSB));
-endtask
-
 task automatic test_tc_serial_rule();
   real amp;
   real cn0;
