@@ -1051,4 +1051,19 @@ module tb_top;
     if (!test_claimed) finish_test();
   end
 
+  // Tests added after the selection above, because the simulator seeds each process by its place
+  // in the source and a process placed earlier would change the stimulus of every later test.
+`ifdef RBX_TC_SERIAL_CHK
+`ifdef RBX_TC_TESTS
+  `define RBX_TC_NOISE_TESTS
+`endif
+`ifdef RBX_DUAL_TESTS
+  `define RBX_TC_NOISE_TESTS
+`endif
+`endif
+`ifdef RBX_TC_NOISE_TESTS
+  `include "tc_noise_lock.svh"
+  `RBX_TEST_IF(tc_noise_point(test_name), test_tc_noise_lock(tc_noise_channel))
+`endif
+
 endmodule
