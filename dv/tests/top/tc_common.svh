@@ -171,7 +171,8 @@ task automatic tc_bare_carrier(input real offset_hz, input real amp_lsb, input r
   cn0 = 10.0 * $log10(amp * amp * FS_HZ / (4.0 * noise * noise));
   uplink_carrier(amp, offset_hz, 0.0, cn0);
   u_gen.set_rf(TC_RF_HZ);
-  cfg_write(RBX_BLK_DDC, RBX_DDC_W_CTRL, (32'd1 << RBX_DDC_CTRL_EN) | (32'd1 << RBX_DDC_CTRL_DC_EN));
+  cfg_write(RBX_BLK_DDC, RBX_DDC_W_CTRL,
+            (32'd1 << RBX_DDC_CTRL_EN) | (32'd1 << RBX_DDC_CTRL_DC_EN));
   cfg_write(RBX_BLK_DDC, RBX_DDC_W_DC, 32'd10 << RBX_DDC_DC_SHIFT_LSB);
   carrier = cpll_default(offset_hz);
   carrier.lock_count = 1;

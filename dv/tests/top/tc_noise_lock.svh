@@ -33,6 +33,7 @@ endfunction
 
 task automatic test_tc_noise_lock(input int channel);
   int seed;
+  logic [63:0] draw;
   real cn0;
   real offset_hz;
   longint unsigned clocks;
@@ -60,7 +61,8 @@ task automatic test_tc_noise_lock(input int channel);
   set_watchdog(TC_CARRIER_LOCK_MAX + TC_NOISE_CLOCKS + 100_000);
   start_up();
   u_gen.set_seed(seed);
-  offset_hz = 1.0e3 * $itor(int'(u_gen.splitmix64(64'(seed)) % 64'd81) - 40);
+  draw = u_gen.splitmix64(64'(seed));
+  offset_hz = 1.0e3 * ($itor(draw % 64'd81) - 40.0);
 
   // carrier, then the acquisition group with LOCK_WIN 0 and LOSS_CNT 16
   rx_page = channel[0];
@@ -165,7 +167,7 @@ task automatic test_tc_noise_lock(input int channel);
 
   $display("%0d bit lock windows, the first %0d clocks after the commit, %0d clocks under lock",
            windows, first_lock, lock_clocks);
-  $display("%0d rises under lock, shortest setup %0d clocks (%0d needed), shortest hold %0d (%0d needed)",
+  $display("%0d rises under lock, shortest setup %0d clocks (%0d needed), shortest hold %0d (%0d)",
            rises, shortest_setup, setup_min, shortest_hold, hold_min);
   if (fault != "") begin
     // a clock for the serial checker to report the same rise
