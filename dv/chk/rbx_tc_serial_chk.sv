@@ -37,6 +37,12 @@ module rbx_tc_serial_chk #(
   localparam int COMMIT_CLOCKS = 8;
   localparam int PRESET_CLOCKS = 12;
 
+  // A phase held by its floor ends within a clock or two of it. A low phase whose bit repeats the
+  // last one shows no take, and the take comes 12 to 75 clocks after the fall at 32 kbit/s, so we
+  // allow the longest lag seen so far and at least 128 clocks.
+  localparam int FLOOR_SLACK = 2;
+  localparam int TAKE_LAG_MIN = 128;
+
   // Properties wait for the first reset, because a random start state has no defined past before it.
   logic chk_reset_seen;
   initial chk_reset_seen = 1'b0;
@@ -46,6 +52,7 @@ module rbx_tc_serial_chk #(
   int unsigned high_checked = 0;
   int unsigned low_checked = 0;
   int unsigned exact_checked = 0;
+  int unsigned floor_ends = 0;
   int unsigned cuts = 0;
   int unsigned rises = 0;
   int unsigned stalls_done = 0;
@@ -226,12 +233,22 @@ module rbx_tc_serial_chk #(
     else bit_clocks = 2.0 * ((a < b) ? a : b);
   end
 
-  // The interface specification gives 14 us before and 15 us after the rising edge at 32 kbit/s
-  // and about half a symbol at lower rates, so the 32 kbit/s figures scale with the bit.
-  int setup_min;
-  int hold_min;
-  assign setup_min = $rtoi(bit_clocks * 14.0 / 31.25 + 0.5);
-  assign hold_min  = $rtoi(bit_clocks * 15.0 / 31.25 + 0.5);
+  // Floors of the serial stage, measured with the committed word: 115/128 of half a symbol from
+  // the take of a bit to the rise and 123/128 for the high phase, rounded up (899 and 961 clocks
+  // at 32 kbit/s). The faster of the last two requests sets them.
+  logic [39:0] floor_word;
+  int low_floor;
+  int high_floor;
+  always_comb begin
+    floor_word = (sym_word_last > sym_word_new) ? sym_word_last : sym_word_new;
+    if (floor_word == '0) begin
+      low_floor  = 0;
+      high_floor = 0;
+    end else begin
+      low_floor  = int'(((64'd115 << 32) + 64'(floor_word) - 1) / 64'(floor_word));
+      high_floor = int'(((64'd123 << 32) + 64'(floor_word) - 1) / 64'(floor_word));
+    end
+  end
 
   // run lengths of tc_clk and of tc_bit, and the words the symbol NCO added over the tc_clk run
 
@@ -250,9 +267,16 @@ module rbx_tc_serial_chk #(
   int since_rise_q = 0;
   bit rise_seen_q = 1'b0;
   logic bit_level_q = 1'b0;
+  int take_lag_q = TAKE_LAG_MIN;
 
   wire clk_edge = tc_clk !== clk_level_q;
   wire phase_exact = clk_run_valid_q && phase_aligned_q && !phase_irregular_q && !irregular;
+
+  // phase ending in this clock held by its floor, and the next one off the symbol clock
+  logic low_held;
+  logic high_held;
+  wire take_seen = bit_run_valid_q && bit_run_q < clk_run_q;
+  wire edge_held = (tc_clk === 1'b1) ? low_held : high_held;
 
   always @(posedge clk or negedge rst_n) begin
     longint unsigned word_now;
@@ -271,6 +295,7 @@ module rbx_tc_serial_chk #(
       since_rise_q <= 0;
       rise_seen_q <= 1'b0;
       bit_level_q <= 1'b0;
+      take_lag_q <= TAKE_LAG_MIN;
     end else begin
       if (clk_edge) begin
         clk_level_q <= tc_clk;
@@ -278,7 +303,7 @@ module rbx_tc_serial_chk #(
         clk_run_valid_q <= 1'b1;
         word_sum_q <= word_now;
         word_max_q <= word_now;
-        phase_aligned_q <= clk_run_valid_q && !phase_irregular_q && !irregular;
+        phase_aligned_q <= clk_run_valid_q && !phase_irregular_q && !irregular && !edge_held;
         phase_irregular_q <= irregular;
         if (!hold_window && !phase_irregular_q && word_max_q > word_max_seen_q)
           word_max_seen_q <= word_max_q;
@@ -299,6 +324,8 @@ module rbx_tc_serial_chk #(
       if (tc_clk === 1'b1 && clk_level_q !== 1'b1) begin
         since_rise_q <= 1;
         rise_seen_q  <= 1'b1;
+        if (phase_exact && take_seen && clk_run_q - bit_run_q > take_lag_q)
+          take_lag_q <= clk_run_q - bit_run_q;
       end else begin
         since_rise_q <= since_rise_q + 1;
       end
@@ -332,6 +359,15 @@ module rbx_tc_serial_chk #(
     else if (beyond > FULL_TURN / 2) low_error = longint'(beyond) - longint'(FULL_TURN);
     else low_error = longint'(beyond);
   end
+
+  // A phase held by its floor ends at the floor and after the symbol clock. For a low phase the
+  // floor counts from the take, which tc_bit shows only when the bit changes. A phase that did not
+  // begin on the symbol clock gives no error, and there the length alone decides.
+  wire low_at_floor = take_seen ? bit_run_q <= low_floor + FLOOR_SLACK :
+      clk_run_q <= low_floor + take_lag_q + FLOOR_SLACK;
+  wire high_at_floor = clk_run_q <= high_floor + FLOOR_SLACK;
+  assign low_held = low_at_floor && (!phase_exact || low_error > longint'(exact_slack));
+  assign high_held = high_at_floor && (!phase_exact || high_error > longint'(exact_slack));
 
   function automatic longint unsigned magnitude(input longint signed value);
     return (value < 0) ? longint'(-value) : longint'(value);
@@ -385,8 +421,24 @@ module rbx_tc_serial_chk #(
            $sampled(clk_run_q), $sampled(min_width));
   end
 
+  high_floor_met :
+  assert property (clk_fall && clk_run_valid_q && !cut_allowed |-> clk_run_q >= high_floor)
+  else begin
+    fail_count++;
+    $error("rbx_tc_serial_chk %0d: tc_clk high for %0d clocks, %0d needed at the committed rate",
+           CHANNEL, $sampled(clk_run_q), $sampled(high_floor));
+  end
+
+  low_floor_met :
+  assert property (clk_rise && clk_run_valid_q |-> clk_run_q >= low_floor)
+  else begin
+    fail_count++;
+    $error("rbx_tc_serial_chk %0d: tc_clk low for %0d clocks, %0d needed at the committed rate",
+           CHANNEL, $sampled(clk_run_q), $sampled(low_floor));
+  end
+
   high_exact :
-  assert property (clk_fall && phase_exact |-> magnitude(high_error) <= exact_slack)
+  assert property (clk_fall && phase_exact && !high_held |-> magnitude(high_error) <= exact_slack)
   else begin
     fail_count++;
     $error("rbx_tc_serial_chk %0d: tc_clk high for %0d clocks, %0.1f words from half a symbol",
@@ -394,7 +446,7 @@ module rbx_tc_serial_chk #(
   end
 
   low_exact :
-  assert property (clk_rise && phase_exact |-> magnitude(low_error) <= exact_slack)
+  assert property (clk_rise && phase_exact && !low_held |-> magnitude(low_error) <= exact_slack)
   else begin
     fail_count++;
     $error("rbx_tc_serial_chk %0d: tc_clk low for %0d clocks, %0.1f words from a mid-symbol",
@@ -418,19 +470,19 @@ module rbx_tc_serial_chk #(
   end
 
   bit_setup :
-  assert property (clk_rise |-> !bit_change && (!bit_run_valid_q || bit_run_q >= setup_min))
+  assert property (clk_rise |-> !bit_change && (!bit_run_valid_q || bit_run_q >= low_floor))
   else begin
     fail_count++;
     $error("rbx_tc_serial_chk %0d: tc_bit stable %0d clocks before the rise, %0d needed", CHANNEL,
-           $sampled(bit_run_q), $sampled(setup_min));
+           $sampled(bit_run_q), $sampled(low_floor));
   end
 
   bit_hold :
-  assert property (bit_change && rise_seen_q && !cut_allowed |-> since_rise_q >= hold_min)
+  assert property (bit_change && rise_seen_q && !cut_allowed |-> since_rise_q >= high_floor)
   else begin
     fail_count++;
     $error("rbx_tc_serial_chk %0d: tc_bit changed %0d clocks after the rise, %0d needed", CHANNEL,
-           $sampled(since_rise_q), $sampled(hold_min));
+           $sampled(since_rise_q), $sampled(high_floor));
   end
 
   // AXI4-Stream
@@ -470,7 +522,9 @@ module rbx_tc_serial_chk #(
         low_checked++;
         if (shortest_low < 0 || clk_run_q < shortest_low) shortest_low = clk_run_q;
       end
-      if (clk_edge && phase_exact && word_max_q != 0) begin
+      if (clk_edge && phase_exact && word_max_q != 0 && edge_held) begin
+        floor_ends++;
+      end else if (clk_edge && phase_exact && word_max_q != 0) begin
         real words;
         exact_checked++;
         words = $itor(magnitude(clk_rise ? low_error : high_error)) / $itor(word_max_q);
@@ -495,7 +549,7 @@ module rbx_tc_serial_chk #(
 
   final
     $display(
-        "rbx_tc_serial_chk %0d: %0d rises, %0d high and %0d low phases checked (shortest %0d and %0d clocks), %0d of them exact (at most %0.2f words off), %0d cut, %0d stalls ended in a transfer, %0d failures",
+        "rbx_tc_serial_chk %0d: %0d rises, %0d high and %0d low phases checked (shortest %0d and %0d clocks), %0d of them exact (at most %0.2f words off), %0d at a floor, %0d cut, %0d stalls ended in a transfer, %0d failures",
         CHANNEL,
         rises,
         high_checked,
@@ -504,6 +558,7 @@ module rbx_tc_serial_chk #(
         shortest_low,
         exact_checked,
         worst_exact,
+        floor_ends,
         cuts,
         stalls_done,
         fail_count
