@@ -1,14 +1,15 @@
-// Proof harness of the telecommand output stage, with a 4-entry queue, free decisions, lock and TREADY
+// Proof harness of the telecommand output stage, with a 4-entry queue, free decisions, lock, nominal word and TREADY
 module fv_tcd_out (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       out_en,
-    input logic       count_clear,
-    input logic       bit_lock,
-    input logic       soft_valid,
-    input logic [5:0] soft_bit,
-    input logic       sym_half,
-    input logic       tc_tready
+    input logic        clk,
+    input logic        rst_n,
+    input logic        out_en,
+    input logic        count_clear,
+    input logic        bit_lock,
+    input logic        soft_valid,
+    input logic [ 5:0] soft_bit,
+    input logic        sym_half,
+    input logic [39:0] sym_nominal,
+    input logic        tc_tready
 );
 
   logic [ 7:0] tc_tdata;
@@ -40,6 +41,7 @@ module fv_tcd_out (
       .soft_valid  (soft_valid),
       .soft_bit    (soft_bit),
       .sym_half    (sym_half),
+      .sym_nominal (sym_nominal),
       .tc_tdata    (tc_tdata),
       .tc_tvalid   (tc_tvalid),
       .tc_tready   (tc_tready),

@@ -48,8 +48,13 @@ module fv_tcd_out_hold (
   always @(posedge clk) first <= 1'b0;
   always @(*) if (first) assume (!rst_n);
 
-  // The demodulator decides a bit only while tc_clk is low, a few clocks after the symbol boundary.
-  always @(*) assume (!(out_en && bit_lock && soft_valid && !held && tc_clk));
+  // The demodulator decides a bit only while tc_clk is low, a few clocks after the symbol boundary,
+  // and so after the last bit has risen.
+  always @(*) assume (!(out_en && bit_lock && soft_valid && !held && (tc_clk || u_out.out_armed_q)));
+
+  // A nominal half symbol of one clock meets both phase floors in the first clock, so the stage
+  // follows sym_half as the checker's model expects. The floors have their own proof.
+  localparam logic [39:0] NOMINAL = 40'h80_0000_0000;
 
   rbx_tcd_out #(
       .FIFO_DEPTH(4)
@@ -64,6 +69,7 @@ module fv_tcd_out_hold (
       .soft_valid  (soft_valid),
       .soft_bit    (soft_bit),
       .sym_half    (sym_half),
+      .sym_nominal (NOMINAL),
       .tc_tdata    (tc_tdata),
       .tc_tvalid   (tc_tvalid),
       .tc_tready   (tc_tready),
@@ -104,6 +110,9 @@ module fv_tcd_out_hold (
   always @(*) begin
     if (rst_n && !first && u_props.reset_seen) begin
       assert (!(armed && high));
+      assert (!(armed || high || tail) || u_out.out_nominal_q == NOMINAL);
+      assert (!(armed || high) || u_out.out_span_q[40:32] >= 9'd123);
+      assert (!u_out.out_cross_q);
       assert (u_out.out_gap_q == u_props.gap_q);
       assert (u_out.out_half_q == u_props.half_q);
       assert (u_out.out_ready_q == u_props.ready_q);

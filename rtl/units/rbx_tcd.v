@@ -358,6 +358,7 @@ module rbx_tcd #(
       .soft_valid  (tcd_soft_valid),
       .soft_bit    (tcd_soft),
       .sym_half    (tcd_sym_half),
+      .sym_nominal (tcd_sym_nominal),
       .tc_tdata    (tc_tdata),
       .tc_tvalid   (tc_tvalid),
       .tc_tready   (tc_tready),

@@ -1,12 +1,11 @@
 // Soft-bit queue, AXI4-Stream and serial output of the telecommand demodulator
 //
-// A soft bit decided while bit lock is high goes to the queue and to tc_bit in the same clock. The
-// stream's output register and the serial stage run on the core reset, while the queue behind the
-// register and the counters run on the channel reset, so a channel reset flushes the queue but lets
-// an offered beat be taken and a serial bit finish with the last bit's phase lengths. The serial phase
-// lengths are counted from the symbol boundary, so a finishing bit keeps the full half symbol of the
-// demodulator's clock. A bit whose clock is high when the channel is released carries on to its fall.
-// A bit that finds the queue full with no transfer in that clock is dropped and counted.
+// A soft bit decided while bit lock is high goes to the queue and to tc_bit in the same clock,
+// provided tc_clk is low and the last bit has risen. tc_clk rises at the next mid-symbol and falls at
+// the next boundary of the symbol clock, and neither edge comes before a floor measured with the
+// nominal symbol word, which keeps the decoder's setup and hold whatever the DTTL does. The stream
+// register and the serial stage run on the core reset, and under a channel reset a serial bit in
+// flight finishes on the last bit's phase lengths while the queue and counters are cleared.
 module rbx_tcd_out #(
     parameter integer FIFO_DEPTH = 16
 ) (
@@ -20,6 +19,7 @@ module rbx_tcd_out #(
     input  wire                            soft_valid,
     input  wire [                     5:0] soft_bit,
     input  wire                            sym_half,
+    input  wire [                    39:0] sym_nominal,
     output wire [                     7:0] tc_tdata,
     output wire                            tc_tvalid,
     input  wire                            tc_tready,
@@ -46,9 +46,12 @@ module rbx_tcd_out #(
   localparam integer LEN_W = 24;
 
   // A bit enters the outputs only when the serial stage can give it a full low phase, that is once
-  // a symbol boundary has passed with tc_clk low and no finishing bit left.
+  // a symbol boundary has passed with tc_clk low and no finishing bit left. A bit decided while
+  // tc_clk is still held high by its floor, or before the last bit has risen, is not taken at all.
   reg out_ready_q;
-  wire out_take = out_en & bit_lock & soft_valid & ~hold & out_ready_q;
+  reg out_clk_q;
+  reg out_armed_q;
+  wire out_take = out_en & bit_lock & soft_valid & ~hold & out_ready_q & ~out_clk_q & ~out_armed_q;
 
   // queue behind the output register
   reg out_valid_q;
@@ -128,8 +131,6 @@ module rbx_tcd_out #(
 
   // serial output
   reg out_bit_q;
-  reg out_clk_q;
-  reg out_armed_q;
   reg out_half_q;
   reg out_carry_q;
   reg [LEN_W-1:0] out_gap_q;
@@ -140,9 +141,26 @@ module rbx_tcd_out #(
   reg out_timed_q;
   reg out_tail_q;
 
+  // Phase floors, in units of 2^32, a 128th of half a nominal symbol. The span restarts at each
+  // load and each rise, adds the nominal word every clock and stops once past the fall floor. The
+  // active settings read zero under a channel reset, which is why we keep our own copy of the word
+  // from the last running clock.
+  localparam [8:0] RISE_FLOOR = 9'd115;
+  localparam [8:0] FALL_FLOOR = 9'd123;
+  reg [39:0] out_nominal_q;
+  reg [40:0] out_span_q;
+  reg out_cross_q;
+  wire [39:0] out_step = (hold || out_carry_q) ? out_nominal_q : sym_nominal;
+  wire out_rise_open = out_span_q[40:32] >= RISE_FLOOR;
+  wire out_fall_open = out_span_q[40:32] >= FALL_FLOOR;
+  wire [40:0] out_span_start = {1'b0, out_step};
+  wire [40:0] out_span_next = out_fall_open ? out_span_q : out_span_q + out_span_start;
+
+  // The mid-symbol crossing is kept until the rise floor lets the bit rise.
   wire out_boundary = out_half_q & ~sym_half;
-  wire out_rise = out_armed_q & sym_half & ~out_half_q;
-  wire out_fall = out_clk_q & ~sym_half;
+  wire out_crossing = out_armed_q & sym_half & ~out_half_q;
+  wire out_rise = out_armed_q & (out_crossing | out_cross_q) & out_rise_open;
+  wire out_fall = out_clk_q & ~sym_half & out_fall_open;
   // A risen bit always finishes. Before the first fall since the reset or release its high phase
   // is not known yet, so it takes the low phase it has just had. A bit that has not risen by the
   // release is dropped, so no bit from before the hold rises after it.
@@ -166,6 +184,8 @@ module rbx_tcd_out #(
       out_fell_q  <= 1'b0;
       out_timed_q <= 1'b0;
       out_tail_q  <= 1'b0;
+      out_span_q  <= 41'd0;
+      out_cross_q <= 1'b0;
     end else if (hold || out_carry_q) begin
       // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
       // A release does not stop the finishing bit, and the tail clears timed, so the bit never
@@ -175,6 +195,8 @@ module rbx_tcd_out #(
       out_fell_q  <= 1'b0;
       out_gap_q   <= out_gap_next;
       out_phase_q <= out_phase_next;
+      out_span_q  <= out_span_next;
+      out_cross_q <= 1'b0;
       // tc_bit stays for one clock after the finishing fall, as after a fall in normal running
       if (out_tail_q) begin
         out_bit_q   <= 1'b0;
@@ -188,14 +210,15 @@ module rbx_tcd_out #(
         out_carry_q <= 1'b0;
       end else if (out_armed_q) begin
         out_carry_q <= 1'b1;
-        if (out_gap_q >= out_low_q) begin
+        if (out_gap_q >= out_low_q && out_rise_open) begin
           out_clk_q   <= 1'b1;
           out_armed_q <= 1'b0;
           out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
+          out_span_q  <= out_span_start;
         end
       end else begin
         out_carry_q <= 1'b1;
-        if (out_phase_q >= out_high_len) begin
+        if (out_phase_q >= out_high_len && out_fall_open) begin
           out_clk_q  <= 1'b0;
           out_tail_q <= 1'b1;
         end
@@ -209,6 +232,8 @@ module rbx_tcd_out #(
       out_fell_q  <= 1'b0;
       out_gap_q   <= out_gap_next;
       out_phase_q <= out_phase_next;
+      out_span_q  <= out_span_next;
+      out_cross_q <= 1'b0;
       if (out_clk_q) out_ready_q <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
     end else begin
@@ -216,6 +241,7 @@ module rbx_tcd_out #(
       out_half_q  <= sym_half;
       out_gap_q   <= out_boundary ? {{(LEN_W - 1) {1'b0}}, 1'b1} : out_gap_next;
       out_phase_q <= out_phase_next;
+      out_span_q  <= out_span_next;
       if (out_boundary) out_ready_q <= 1'b1;
       // A bit counts as timed one clock after its fall, so that its high phase is stored first.
       out_fell_q <= 1'b0;
@@ -223,17 +249,28 @@ module rbx_tcd_out #(
       if (out_take) begin
         out_bit_q   <= ~soft_bit[SW-1];
         out_armed_q <= 1'b1;
+        out_cross_q <= 1'b0;
+        out_span_q  <= out_span_start;
       end else if (out_rise) begin
         out_clk_q   <= 1'b1;
         out_armed_q <= 1'b0;
+        out_cross_q <= 1'b0;
         out_low_q   <= out_gap_q;
         out_phase_q <= {{(LEN_W - 1) {1'b0}}, 1'b1};
+        out_span_q  <= out_span_start;
+      end else if (out_crossing) begin
+        out_cross_q <= 1'b1;
       end else if (out_fall) begin
         out_clk_q  <= 1'b0;
         out_high_q <= out_phase_q;
         out_fell_q <= 1'b1;
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_nominal_q <= 40'd0;
+    else if (!hold && !out_carry_q) out_nominal_q <= sym_nominal;
   end
 
   // Both serial outputs are flops, so neither can glitch when the channel reset starts or ends.

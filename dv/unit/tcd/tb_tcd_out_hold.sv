@@ -5,10 +5,14 @@ module tb_tcd_out_hold;
   `include "rbx_tcd_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // A 40-clock symbol keeps a sweep of every hold and release offset short. Decisions come 2 to 8
-  // clocks after the boundary, as the demodulator's sample phase moves them.
+  // A 40-clock symbol keeps a sweep of every hold and release offset short. Decisions come 1 or 2
+  // clocks after the boundary, as the demodulator's sample phase moves them within a tenth of the
+  // half symbol. Later decisions would meet the rise floor and move the rise off sym_half.
   localparam int PERIOD = 40;
   localparam int HALF = PERIOD / 2;
+  localparam logic [39:0] NOMINAL = 40'((64'd1 << 40) / PERIOD);
+  // rise floor of the nominal word, 18 clocks after the load (the fall floor is HALF itself)
+  localparam int SETUP_MIN = (115 * HALF + 127) / 128;
   localparam int LOCK_SYMBOLS = 3;
   localparam int CW = $clog2(RBX_TCD_FIFO_DEPTH + 1);
 
@@ -43,7 +47,7 @@ module tb_tcd_out_hold;
       run_q <= 1'b0;
       sym_count_q <= '0;
       lock_count_q <= '0;
-      decide_at_q <= 4'd3;
+      decide_at_q <= 4'd2;
       seq_q <= 5'd1;
       sign_q <= 1'b0;
     end else begin
@@ -52,7 +56,7 @@ module tb_tcd_out_hold;
         sym_count_q <= (sym_count_q == PERIOD - 1) ? 8'd0 : sym_count_q + 8'd1;
         if (sym_count_q == PERIOD - 1) begin
           if (lock_count_q != LOCK_SYMBOLS) lock_count_q <= lock_count_q + 4'd1;
-          decide_at_q <= 4'($urandom_range(8, 2));
+          decide_at_q <= 4'($urandom_range(2, 1));
         end
         if (sym_count_q == 8'(decide_at_q)) begin
           seq_q  <= (seq_q == 5'd31) ? 5'd1 : seq_q + 5'd1;
@@ -90,6 +94,7 @@ module tb_tcd_out_hold;
       .soft_valid  (soft_valid),
       .soft_bit    (soft_bit),
       .sym_half    (sym_half),
+      .sym_nominal (NOMINAL),
       .tc_tdata    (tc_tdata),
       .tc_tvalid   (tc_tvalid),
       .tc_tready   (tc_tready),
@@ -153,7 +158,7 @@ module tb_tcd_out_hold;
                ));
         if (tc_clk) begin
           rises++;
-          if (bit_run < HALF / 2)
+          if (bit_run < SETUP_MIN)
             fail($sformatf("tc_bit stable for %0d clocks before the rise", bit_run));
           if (tc_bit != bit_last) fail("tc_bit changed on the rise");
           if (release_clock >= 0 && load_clock < release_clock && now > release_clock)
