@@ -482,7 +482,8 @@ changes on a fall in normal running. A bit that has not risen finishes only if a
 since the core reset or the last release. Its clock then rises when the last bit's low phase has
 passed since the symbol boundary before it, and it goes on as above. Any other bit is dropped, with
 ``tc_bit`` low from the second held clock and no rise. After the finish or the drop both outputs
-stay low until the channel is released.
+stay low until the channel is released. Each repeated phase also waits for its floor (section
+Serial output), measured with the SYM_FREQ word in force before the hold.
 
 The first bit after the core reset or a release has no high phase of its own yet. If it has risen
 when the hold comes, it stays high for as long as its low phase lasted, which is the demodulator's
@@ -496,8 +497,8 @@ it is held again before the first bit after the release has been clocked, that n
 
 After any hold, release or drop, a new bit enters the outputs only once a symbol boundary has passed
 with ``tc_clk`` low. The demodulator needs several symbols for bit lock after a release, so this
-never delays a bit in practice, but it gives every low phase of ``tc_clk`` at least a half symbol
-(section Serial output).
+never delays a bit in practice, but it gives the stage a symbol boundary to count the low phase
+from.
 
 Channel 1's registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -582,8 +583,9 @@ Soft bits pass a 16-entry FIFO. ``tc_tvalid`` is high exactly while the FIFO hol
 ``tc_tdata`` shows the oldest bit. A bit is taken on a rising edge with ``tc_tvalid`` and
 ``tc_tready`` both high, and only then do ``tc_tvalid`` or ``tc_tdata`` change. ``tc_tready`` may
 be held low for any time. A new bit is written in the clock of its decision, a few clocks after
-the first 1 Msps sample of the next symbol, and can be taken from the next clock on. In the clock
-of a transfer a new bit can enter a full FIFO.
+the first 1 Msps sample of the next symbol, and can be taken from the next clock on. A bit that the
+serial stage turns away is not written (section Serial output). In the clock of a transfer a new
+bit can enter a full FIFO.
 
 A bit that finds the FIFO holding 16 bits, with no transfer in the same clock, is dropped. It
 raises evt_fifo_ovf (FLAGS.TCD_FIFO_OVF) and adds one to DROPS, which saturates at 0xFFFF. A
@@ -606,11 +608,43 @@ each bit that entered the outputs, except when EN is cleared or the settings go 
 which pulls ``tc_bit`` and ``tc_clk`` low at once and drops the rising edge of a bit not yet
 clocked, and when a channel reset drops a bit (section Channel reset).
 
-Every high and every low phase of ``tc_clk`` lasts at least half a bit, that is the shortest half
-period of the symbol clock that the serial stage has followed, and this holds in every hold and
-release case. In normal running the phases are exactly the halves of the symbol clock. Under a
-hold the stage repeats lengths it measured on those halves. The one shorter pulse is a high phase
-cut by EN or by the settings going out of range.
+The symbol clock alone cannot keep these times, because the DTTL steers it. On a bit lock on
+noise a single DTTL update can move the next symbol by about 10 percent. The serial stage
+therefore keeps a floor on each phase of its own, measured with the committed SYM_FREQ word F0
+and not with the word in use. With H = 2^39 / F0 clocks, half a nominal symbol (1000 clocks at
+32 kbit/s), the floors are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - edge
+     - comes no earlier than
+     - at 32 kbit/s
+   * - rise of ``tc_clk``
+     - ceil(115 H / 128) clocks after the clock in which ``tc_bit`` took the bit
+     - 899 clocks (14.05 us)
+   * - fall of ``tc_clk``
+     - ceil(123 H / 128) clocks after the rise
+     - 961 clocks (15.02 us)
+
+A rise still needs the first mid-symbol after the bit was taken, and a fall still needs the
+symbol boundary, so an edge comes at the later of the two. ``tc_bit`` is then stable at least
+115/128 of H before and 123/128 of H after every rise of ``tc_clk`` at any rate, whatever the DTTL
+does. A phase across the take of a new SYM_FREQ counts each clock with the word in force in that
+clock. In normal running the steering stays inside these margins and the phases are exactly the
+halves of the symbol clock. A floor delays an edge when the DTTL moves the clock further, as on a
+bit lock on noise.
+
+A bit decided while ``tc_clk`` is still high, or before the previous bit has risen, does not enter
+the outputs. It is not written to the FIFO, not counted in BITS and not put on ``tc_bit``. This
+happens only when a floor has held an edge, which steering of less than about 4 percent of a half
+symbol never causes.
+
+Every low phase of ``tc_clk`` lasts at least the rise floor, because ``tc_bit`` takes its bit while
+``tc_clk`` is low, and every high phase lasts at least the fall floor. This holds in every hold
+and release case (section Channel reset). The one shorter pulse is a high phase cut by EN or by
+the settings going out of range.
 
 ``tc_lock`` is bit lock. It is high from the
 clock after the lock window that declares it, and low from the clock after the window or the

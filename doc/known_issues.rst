@@ -348,8 +348,9 @@ Weaknesses
      - The channel reset is a flop (``rbx_chan_rst``) cleared by the core reset and clocked from the hold bit, and
        ``tc_clk`` and ``tc_bit`` are flops, so neither can glitch, but the channel and its serial pins now act a
        clock later than the bit. Timing analysis and the equivalence checker do not judge glitches, so this rests on
-       the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter and two 24-bit phase
-       lengths on the core reset, about 100 flops a channel, which synthesis has not counted yet. The 15-entry queue behind the stream register gives a
+       the structure. The serial stage keeps a 24-bit phase counter, a 24-bit boundary counter, two 24-bit phase
+       lengths, a 41-bit floor count and a copy of the 40-bit symbol word on the core reset, about 180 flops a
+       channel, which synthesis has not counted yet. The 15-entry queue behind the stream register gives a
        synthesis lint warning for the read index past the last entry, which the pointer never reaches. After an
        rst_n or a release of the channel bit in mid-traffic, bit lock at 32 kbit/s took 0.4 to 1.1 M clocks against
        0.15 M after carrier lock at start-up (``dual_reset_relock``, ``dual_hold_offsets``), while the carrier
@@ -503,8 +504,9 @@ Weaknesses
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
        4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
-       while ``tc_clk`` is low, and measures the pulse widths against the symbol clock the stage followed rather than
-       against a bit rate. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
+       while ``tc_clk`` is low and the last bit has risen, and measures the pulse widths against the symbol clock the
+       stage followed rather than against a bit rate. Its nominal word gives a half symbol of one clock, so the phase
+       floors never hold an edge in it. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
        tests.
    * - reference switch proofs
      - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved

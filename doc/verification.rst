@@ -1791,11 +1791,15 @@ separate check ties the normal edges of ``tc_clk`` to the edges of ``sym_half``,
 the halves of the symbol clock, and the shortest one is half a bit at a steady rate. Only a high phase cut by
 ``out_en`` is left out.
 
-The harness assumes that a bit is decided only while ``tc_clk`` is low, which the checker asserts in simulation. The
-demodulator keeps it because it decides a bit a few clocks after the symbol boundary, where ``tc_clk`` falls. Without
-it a decision in the clock of a fall would leave ``tc_clk`` high over two bits. The strengthening invariants tie the
+The harness assumes that a bit is decided only while ``tc_clk`` is low and the last bit has risen, and the checker
+asserts the first in simulation. The demodulator keeps both in normal running because it decides a bit a few clocks
+after the symbol boundary, where ``tc_clk`` falls. The stage turns any other decision away. The harness gives the
+stage a nominal word of a one-clock half symbol, so the phase floors never hold an edge and the stage follows
+``sym_half`` as the checker expects. The floors are left to a harness of their own. The strengthening invariants tie the
 checker's stage (waiting, high, tail or idle), counts, boundary and carry flags and measured phases to the serial
-stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half. The
+stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half. While a
+bit is in flight they also keep the stage's copy of the nominal word equal to the harness's and its floor count
+past both floors. The
 induction holds for every phase length, so it covers every bit rate and the shortest bit that a free ``sym_half``
 allows (one clock low, one high). Planted faults in a copy of the unit each give a counterexample within 8 clocks
 from the reset: a risen first bit dropped by the hold, a finishing high phase one clock short, the new bit admitted

@@ -127,7 +127,7 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   numerics section on the turnaround delay gives the edge model and the delay budget by cause.
 - The channel reset net is the output of a flop in a reset wrapper, `rbx_chan_rst`, which releases a clock after
   the core reset, and each channel's units load their committed groups on the first clock after their own reset
-  net releases. `tc_clk` and `tc_bit` are flops, every `tc_clk` phase lasts at least half a bit in every hold and
+  net releases. `tc_clk` and `tc_bit` are flops, no `tc_clk` phase is shorter than its floor in any hold and
   release case, and a serial bit that has not risen at a release is dropped rather than counted as clocked.
 - The transparent path's CORDIC is one unrolled pipeline and its halfband accumulators are split, and the
   reciprocal of regeneration splits its trial subtraction, so no path of `rbx_rgen` fails before repair by its
@@ -136,6 +136,10 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   so no update can stop the symbol or subcarrier NCO, and a full dump above four times the amplitude estimate
   restarts the amplitude, so that a command that starts after the carrier, or during a false bit lock, meets the
   loops at their designed gain (interface specification, Start-up and carrier drop).
+- The serial stage gives each phase of `tc_clk` a floor measured with the committed SYM_FREQ word, 115/128 of half a
+  nominal symbol before a rise and 123/128 after it, so DTTL steering on a bit lock on noise can no longer cut the
+  setup of `tc_bit` below 14 us at 32 kbit/s. A bit decided while a floor still holds an edge does not enter the
+  outputs (interface specification, Serial output).
 - The turnaround NCO's STATE.BUSY and STATE.READY show only a division whose result will be loaded, the code
   acquisition leaves the fold bins of components of length 0 and 1 alone and restarts its window on a length
   change, and the AGC converts dB with the constant 87082 x 2^-19.
