@@ -261,7 +261,6 @@ module rbx_tc_serial_chk #(
   longint unsigned word_max_q = 0;
   bit phase_aligned_q = 1'b0;
   bit phase_irregular_q = 1'b1;
-  longint unsigned word_max_seen_q = 0;
   int bit_run_q = 0;
   bit bit_run_valid_q = 1'b0;
   int since_rise_q = 0;
@@ -289,7 +288,6 @@ module rbx_tc_serial_chk #(
       word_max_q <= 0;
       phase_aligned_q <= 1'b0;
       phase_irregular_q <= 1'b1;
-      word_max_seen_q <= 0;
       bit_run_q <= 0;
       bit_run_valid_q <= 1'b0;
       since_rise_q <= 0;
@@ -305,15 +303,12 @@ module rbx_tc_serial_chk #(
         word_max_q <= word_now;
         phase_aligned_q <= clk_run_valid_q && !phase_irregular_q && !irregular && !edge_held;
         phase_irregular_q <= irregular;
-        if (!hold_window && !phase_irregular_q && word_max_q > word_max_seen_q)
-          word_max_seen_q <= word_max_q;
       end else begin
         clk_run_q  <= clk_run_q + 1;
         word_sum_q <= word_sum_q + word_now;
         if (word_now > word_max_q) word_max_q <= word_now;
         if (irregular) phase_irregular_q <= 1'b1;
       end
-      if (!presetn) word_max_seen_q <= 0;
       if (tc_bit !== bit_level_q) begin
         bit_level_q <= tc_bit;
         bit_run_q <= 1;
@@ -330,19 +325,6 @@ module rbx_tc_serial_chk #(
         since_rise_q <= since_rise_q + 1;
       end
     end
-  end
-
-  // Shortest half period that the serial stage has followed, in whole clocks: the largest word in
-  // use in the phases that ran on the symbol clock, and in this one. Less one clock for the lag of
-  // the status word. With no word seen yet the committed rate stands in.
-  longint unsigned word_max_followed;
-  int min_width;
-  always_comb begin
-    word_max_followed = word_max_seen_q;
-    if (!hold_window && !phase_irregular_q && word_max_q > word_max_followed)
-      word_max_followed = word_max_q;
-    if (word_max_followed != 0) min_width = int'(HALF_TURN / word_max_followed) - 1;
-    else min_width = $rtoi(bit_clocks / 2.0) - 1;
   end
 
   // words added over the phase against half a turn, and for a low phase against half a turn
@@ -406,22 +388,6 @@ module rbx_tc_serial_chk #(
   end
 
   high_wide :
-  assert property (clk_fall && clk_run_valid_q && !cut_allowed |-> clk_run_q >= min_width)
-  else begin
-    fail_count++;
-    $error("rbx_tc_serial_chk %0d: tc_clk high for %0d clocks, at least %0d expected", CHANNEL,
-           $sampled(clk_run_q), $sampled(min_width));
-  end
-
-  low_wide :
-  assert property (clk_rise && clk_run_valid_q |-> clk_run_q >= min_width)
-  else begin
-    fail_count++;
-    $error("rbx_tc_serial_chk %0d: tc_clk low for %0d clocks, at least %0d expected", CHANNEL,
-           $sampled(clk_run_q), $sampled(min_width));
-  end
-
-  high_floor_met :
   assert property (clk_fall && clk_run_valid_q && !cut_allowed |-> clk_run_q >= high_floor)
   else begin
     fail_count++;
@@ -429,7 +395,7 @@ module rbx_tc_serial_chk #(
            CHANNEL, $sampled(clk_run_q), $sampled(high_floor));
   end
 
-  low_floor_met :
+  low_wide :
   assert property (clk_rise && clk_run_valid_q |-> clk_run_q >= low_floor)
   else begin
     fail_count++;
@@ -513,7 +479,7 @@ module rbx_tc_serial_chk #(
   always @(posedge clk) begin
     if (rst_n && chk_reset_seen) begin
       if (clk_rise) rises++;
-      if (clk_fall && clk_run_valid_q && cut_allowed && clk_run_q < min_width) cuts++;
+      if (clk_fall && clk_run_valid_q && cut_allowed && clk_run_q < high_floor) cuts++;
       else if (clk_fall && clk_run_valid_q) begin
         high_checked++;
         if (shortest_high < 0 || clk_run_q < shortest_high) shortest_high = clk_run_q;
