@@ -40,8 +40,11 @@ module rbx_tcd_chk (
 
   default disable iff (!rst_n || !chk_reset_seen);
 
+  // The serial stage turns away a bit decided while tc_clk is high or before the last bit has
+  // risen, and such a bit enters neither output.
+  logic chk_loaded_q;
   wire chk_pop = tc_tvalid && tc_tready;
-  wire chk_take = run && bit_lock && soft_valid;
+  wire chk_take = run && bit_lock && soft_valid && !tc_clk && !chk_loaded_q;
   wire chk_push = chk_take && (fifo_count != 5'd16 || chk_pop);
 
   // Shared loop multiplier. The lock detector reads the DTTL error at a fixed clock after the dump,
@@ -99,7 +102,6 @@ module rbx_tcd_chk (
   assert property (tc_lock == bit_lock)
   else $error("rbx_tcd_chk: tc_lock differs from bit lock");
 
-  logic chk_loaded_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_loaded_q <= 1'b0;
     else if (!run && !hold) chk_loaded_q <= 1'b0;
