@@ -54,6 +54,8 @@ task automatic test_tc_noise_lock(input int channel);
   logic clk_last;
   logic lock_last;
   string fault;
+  int serial_base;
+  logic [31:0] bits;
 
   seed = 1;
   void'($value$plusargs("TC_NOISE_SEED=%d", seed));
@@ -93,6 +95,7 @@ task automatic test_tc_noise_lock(input int channel);
   end
   commit(1 << RBX_GRP_TCD, 2000);
   rx_page = 1'b0;
+  serial_base = (channel == 0) ? u_tc.serial_bits.size() : u_tc1.serial_bits.size();
 
   // 115/128 and 123/128 of half a symbol of SYM_FREQ, rounded up
   setup_min = longint'(((64'd115 << 32) + 64'(TC_ACQ_SYM_WORD) - 1) / 64'(TC_ACQ_SYM_WORD));
@@ -175,4 +178,35 @@ task automatic test_tc_noise_lock(input int channel);
     fail(fault);
   end
   check(windows > 0, "bit lock never rose on the noise, so the run proves nothing");
+
+  // A bit that the serial stage turns away enters neither output nor BITS. The last bit that
+  // entered rises within a symbol, or within two after bit lock fell.
+  if (channel == 0 ? tc_lock === 1'b1 : tc1_lock === 1'b1) begin
+    if (channel == 0) @(posedge tc_clk);
+    else @(posedge tc1_clk);
+    wait_clocks(2);
+  end else begin
+    wait_clocks(2 * longint'(u_ref.tc_bit_clocks(32.0e3)) + 16);
+  end
+  rx_page = channel[0];
+  stat_read(RBX_BLK_TCD, RBX_TCD_S_BITS, bits);
+  rx_page = 1'b0;
+  if (channel == 0) begin
+    tc_drain(1000);
+    u_tc.compare_all();
+    $display("BITS %0d, %0d serial bits, %0d beats", bits, u_tc.serial_bits.size() - serial_base,
+             u_tc.beat_bits.size());
+    check(bits == 32'(u_tc.serial_bits.size() - serial_base), "BITS counts the serial bits");
+    check(u_tc.stream_errors == 0 && u_tc.stream_drops == 0, "every beat is a serial bit, in order");
+  end else begin
+    u_tc1.set_ready_percent(100);
+    wait_clocks(100);
+    u_tc1.compare_all();
+    $display("BITS %0d, %0d serial bits, %0d beats", bits, u_tc1.serial_bits.size() - serial_base,
+             u_tc1.beat_bits.size());
+    check(tc1_tvalid === 1'b0, "stream of channel 1 drained");
+    check(bits == 32'(u_tc1.serial_bits.size() - serial_base), "BITS counts the serial bits");
+    check(u_tc1.stream_errors == 0 && u_tc1.stream_drops == 0,
+          "every beat is a serial bit, in order");
+  end
 endtask
