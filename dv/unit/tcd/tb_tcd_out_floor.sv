@@ -340,6 +340,7 @@ module tb_tcd_out_floor;
   longint low_at_floor = 0;
   longint high_at_floor = 0;
   longint rises_by_floor = 0;
+  longint rises_in_low_half = 0;
   longint low_shortest = 0;
   longint high_shortest = 0;
   longint falls_by_floor = 0;
@@ -526,10 +527,13 @@ module tb_tcd_out_floor;
           rises++;
           if (carry) rises_held++;
         end
+        // A rise held by its floor past the next boundary leaves open which boundary ends the
+        // bit, the one before the rise or the one after it, so only the floor is checked then.
         state = HIGH;
         rise_at = now;
         boundary_at = -1;
-        fall_unchecked = !half_last && half_last2;
+        fall_unchecked = !half_last;
+        if (!half_last) rises_in_low_half++;
       end else if (fall) begin
         length = now - rise_at;
         if (length < high_floor)
@@ -645,8 +649,9 @@ module tb_tcd_out_floor;
              label, refused_high, refused_wait, refused_gate, either_out);
     $display("%s: rises %0d, low phases at the floor %0d, high phases at the floor %0d", label, rises,
              low_at_floor, high_at_floor);
-    $display("%s: rises held by the floor %0d, falls held by the floor %0d, clocks following sym_half %0d",
-             label, rises_by_floor, falls_by_floor, follow);
+    $display("%s: rises held by the floor %0d, %0d of them past a boundary, falls held by the floor %0d",
+             label, rises_by_floor, rises_in_low_half, falls_by_floor);
+    $display("%s: clocks following sym_half %0d", label, follow);
     $display("%s: cuts of a waiting bit %0d, of a high phase %0d, lock losses %0d", label, cut_waiting,
              cut_high, lock_losses);
     $display("%s: beats %0d, overflow drops %0d", label, beats, overflows);
