@@ -391,6 +391,11 @@ module tb_tcd_out_floor;
     drops_last = drop_count;
   endtask
 
+  // A ternary of two literals comes out padded in Verilator, so the choice is made on strings.
+  function automatic string edge_word(input bit high, input string when_high, input string when_low);
+    edge_word = high ? when_high : when_low;
+  endfunction
+
   task automatic check_clock();
     bit entered;
     bit dropped;
@@ -467,7 +472,7 @@ module tb_tcd_out_floor;
       if (tc_bit !== !soft_last[5]) fail("tc_bit does not show the bit that entered");
       if (tc_clk) fail("tc_clk high in the first clock of a new bit");
       if (dropped != (count_last == DEPTH && !(valid_last && ready_last)))
-        fail($sformatf("DROPS %s with %0d bits queued", dropped ? "counted" : "missed", count_last));
+        fail($sformatf("DROPS %s with %0d bits queued", edge_word(dropped, "counted", "missed"), count_last));
       if (dropped) overflows++;
       else stream_q.push_back({2'b00, soft_last});
       state = WAIT;
@@ -492,7 +497,7 @@ module tb_tcd_out_floor;
         if (tc_clk != expect_high) begin
           fail($sformatf(
                "tc_clk %s: bit loaded at %0d, crossing at %0d, floor %0d",
-               tc_clk ? "rose early" : "did not rise",
+               edge_word(tc_clk, "rose early", "did not rise"),
                load_at,
                crossing_at,
                low_floor
@@ -505,7 +510,7 @@ module tb_tcd_out_floor;
         if (tc_clk != expect_high) begin
           fail($sformatf(
                "tc_clk %s: rise at %0d, boundary at %0d, floor %0d",
-               tc_clk ? "did not fall" : "fell early",
+               edge_word(tc_clk, "did not fall", "fell early"),
                rise_at,
                boundary_at,
                high_floor
