@@ -629,7 +629,8 @@ and not with the word in use. With H = 2^39 / F0 clocks, half a nominal symbol (
      - 961 clocks (15.02 us)
 
 A rise still needs the first mid-symbol after the bit was taken, and a fall still needs the
-symbol boundary, so an edge comes at the later of the two. ``tc_bit`` is then stable at least
+boundary that closes that symbol, which may have passed before the rise, so each edge comes at
+the later of the two. ``tc_bit`` is then stable at least
 115/128 of H before and 123/128 of H after every rise of ``tc_clk`` at any rate, whatever the DTTL
 does. A phase across the take of a new SYM_FREQ counts each clock with the word in force in that
 clock. In normal running the steering stays inside these margins and the phases are exactly the

@@ -150,17 +150,19 @@ module rbx_tcd_out #(
   reg [39:0] out_nominal_q;
   reg [40:0] out_span_q;
   reg out_cross_q;
+  reg out_closed_q;
   wire [39:0] out_step = (hold || out_carry_q) ? out_nominal_q : sym_nominal;
   wire out_rise_open = out_span_q[40:32] >= RISE_FLOOR;
   wire out_fall_open = out_span_q[40:32] >= FALL_FLOOR;
   wire [40:0] out_span_start = {1'b0, out_step};
   wire [40:0] out_span_next = out_fall_open ? out_span_q : out_span_q + out_span_start;
 
-  // The mid-symbol crossing is kept until the rise floor lets the bit rise.
+  // The mid-symbol crossing is kept until the rise floor lets the bit rise, and the boundary that
+  // closes the bit's symbol until the fall floor lets it fall.
   wire out_boundary = out_half_q & ~sym_half;
   wire out_crossing = out_armed_q & sym_half & ~out_half_q;
   wire out_rise = out_armed_q & (out_crossing | out_cross_q) & out_rise_open;
-  wire out_fall = out_clk_q & ~sym_half & out_fall_open;
+  wire out_fall = out_clk_q & (~sym_half | out_closed_q) & out_fall_open;
   // A risen bit always finishes. Before the first fall since the reset or release its high phase
   // is not known yet, so it takes the low phase it has just had. A bit that has not risen by the
   // release is dropped, so no bit from before the hold rises after it.
@@ -186,6 +188,7 @@ module rbx_tcd_out #(
       out_tail_q  <= 1'b0;
       out_span_q  <= 41'd0;
       out_cross_q <= 1'b0;
+      out_closed_q <= 1'b0;
     end else if (hold || out_carry_q) begin
       // Channel reset: a bit in flight finishes on the last bit's timing, anything else goes low.
       // A release does not stop the finishing bit, and the tail clears timed, so the bit never
@@ -197,6 +200,7 @@ module rbx_tcd_out #(
       out_phase_q <= out_phase_next;
       out_span_q  <= out_span_next;
       out_cross_q <= 1'b0;
+      out_closed_q <= 1'b0;
       // tc_bit stays for one clock after the finishing fall, as after a fall in normal running
       if (out_tail_q) begin
         out_bit_q   <= 1'b0;
@@ -234,6 +238,7 @@ module rbx_tcd_out #(
       out_phase_q <= out_phase_next;
       out_span_q  <= out_span_next;
       out_cross_q <= 1'b0;
+      out_closed_q <= 1'b0;
       if (out_clk_q) out_ready_q <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
     end else begin
@@ -243,6 +248,8 @@ module rbx_tcd_out #(
       out_phase_q <= out_phase_next;
       out_span_q  <= out_span_next;
       if (out_boundary) out_ready_q <= 1'b1;
+      if (out_crossing) out_closed_q <= 1'b0;
+      else if (out_boundary) out_closed_q <= 1'b1;
       // A bit counts as timed one clock after its fall, so that its high phase is stored first.
       out_fell_q <= 1'b0;
       if (out_fell_q) out_timed_q <= 1'b1;
