@@ -503,11 +503,11 @@ Weaknesses
        ``dual_chan_reset`` is accessed in the clock after it.
    * - formal proofs
      - The proofs treat the asynchronous resets as synchronous, and the output-stage proof is bounded at 24 clocks with a
-       4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) assumes a bit is decided only
-       while ``tc_clk`` is low and the last bit has risen, and measures the pulse widths against the symbol clock the
-       stage followed rather than against a bit rate. Its nominal word gives a half symbol of one clock, so the phase
-       floors never hold an edge in it. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
-       tests.
+       4-entry queue. The proof of the outputs under a channel reset (``tcd_out_hold``) measures the pulse widths
+       against the symbol clock the stage followed and against the floors, not against a bit rate. Its nominal word
+       gives a half symbol of one clock, so the phase floors never hold an edge in it, and ``tcd_out_hold_free``
+       covers half symbols of 4 to 8 clocks only. Its checkers run in the telecommand unit tests and ``rx_hold``, but
+       not in the top-level tests.
    * - reference switch proofs
      - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved
        by induction at full width (``xnco_switch_step``, ``xnco_switch_return``). The proofs replace the ratio unit by

@@ -1601,12 +1601,18 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        data copy, and gives the reload in exactly the first clock after it releases, also after the core reset. While
        ``rst_n`` stays high TVALID and TDATA hold until TREADY, and from the second held clock TVALID is high only for
        the beat offered before. From the second held clock the serial pins follow the rules of the interface
-       specification, section Channel reset, clock by clock, through any release as well. Every rise of ``tc_clk`` and
-       every fall under a hold or after a release ends a phase no shorter than the shortest half of the symbol clock
-       that the stage followed, and in normal running ``tc_clk`` rises and falls one clock after ``sym_half``.
+       specification, section Channel reset, clock by clock, through any release as well. In normal running each edge
+       of ``tc_clk`` comes in the clock after its crossing of ``sym_half`` and its floor have both passed, and a
+       decision while ``tc_clk`` is high or before the last bit has risen leaves ``tc_bit`` alone. Every low phase of
+       ``tc_clk`` lasts at least the rise floor and every high phase not cut by EN at least the fall floor. Until a
+       floor holds an edge, every rise and every fall under a hold or after a release also ends a phase no shorter
+       than the shortest half of the symbol clock that the stage followed.
      - complete proof by induction over two clocks, for phases of any length up to the unit's 24-bit count. The same
-       checkers are bound to ``rbx_tcd_out`` and ``rbx_chan_rst`` in the telecommand unit tests and ``rx_hold``, where
-       the hold checker also asserts the harness's assumption on decisions.
+       checkers are bound to ``rbx_tcd_out`` and ``rbx_chan_rst`` in the telecommand unit tests and ``rx_hold``.
+   * - ``tcd_out_hold_free``
+     - ``tcd_out_hold`` with the nominal word a free constant from 2^36 to 2^37, so half a nominal symbol lasts 4 to 8
+       clocks and the floors hold edges and turn decisions away.
+     - complete proof by induction over two clocks.
    * - ``tcd_out_release``
      - ``tcd_out_hold`` from the reset, bounded, as a run that reaches a hold, a release during a finishing bit and a
        second hold without the strengthening invariants of the induction.
@@ -1784,23 +1790,30 @@ high, and counts a bit as clocked when its ``tc_clk`` falls in running clocks. F
 while a bit carried over a release finishes, it predicts both pins clock by clock and compares. The phases are
 counted in 24 bits, as in the unit, which covers half a symbol at 4 bit/s.
 
-The pulse-width check needs no assumption on ``sym_half``. The checker keeps the shortest half of the symbol clock
-that the stage has followed, from the boundary it saw to a rise of ``sym_half`` and over the high phase of a bit in
-normal running, and checks every rise of ``tc_clk``, and every fall that the stage timed itself, against it. A
-separate check ties the normal edges of ``tc_clk`` to the edges of ``sym_half``, so in normal running the phases are
-the halves of the symbol clock, and the shortest one is half a bit at a steady rate. Only a high phase cut by
-``out_en`` is left out.
+The checker also counts the floors as the stage does. It adds the nominal word in every clock from each take and each
+rise, and under a hold and while a carried bit finishes it adds its own copy of the word of the last running clock,
+because the harness, like ``rbx_tcd``, gives the stage a zero word in held clocks and in the reload clock. In normal
+running it predicts each edge of ``tc_clk``. A rise comes in the clock after the first crossing of ``sym_half`` since
+the take and the rise floor have both passed. A fall comes in the clock after ``sym_half`` is low and the fall floor
+has passed, so a boundary that passed before a late rise already counts. A decision is taken only while ``tc_clk`` is
+low and no bit waits for its rise. Any other decision is turned away, and ``tc_bit`` must keep its value through it.
 
-The harness assumes that a bit is decided only while ``tc_clk`` is low and the last bit has risen, and the checker
-asserts the first in simulation. The demodulator keeps both in normal running because it decides a bit a few clocks
-after the symbol boundary, where ``tc_clk`` falls. The stage turns any other decision away. The harness gives the
-stage a nominal word of a one-clock half symbol, so the phase floors never hold an edge and the stage follows
-``sym_half`` as the checker expects. The floors are left to a harness of their own. The strengthening invariants tie the
-checker's stage (waiting, high, tail or idle), counts, boundary and carry flags and measured phases to the serial
-stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half. While a
-bit is in flight they also keep the stage's copy of the nominal word equal to the harness's and its floor count
-past both floors. The
-induction holds for every phase length, so it covers every bit rate and the shortest bit that a free ``sym_half``
+The pulse-width checks need no assumption on ``sym_half``. The checker counts the nominal word over every run of
+``tc_clk`` and checks that each rise ends a low phase of at least the rise floor, and each fall that is not a cut by
+``out_en`` a high phase of at least the fall floor. It also keeps the shortest half of the symbol clock that the stage
+has followed, from the boundary it saw to a rise of ``sym_half`` and over the high phase of a bit in normal running,
+and checks every rise of ``tc_clk``, and every fall that the stage timed itself, against it. That check stops once a
+floor has held an edge, because a rise or a fall held past the symbol clock can leave the next phase shorter than the
+symbol half, though never shorter than its floor.
+
+``tcd_out_hold`` gives the stage a nominal word of a one-clock half symbol, so the floors never hold an edge and the
+stage follows ``sym_half`` exactly. ``tcd_out_hold_free`` runs the same harness with a free constant word of a 4 to 8
+clock half symbol, where the floors hold edges and decisions are turned away. Decisions are free in both, also while
+``tc_clk`` is high. The strengthening invariants tie the checker's stage (waiting, high, tail or idle), counts,
+boundary and carry flags, floor count, pending mid-symbol crossing, word copy and measured phases to the serial
+stage's registers, and bound the stored phases and the current run of ``tc_clk`` below by the shortest half while no
+floor has held an edge. The floor count over the current run of ``tc_clk`` is bound below by the stage's own count.
+The induction holds for every phase length, so it covers every bit rate and the shortest bit that a free ``sym_half``
 allows (one clock low, one high). Planted faults in a copy of the unit each give a counterexample within 8 clocks
 from the reset: a risen first bit dropped by the hold, a finishing high phase one clock short, the new bit admitted
 before a symbol boundary, and the reset flop's data copy held through the core reset.
@@ -1936,6 +1949,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
        cores. ``tcd_out_release`` fails as listed.
    * - ``tcd_out``, ``tcd_out_hold``, ``tcd_out_release`` with the channel reset flop
      - 3 s, 1 s and 5 s in a ``make formal`` run in which all 16 proofs passed, ``tcd_out_release`` among them.
+   * - ``tcd_out_hold``, ``tcd_out_hold_free``, ``tcd_out_release`` with the phase floors
+     - 1 s, 3 s and 4 s in a ``make formal`` run on two cores in which all 18 proofs passed in 1 min 55 s.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min

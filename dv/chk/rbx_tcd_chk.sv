@@ -42,7 +42,18 @@ module rbx_tcd_chk (
 
   wire chk_pop = tc_tvalid && tc_tready;
   wire chk_take = run && bit_lock && soft_valid;
-  wire chk_push = chk_take && (fifo_count != 5'd16 || chk_pop);
+
+  // A bit decided while tc_clk is high, or before the last bit has risen, does not enter the
+  // outputs. The last bit is dropped or finished under a hold, so none waits after one.
+  logic chk_armed_q;
+  wire chk_enter = chk_take && !tc_clk && !chk_armed_q;
+  wire chk_push = chk_enter && (fifo_count != 5'd16 || chk_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_armed_q <= 1'b0;
+    else if (hold || !run || tc_clk) chk_armed_q <= 1'b0;
+    else if (chk_enter) chk_armed_q <= 1'b1;
+  end
 
   // Shared loop multiplier. The lock detector reads the DTTL error at a fixed clock after the dump,
   // so the DTTL must never wait for the Costas loop.
@@ -83,12 +94,16 @@ module rbx_tcd_chk (
   else $error("rbx_tcd_chk: FIFO count moved without a push or pop");
 
   drop_only_full :
-  assert property (chk_take && !chk_push |=> evt_fifo_ovf)
+  assert property (chk_enter && !chk_push |=> evt_fifo_ovf)
   else $error("rbx_tcd_chk: dropped bit without evt_fifo_ovf");
 
   overflow_only_full :
-  assert property (evt_fifo_ovf |-> $past(fifo_count) == 5'd16 && !$past(chk_pop))
-  else $error("rbx_tcd_chk: evt_fifo_ovf with room in the FIFO");
+  assert property (evt_fifo_ovf |-> $past(chk_enter) && $past(fifo_count) == 5'd16 && !$past(chk_pop))
+  else $error("rbx_tcd_chk: evt_fifo_ovf with room in the FIFO or for a bit turned away");
+
+  turned_away_bit_kept :
+  assert property (chk_take && !chk_enter |=> tc_bit == $past(tc_bit))
+  else $error("rbx_tcd_chk: a bit turned away reached tc_bit");
 
   // nothing enters while unlocked
   no_push_unlocked :
@@ -103,7 +118,7 @@ module rbx_tcd_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_loaded_q <= 1'b0;
     else if (!run && !hold) chk_loaded_q <= 1'b0;
-    else if (chk_take) chk_loaded_q <= 1'b1;
+    else if (chk_enter) chk_loaded_q <= 1'b1;
     else if (tc_clk && !$past(tc_clk)) chk_loaded_q <= 1'b0;
   end
 
@@ -149,6 +164,9 @@ module rbx_tcd_chk (
 
   cover_stall :
   cover property (tc_tvalid && !tc_tready);
+
+  cover_turned_away :
+  cover property (chk_take && !chk_enter);
 
   cover_ack_boundary :
   cover property (cfg_ack && sym_start && active_en);
