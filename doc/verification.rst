@@ -297,10 +297,10 @@ Test plan
      - ``lock_noise_alone``, ``cpll_handover_steps``, ``cpll_rate_average``, ``acq_readout_snr20``
    * - telecommand demodulator: CIC, loop arithmetic, Costas and DTTL lock, stream, overflow, lock loss, commit, ranges,
        start-up load and presets, symbol-timing lock, carrier drop, a command after the carrier and into a false bit
-       lock, 64 bits at 4 bit/s (outside CI)
+       lock, the serial floors under a bit lock on noise, 64 bits at 4 bit/s (outside CI)
      - ``tcd_cic``, ``tcd_loop``, ``tcd_lock_32k``, ``tcd_lock_16k``, ``tcd_lock_1k``, ``tcd_lock_800``, ``tcd_stream``,
        ``tcd_overflow``, ``tcd_loss``, ``tcd_commit``, ``tcd_range``, ``tcd_ber_32k``, ``tcd_sym_lock``, ``tcd_hold``,
-       ``tcd_late_signal``, ``tcd_lock_before_signal``, ``tcd_lock_4``
+       ``tcd_late_signal``, ``tcd_lock_before_signal``, ``tcd_noise_lock``, ``tcd_lock_4``
    * - channel reset: a stalled beat taken once and the queue flushed, a serial bit finished on the last bit's low and
        high phase lengths or dropped when no bit was clocked before it, a release during a finishing bit, lock low,
        release and relock, a hold and a release at every clock of a bit with the pulse widths of ``tc_clk``, and in

@@ -1172,6 +1172,124 @@ task automatic case_lock_before_signal();
   if (locked_starts == 0) fail("no start had bit lock at the command");
 endtask
 
+// Bit lock on noise alone at 32 kbit/s, with the acquisition loops and one-symbol windows. The DTTL
+// follows the noise and can move a symbol by a tenth, so the floors of the serial stage hold some
+// edges and turn some decisions away. While bit lock is high, tc_bit must be stable at least 899
+// clocks before and 961 clocks after every rise of tc_clk, and every bit that entered the stream
+// must have exactly one rise. Bit lock must rise, and a floor must hold at least one edge.
+longint nl_setup_min = 899;
+longint nl_hold_min = 961;
+bit nl_on = 1'b0;
+longint nl_clock = 0;
+longint nl_load = -1;
+longint nl_rise = -1;
+bit nl_rise_locked = 1'b0;
+bit nl_clk_last = 1'b0;
+bit nl_bit_last = 1'b0;
+bit nl_take_last = 1'b0;
+bit nl_sym_last = 1'b0;
+bit nl_sym_last2 = 1'b0;
+bit nl_lock_last = 1'b0;
+int nl_lock_rises = 0;
+int nl_rises = 0;
+int nl_holds = 0;
+int nl_setup_short = 0;
+int nl_hold_short = 0;
+longint nl_setup_least = -1;
+longint nl_hold_least = -1;
+int nl_late_rises = 0;
+int nl_late_falls = 0;
+int nl_turned = 0;
+
+// Sampled at the rising edge, so each value is that of the clock just ended. A bit is on tc_bit
+// from the clock after its take, or from the clock in which tc_bit changed.
+always @(posedge clk) begin
+  if (nl_on) begin
+    nl_clock++;
+    if (nl_take_last || tc_bit != nl_bit_last) begin
+      if (nl_rise >= 0) begin
+        nl_holds++;
+        if (nl_hold_least < 0 || nl_clock - nl_rise < nl_hold_least) nl_hold_least = nl_clock - nl_rise;
+        if (nl_clock - nl_rise < nl_hold_min) begin
+          nl_hold_short++;
+          if (nl_hold_short <= 5)
+            $display("%s: tc_bit stable %0d clocks after a rise under bit lock", test_name, nl_clock - nl_rise);
+        end
+      end
+      nl_load = nl_clock;
+      nl_rise = -1;
+    end
+    if (tc_clk && !nl_clk_last) begin
+      if (!(nl_sym_last && !nl_sym_last2)) nl_late_rises++;
+      if (tc_lock && nl_load >= 0) begin
+        nl_rises++;
+        if (nl_setup_least < 0 || nl_clock - nl_load < nl_setup_least) nl_setup_least = nl_clock - nl_load;
+        if (nl_clock - nl_load < nl_setup_min) begin
+          nl_setup_short++;
+          if (nl_setup_short <= 5)
+            $display("%s: tc_bit stable %0d clocks before a rise under bit lock", test_name, nl_clock - nl_load);
+        end
+        nl_rise = nl_clock;
+      end
+    end
+    if (!tc_clk && nl_clk_last && !(!nl_sym_last && nl_sym_last2)) nl_late_falls++;
+    if (dut.tcd_run && dut.tcd_bit_lock && dut.tcd_soft_valid && !dut.u_out.out_take) nl_turned++;
+    if (tc_lock && !nl_lock_last) nl_lock_rises++;
+  end
+  nl_take_last = dut.u_out.out_take;
+  nl_bit_last  = tc_bit;
+  nl_clk_last  = tc_clk;
+  nl_sym_last2 = nl_sym_last;
+  nl_sym_last  = dut.tcd_sym_half;
+  nl_lock_last = tc_lock;
+end
+
+task automatic case_noise_lock();
+  int waited;
+  longint clocks = 12_000_000;
+  logic [31:0] ctrl;
+  void'($value$plusargs("clocks=%d", clocks));
+  sig_sc_hz = 64000.0;
+  sig_bit_rate = 32000.0;
+  sig_index = 1.0;
+  // the noise of a command at 9 dB, with the command off
+  set_ebn0(9.0);
+  sig_on = 0;
+  setup(64000.0, 32000.0, 320.0, 320.0, 0, 4, 16, 8);
+  ctrl = 32'h1 | (32'd4 << 8) | (32'd16 << 16) | (32'd6 << 24);
+  cfg_next[32*RBX_TCD_W_CTRL+:32] = ctrl;
+  cfg_next[32*RBX_TCD_W_COSTAS_K1+:32] = 32'h000A8E65;
+  cfg_next[32*RBX_TCD_W_COSTAS_K2+:32] = 32'h0011F312;
+  cfg_next[32*RBX_TCD_W_DTTL_K1+:32] = 32'h0008DFAC;
+  cfg_next[32*RBX_TCD_W_DTTL_K2+:32] = 32'h000EBEE8;
+  commit(10, waited);
+  nl_on = 1'b1;
+  wait_clocks(clocks);
+  nl_on = 1'b0;
+  // let the last bit's clock and a few beats through
+  wait_clocks(4000);
+  $display("%s: %0d clocks of noise, bit lock rose %0d times, %0d rises under bit lock",
+           test_name, clocks, nl_lock_rises, nl_rises);
+  $display("%s: tc_bit stable at least %0d clocks before and %0d after a rise under bit lock", test_name,
+           nl_setup_least, nl_hold_least);
+  $display("%s: %0d rises and %0d falls later than the symbol clock, %0d decisions turned away", test_name,
+           nl_late_rises, nl_late_falls, nl_turned);
+  $display("%s: %0d stream bits, %0d serial bits, BITS %0d", test_name, stream_bits.size(),
+           serial_bits.size(), stat(RBX_TCD_S_BITS));
+  if (nl_lock_rises == 0) fail("bit lock never rose on noise");
+  if (nl_late_rises + nl_late_falls == 0) fail("no edge of tc_clk was held by a floor");
+  if (nl_setup_short != 0)
+    fail($sformatf("%0d rises with tc_bit stable less than %0d clocks before", nl_setup_short, nl_setup_min));
+  if (nl_hold_short != 0)
+    fail($sformatf("%0d rises with tc_bit stable less than %0d clocks after", nl_hold_short, nl_hold_min));
+  // the newest bit may still wait for its rise
+  if (stat(RBX_TCD_S_BITS) != stream_bits.size() + stat(RBX_TCD_S_FIFO))
+    fail($sformatf("BITS reads %0d for %0d bits in the stream and %0d queued", stat(RBX_TCD_S_BITS),
+                   stream_bits.size(), stat(RBX_TCD_S_FIFO)));
+  if (!(stat(RBX_TCD_S_BITS) == serial_bits.size() || stat(RBX_TCD_S_BITS) == serial_bits.size() + 1 && !tc_clk))
+    fail($sformatf("BITS reads %0d for %0d serial bits", stat(RBX_TCD_S_BITS), serial_bits.size()));
+endtask
+
 task automatic run_case();
   case (test_name)
     "tcd_cic": case_cic();
@@ -1192,6 +1310,7 @@ task automatic run_case();
     "tcd_lock_4": case_lock_4();
     "tcd_late_signal": case_late_signal();
     "tcd_lock_before_signal": case_lock_before_signal();
+    "tcd_noise_lock": case_noise_lock();
     default:
     if (test_name.len() > 12 && test_name.substr(0, 10) == "tcd_jitter_") case_jitter();
     else fail("unknown test");
