@@ -126,6 +126,7 @@ module fv_tcd_out_hold (
       assert (!u_props.mid_q);
 `endif
       assert (u_out.out_cross_q == u_props.mid_q);
+      assert (u_out.out_closed_q == u_props.closed_q);
       assert (u_out.out_gap_q == u_props.gap_q);
       assert (u_props.floor_q < u_props.FALL_FLOOR ? u_out.out_span_q == u_props.floor_q :
               u_out.out_span_q >= u_props.FALL_FLOOR && u_out.out_span_q <= u_props.floor_q);
@@ -167,6 +168,7 @@ module fv_tcd_out_hold (
       assert (!u_props.floor_held_q);
 `endif
       if (!u_props.floor_held_q) begin
+        assert (!(u_out.out_closed_q && high));
         assert (!(timed || fell || high || tail) || just_rose || u_props.low_len >= u_props.half_min);
         assert (!just_rose || u_props.gap_last >= u_props.half_min);
         assert (!(timed && !fell) || u_props.high_len >= u_props.half_min);

@@ -97,6 +97,7 @@ module rbx_tcd_hold_props #(
   logic        clocked_q;
   logic        half_q;
   logic        mid_q;
+  logic        closed_q;
   logic [40:0] floor_q;
   logic [LEN_W-1:0] gap_q;
   logic [LEN_W-1:0] gap_last;
@@ -118,13 +119,13 @@ module rbx_tcd_hold_props #(
   wire take = decide & (stage == IDLE);
 
   // A rise waits for its floor and the first mid-symbol after the take, a fall for its floor and the
-  // low half of the symbol clock.
+  // boundary that closes the bit's symbol, which is kept once passed.
   wire mid_due = mid | mid_q;
   wire sym_low = running & out_en & ~sym_half;
   wire rise_floor_met = floor_q >= RISE_FLOOR;
   wire fall_floor_met = floor_q >= FALL_FLOOR;
   wire rise_due = mid_due & rise_floor_met;
-  wire fall_due = sym_low & fall_floor_met;
+  wire fall_due = (sym_low | closed_q) & fall_floor_met;
 
   wire rise_run = run_last & ~hold_last & ~carry_q & tc_clk & ~clk_last;
   wire fall_run = run_last & ~hold_last & ~carry_q & en_last & clk_last & ~tc_clk & (stage_q == HIGH);
@@ -159,6 +160,7 @@ module rbx_tcd_hold_props #(
       ready_q    <= 1'b0;
       half_q     <= 1'b0;
       mid_q      <= 1'b0;
+      closed_q   <= 1'b0;
       nominal_q  <= '0;
       floor_q    <= '0;
       bit_q      <= 1'b0;
@@ -175,6 +177,7 @@ module rbx_tcd_hold_props #(
       ready_q    <= running & (boundary | ready_q & (out_en | ~tc_clk));
       half_q     <= running & out_en & sym_half;
       mid_q      <= running & out_en & (stage == WAIT) & mid_due & ~rise_floor_met;
+      closed_q   <= running & out_en & (boundary | closed_q & ~(mid & (stage == WAIT)));
       nominal_q  <= word;
       floor_q    <= (take | rise_now) ? {1'b0, word} : add_word(floor_q, word);
       clocked_q  <= clocked & ~hold;
@@ -208,7 +211,7 @@ module rbx_tcd_hold_props #(
   wire clk_rise = run_last & tc_clk & ~clk_last;
   wire clk_fall = run_last & ~tc_clk & clk_last;
   wire floor_holds = running ? out_en & (stage == WAIT ? mid_due & ~rise_floor_met :
-                                         stage == HIGH & sym_low & ~fall_floor_met) :
+                                         stage == HIGH & (sym_low | closed_q) & ~fall_floor_met) :
       stage == WAIT ? stage_next == WAIT && gap_q >= low_len :
       stage == HIGH & stage_next == HIGH && high_age >= high_repeat;
 
