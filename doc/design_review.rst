@@ -701,3 +701,14 @@ specification in the same way. Each fix is built, and each design fault has a te
      - medium
      - The report gives and the layout summary judges setup and hold at both corners, for the groups and every port.
      - ``make pnr-BUILD`` of each build
+   * - 77
+     - ``tc_clk`` followed the halves of the DTTL's symbol clock. While bit lock was high on noise, one DTTL update
+       moved the next symbol by up to about 10 percent, so ``tc_bit`` kept as little as 873 clocks of setup (896
+       needed at 32 kbit/s) and, in one run, 953 clocks of hold (960 needed).
+     - high
+     - The serial stage holds each edge of ``tc_clk`` until a floor measured with the committed SYM_FREQ word has
+       passed, 115/128 of half a nominal symbol from the take of a bit to the rise and 123/128 from the rise to the
+       fall, also under a channel-reset hold. A bit decided while an edge is held does not enter the outputs.
+     - ``tc_noise_lock_s1``, ``tc_noise_lock_s18``, ``tc_noise_lock_s21``, ``tc_noise_lock_ch1_s1``,
+       ``tcd_noise_lock``, ``tcd_out_floor``, ``tcd_out_floor_hold``, ``make formal`` (``tcd_out_hold``,
+       ``tcd_out_hold_free``)

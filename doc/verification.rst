@@ -307,6 +307,11 @@ Test plan
        the receive chain the reset flop one clock behind the bit, the reset state in the first held clock, commits
        taken while held, the channel's own reload after a release and after the core reset, and ``cpll_run``
      - ``tcd_chan_reset``, ``tcd_release_mid_bit``, ``tcd_out_hold_sweep``, ``rx_hold``
+   * - serial phase floors in the output stage alone: a symbol clock steered by up to 30 percent a half, decisions up
+       to 75 clocks after the boundary, random TREADY, EN cuts and lock changes, at half symbols of 40 to 200 clocks
+       and 1000 clocks, checked against a model of the floors, the bits turned away and the stream, and the same
+       with channel resets
+     - ``tcd_out_floor``, ``tcd_out_floor_hold``
    * - telecommand at the top level: rates and subcarriers, idle pattern, 4 bit/s under the ramp, random TREADY,
        overflow, lock loss with bits queued, 20 dB step, commits, resets, the command-receiver build
      - ``tc_32k_64k``, ``tc_1k_16k``, ``tc_idle_32k``, ``tc_4bps_2k``, ``tc_4bps_64k``, ``tc_stream_random``,
@@ -316,8 +321,11 @@ Test plan
        a command that starts 20,000 to 80,000 clocks after EN (symbol word never 0 and within half the rate, bit lock
        within 2,000 symbols), and the same with one-symbol lock windows that may lock on the bare carrier, also with
        the command switched on just after such a lock (symbol word within 5 percent of SYM_FREQ while ``tc_lock`` is
-       high)
-     - ``tc_serial_rule``, ``tc_serial_presetn``, ``tc_late_start``, ``tc_false_lock_start``, ``tc_false_lock_wait``
+       high), and a bare carrier with noise at the level of 9 dB for a command at 1.0 rad, where bit lock rises on
+       the noise and every rise under lock must keep 899 clocks of setup and 961 of hold (three seeds on channel 0
+       that broke the rule before the floors, one of them on the hold, and one on channel 1)
+     - ``tc_serial_rule``, ``tc_serial_presetn``, ``tc_late_start``, ``tc_false_lock_start``, ``tc_false_lock_wait``,
+       ``tc_noise_lock_s1``, ``tc_noise_lock_s18``, ``tc_noise_lock_s21``, ``tc_noise_lock_ch1_s1``
    * - telecommand loss at 32 kbit/s and Eb/N0 estimate, and the jitter and loss estimate at 4 bit/s
      - ``tcd_bench_ber``, ``tcd_bench_ebn0``, ``make bench-tcd``, ``make bench-tcd-4bps``, and ``tc_loss_top`` at the top
        level through the AGC (``make bench-top-tcd``)
