@@ -479,9 +479,20 @@ Weaknesses
        and the resets themselves still get no row. The rows of ``rbx_top`` are
        killed only by top-level tests (14 to 29 s in the simulator), so none of them is in ``dv/mutants/ci.list``.
        M155 is killed by the cycle watchdog of ``tcd_loss``, not by a check of the FIFO word.
+   * - serial phase floors
+     - At 32 kbit/s a bit is decided up to 75 clocks after its symbol boundary, so the rise floor (899 clocks from the
+       take) sits only about 21 to 26 clocks below the shortest unsteered low phase. Steering of more than about
+       2.5 percent of a half symbol already delays a rise off the mid-symbol, and more than about 4 percent turns a
+       bit away. Such a bit leaves the FIFO, BITS and ``tc_bit`` alike, and no register counts it. With real
+       commands at 3 to 7 dB and the acquisition DTTL the report that led to the floors saw setups of 896 clocks and
+       more, and ``tcd_noise_lock`` saw no held edge with a command present, but how often a bit of a real command is
+       turned away at low Eb/N0 has not been measured. Of 32 noise seeds of ``tc_noise_lock`` six never reached
+       bit lock in 4.2 M clocks; the four kept tests use seeds that did and that broke the rule before the floors.
    * - serial-output checker
      - ``rbx_tc_serial_chk`` takes the symbol word in use from a tap bound into each telecommand unit and picks a
-       channel's tap by the receiver's instance name (``rx0``, ``rx1``); a checker that finds no tap fails. The
+       channel's tap by the receiver's instance name (``rx0``, ``rx1``); a checker that finds no tap fails. It
+       exempts from its exact-half-period check a phase that a floor held, which it recognizes with allowances of
+       2 and 128 clocks, and bounds every phase by the floors of the faster of the last two committed rates. The
        command decoder model ``rbx_tc_sink`` counts a legal cut of a high phase (EN cleared, or the reload after
        ``presetn``) as two timing errors, which ``tc_serial_presetn`` allows for.
    * - ``dual_hold_other``
