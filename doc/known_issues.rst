@@ -485,8 +485,9 @@ Weaknesses
        2.5 percent of a half symbol already delays a rise off the mid-symbol, and more than about 4 percent turns a
        bit away. Such a bit leaves the FIFO, BITS and ``tc_bit`` alike, and no register counts it. With real
        commands at 3 to 7 dB and the acquisition DTTL the report that led to the floors saw setups of 896 clocks and
-       more, and ``tcd_noise_lock`` saw no held edge with a command present, but how often a bit of a real command is
-       turned away at low Eb/N0 has not been measured. Of 32 noise seeds of ``tc_noise_lock`` six never reached
+       more, and in the telecommand unit tests with a command no floor held an edge (at least 920 clocks from a take
+       to the mid-symbol, high phases of at least 975), but how often a bit of a real command is turned away at low
+       Eb/N0 has not been measured. Of 32 noise seeds of ``tc_noise_lock`` six never reached
        bit lock in 4.2 M clocks; the four kept tests use seeds that did and that broke the rule before the floors.
    * - serial-output checker
      - ``rbx_tc_serial_chk`` takes the symbol word in use from a tap bound into each telecommand unit and picks a
