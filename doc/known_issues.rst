@@ -507,7 +507,11 @@ Weaknesses
        while ``tc_clk`` is low and the last bit has risen, and measures the pulse widths against the symbol clock the
        stage followed rather than against a bit rate. Its nominal word gives a half symbol of one clock, so the phase
        floors never hold an edge in it. Its checkers run in the telecommand unit tests and ``rx_hold``, but not in the top-level
-       tests.
+       tests. The floor proofs (``tcd_out_floor``, ``tcd_out_floor_hold``) take H from 6 to 12 clocks only, keep each
+       half of ``sym_half`` to 16 clocks in normal running, and never change the nominal word within a phase, so a
+       commit of SYM_FREQ in the middle of a phase is left to the unit bench. Under a channel reset they hold EN set
+       and do not match rises to bits, which ``tcd_out_hold`` does at a one-clock half symbol. Their checker is not
+       bound in simulation.
    * - reference switch proofs
      - The step relation, the T12, T14 and T16 timing, the commit rule and EXACT held after the first load are proved
        by induction at full width (``xnco_switch_step``, ``xnco_switch_return``). The proofs replace the ratio unit by

@@ -1611,6 +1611,21 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
      - ``tcd_out_hold`` from the reset, bounded, as a run that reaches a hold, a release during a finishing bit and a
        second hold without the strengthening invariants of the induction.
      - bounded, 20 clocks.
+   * - ``tcd_out_floor``
+     - The serial stage with H from 6 to 12 clocks and a steered ``sym_half`` whose halves last 1 to 16 clocks. A
+       bit enters only while ``tc_clk`` is low and the bit before has risen, BITS steps by one per bit, ``tc_bit``
+       changes only on an entry or on a cut by ``out_en``, which pulls both pins low. Every rise ends a low phase of
+       at least ceil(115 H / 128) clocks from the change of ``tc_bit``, every fall that is not a cut a high phase of
+       at least ceil(123 H / 128) clocks, and each entered bit rises exactly once unless it is cut.
+     - complete proof by k-induction over 52 clocks. Not run in simulation.
+   * - ``tcd_out_floor_hold``
+     - The same floors behind the channel reset flop, with a free channel reset bit, a free ``sym_half`` and EN set,
+       so they also hold for the phases that a bit finishing under a hold or after a release repeats.
+     - complete proof by k-induction over 24 clocks.
+   * - ``tcd_out_floor_cover``, ``tcd_out_floor_hold_cover``
+     - Covers from the reset: a rise held by the low floor and a fall held by the high floor after an older edge of
+       ``sym_half``, and a rise and a fall of a bit finishing under a hold, each on its floor to the clock.
+     - cover runs to 40 and 48 clocks.
    * - ``fifo``
      - ``rbx_fifo`` at depth 4: the count equals pushes less pops, the flags and ``in_ready`` follow the count, and the pop
        with the same number as an arbitrary push returns its word, so nothing is lost, duplicated or reordered.
@@ -1805,6 +1820,28 @@ allows (one clock low, one high). Planted faults in a copy of the unit each give
 from the reset: a risen first bit dropped by the hold, a finishing high phase one clock short, the new bit admitted
 before a symbol boundary, and the reset flop's data copy held through the core reset.
 
+Floors of the serial phases
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The floor harness (``fv_tcd_out_floor.sv``) checks the stage at its pins only. Its checker
+(``rbx_tcd_out_floor_props.sv``) sees a bit enter when BITS steps, and adds up the nominal word over each phase, so
+a phase of n clocks passes its floor when n F0 reaches 115 x 2^32 or 123 x 2^32, which is ceil(115 H / 128) or
+ceil(123 H / 128) clocks without a division. The word may change only while EN has been low for two clocks, because
+the stage cuts every phase there. The harness keeps each half of ``sym_half`` to 16 clocks while EN is set, as the
+symbol NCO never stops while enabled. Under that bound a bit that is not cut rises within 48 clocks and falls
+within 48 clocks of its rise, which the checker asserts as well. Those two bounds put every bit that the checker
+tracks inside the 52-clock induction window, so the proof needs no invariant on the stage's registers.
+
+The old stage, given a ``sym_nominal`` input that it ignores, fails at step 5 from the reset. A bit enters with
+``sym_half`` rising in the same clock, and ``tc_clk`` rises one clock later, where the floor at H = 6.7 clocks asks
+for 6.
+
+Behind the channel reset a bit can be dropped or finish on stored lengths without a sign at the pins, so the
+``tcd_out_floor_hold`` task keeps only the floors, BITS and the rule that ``tc_bit`` takes a new value only on an
+entry (or on the edge into a held clock, where BITS reads zero) and may otherwise only fall while ``tc_clk`` is low.
+EN stays set, so no phase is cut. The stored lengths can outlast any depth, so the induction needs one invariant on
+the stage. While a bit is in flight its copy of the nominal word equals the harness's word, as in ``tcd_out_hold``.
+
 The release rule closes a fault of release 1.1. A release during a finishing bit left that bit counted as clocked,
 so the first bit decided after the release finished at the next channel reset instead of being dropped. Now a bit
 whose ``tc_clk`` is high at the release finishes and clears the count, a bit that has not risen is dropped, and no
@@ -1936,6 +1973,9 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
        cores. ``tcd_out_release`` fails as listed.
    * - ``tcd_out``, ``tcd_out_hold``, ``tcd_out_release`` with the channel reset flop
      - 3 s, 1 s and 5 s in a ``make formal`` run in which all 16 proofs passed, ``tcd_out_release`` among them.
+   * - ``tcd_out_floor``, ``tcd_out_floor_hold`` and their cover runs
+     - 59 s, 64 s, 2 s and 19 s (64 s, 66 s, 2 s and 18 s of CPU) in a ``make formal`` run on two cores at a load
+       average of 11 to 13, in which all 21 proofs passed in 4 min 29 s.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
