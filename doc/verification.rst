@@ -1989,8 +1989,8 @@ average of 25 to 35 from other jobs and a simulation run of our own alongside:
    * - ``tcd_out_hold``, ``tcd_out_hold_free``, ``tcd_out_release`` with the phase floors
      - 1 s, 3 s and 4 s in a ``make formal`` run on two cores in which all 18 proofs passed in 1 min 55 s.
    * - ``tcd_out_floor``, ``tcd_out_floor_hold`` and their cover runs
-     - 59 s, 64 s, 2 s and 19 s (64 s, 66 s, 2 s and 18 s of CPU) in a ``make formal`` run on two cores at a load
-       average of 11 to 13, in which all 21 proofs passed in 4 min 29 s.
+     - 41 s, 49 s, 1 s and 18 s (55 s, 52 s, 2 s and 18 s of CPU) in a ``make formal`` run on two cores at a load
+       average of 6 to 11, in which all 22 proofs passed in 3 min 35 s.
 
 The ``xnco_switch`` rows come from a later run on four of the cores at a load average of 12 to 14, with the two
 proofs of ``make formal-long`` sharing those cores. In that run ``xnco_switch_bound`` passed its 116 clocks in 11 min
