@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 161 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 171 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -29,8 +29,9 @@ Features not built yet
        draw. The channel reset flop took eight killed rows of the second channel (M125 to M130 and M151 and M154),
        and a draw gave M164 to M173 for ``rbx_rx`` and the new ``rbx_chan_rst`` (all ten killed). A draw over
        the suppressed-carrier modules, which are in no build, gave M174 to M185: nine killed, M185 equivalent,
-       and M179 and M184 survive their unit tests without being equivalent (listed under Failing tests). That
-       makes 135 killed, 24 equivalent and two survivors, and none is waived. The first 114 rows have not run through
+       and M179 and M184 survive their unit tests without being equivalent (listed under Failing tests). M186 to
+       M195, picked by hand on the phase floors of the serial stage, gave nine killed rows and M188, which survives.
+       That makes 144 killed, 24 equivalent and three survivors, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
@@ -129,6 +130,12 @@ Failing tests
        change the outputs in the first clocks after a reset, which the miters from reset show, but no unit test
        checks those clocks closely enough. The modules are in no build yet. A test of the first outputs after a
        reset in each bench is needed.
+   * - mutant M188
+     - The span of the serial stage's floors no longer stops at the fall floor, so it wraps after four nominal
+       half symbols. That shows in ``rbx_tcd_out`` alone if its symbol clock stalls that long, but in ``rbx_tcd``
+       the DTTL keeps the symbol word within 26 percent of the nominal word, and no phase that reads the span
+       lasts beyond about 2.7 half symbols. No unit test reaches the wrap and no miter of the unit can prove it
+       equivalent. A proof would need the bound on the symbol clock as an assumption.
    * - mutant M48
      - Survives ``rdll_track`` because the changed default of the range-clock bit only shows with RCLK set to 6 or 7.
        The register file refuses those two values, and ``make mutants-equiv`` proves the mutant equivalent for every

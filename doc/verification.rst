@@ -853,9 +853,9 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 161 rows. The first 114, at least five for every unit and shared module, were drawn before the second
-uplink channel, M125 to M157 cover that channel and M158 to M163 the shaped chip edge of regeneration (see
-below). M35 to M78 were drawn for the measurement
+The table has 171 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+uplink channel, M125 to M157 cover that channel, M158 to M163 the shaped chip edge of regeneration and M186 to
+M195, picked by hand, the phase floors of the serial stage (see below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
@@ -1058,10 +1058,10 @@ second uplink channel, the rows now split as in this table.
      - 3
      - 0
    * - tcd
-     - 10
-     - 8
+     - 20
+     - 17
      - 2
-     - 0
+     - 1
    * - top (``rtl/rbx_top.v``)
      - 8
      - 8
@@ -1073,10 +1073,10 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 161
-     - 135
+     - 171
+     - 144
      - 24
-     - 0
+     - 3
 
 A row counts as killed when its named test fails with it on this RTL, and as equivalent when its eqy proof
 passes (M72, M73, M81, M82, M112, each run on this RTL) or its miter from reset passes (M10, M16, M19, M42, M45,
@@ -1377,6 +1377,69 @@ The split subtraction of ``rbx_divu`` moved M67, M69 to M72 and M123 down with t
 (``make mutants MUTANTS='M67 M69 M71 M123 M27 M99 M158 M161 M163'``) were all killed, the divider's rows by
 ``divu_random``. M70 got a fourth miter, at NUM_W 12 with SPLIT_W 3, which proved it equivalent from reset
 as well. No rows were drawn for the new lines of the split.
+
+Phase floors of the serial stage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The phase floors and the kept closing boundary added lines to ``rbx_tcd_out.v`` after M83, M152 and M153, whose
+text ``make mutants`` then no longer found on their rows' lines. ``dv/mutants/relocate.py`` moved them, and all
+three were killed again by their named tests, as were M155 in ``rbx_tcd.v`` and M170 to M173 in ``rbx_chan_rst``,
+whose lines had not moved.
+
+M186 to M195 were picked by hand rather than drawn, one on each part of the new logic, because a draw of these
+lines would have left the latches and the hold path to chance. The table was committed before any row ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Change
+     - Result
+   * - M186
+     - Rise floor 114/128 instead of 115/128
+     - killed by ``tcd_out_floor`` (rise one clock early at H 57)
+   * - M187
+     - Rise floor 116/128 instead of 115/128
+     - killed by ``tcd_out_floor`` (rise late at H 40)
+   * - M188
+     - Span not saturated at the fall floor
+     - survives every unit test, listed (see below)
+   * - M189
+     - Live nominal word under a hold and the copy in running clocks
+     - killed by ``tcd_chan_reset``, where the word reads zero under the hold
+   * - M190
+     - Take without the ``~out_clk_q`` term
+     - killed by ``tcd_out_floor`` (bit taken while ``tc_clk`` is high)
+   * - M191
+     - Take without the ``~out_armed_q`` term
+     - killed by ``tcd_out_floor`` (bit taken before the last bit rose)
+   * - M192
+     - Mid-symbol crossing never latched
+     - killed by ``tcd_out_floor`` (rise held by the floor never comes)
+   * - M193
+     - Closing boundary never latched
+     - killed by ``tcd_out_floor`` (fall waits for a second boundary)
+   * - M194
+     - Fall needs both the low half and the latched boundary
+     - killed by ``tcd_out_floor`` (every fall one clock late)
+   * - M195
+     - Rise under a hold without its floor
+     - killed by ``tcd_out_floor_hold``
+
+``taskset -c 0,1 make mutants MUTANTS='M186 ... M195' JOBS=2`` took 9 s of wall time, each run 0.5 to 2.9 s in
+the simulator. M195 first named ``tcd_out_hold_sweep`` and survived it, because the sweep's decisions come 1 or 2
+clocks after the boundary and its rise floor then never holds a repeated rise. In ``make mutants-full
+MUTANT_SCOPE=unit`` ``tcd_out_floor_hold`` killed it, whose decisions come up to 75 clocks after the boundary, and
+the row now names that test. The nine killed rows joined ``dv/mutants/ci.list``, which now has 127 rows and took
+66 s of wall time on two jobs (110 CPU seconds).
+
+M188 passed all 25 unit tests of its file in the same run. The span differs from the stage's only once it has
+passed the fall floor, and it wraps at four nominal half symbols (2^41 in units of the word). In ``rbx_tcd_out``
+alone a symbol clock that stalls that long shows it, so no miter of the unit can prove it equivalent. In
+``rbx_tcd`` the DTTL holds the symbol word within 26 percent of the nominal word, and a phase that reads the span
+starts at a take or a rise and ends within two halves of the symbol clock, about 2.7 nominal half symbols at most.
+No test of the specified stage can therefore reach the wrap, and the row stands in the known issues.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
