@@ -1950,22 +1950,25 @@ Netlist checks
 Three targets outside CI check the gate-level netlists of the three builds. Each build is synthesized once more for
 them (``make layout-synth-BUILD``), with the constraints and kept units of ``make synth``, and that netlist is the one
 that is laid out, proved against the RTL and simulated. Every figure below names the make target that gave it, and the
-wall times were taken on the shared eight-core machine at a load average between 15 and 80.
+wall times were taken on the shared eight-core machine.
 
 ``make equiv-BUILD`` proves the synthesized netlist of a build equal to its RTL, with the SRAM macros compared at their
 pins and the synthesis stages as hints, and ``make equiv-BUILD EQUIV_NETLIST=routed`` does the same for the routed
 netlist (``6_final.v`` of the layout, with the clock tree, repair and hold buffers) without hints. The claim is that
 every start state of the netlist behaves as some start state of the RTL (registers need not pair one to one), with one
 clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
-time-out of the one-hour budget or any other end fails.
+time-out of the budget (one hour unless ``EQUIV_BUDGET`` sets another) or any other end fails.
 
-On this tree no check gave an answer. ``make equiv-regen`` ran for 45 minutes on the synthesized netlist and found
-no relation between the registers, with six compare points near the telecommand unit open. ``make equiv-cmdrx``
-with ``EQUIV_RESET='rst_n presetn'``, which holds both resets low for three clocks before the compare, used its
-40-minute budget with its open points again in the telecommand unit, and ``make equiv-cmdrx2`` used its hour. The
-checks of the transparent build and of the routed netlists were stopped unfinished. The figures below are those of
-the release 1.0 tree, where the synthesized and the routed netlists of all three builds were proved. The synthesized
-ones (``make equiv-BUILD``) took 5, 4 and 3 minutes for the regenerative, transparent and command receiver builds.
+On this tree no check gave an answer. The synthesized netlists of all five builds, from the RTL of commit adf0790,
+were checked with a 40-minute budget at a load average of 6 to 9. ``make equiv-regen`` ended after 23 minutes, and
+``make equiv-transp``, ``make equiv-regen2`` and ``make equiv-cmdrx2`` after 34 to 38 minutes, each with no relation
+found between the registers. ``make equiv-cmdrx`` with ``EQUIV_RESET='rst_n presetn'``, which holds both resets low
+for three clocks before the compare, used its budget, and so did a second run with ``EQUIV_UNSET=chosen_after_reset``
+as well. The open compare points lie at the output register of the telecommand serial stage (six in each one-channel
+build, twelve in ``cmdrx2``), and the figures of each run are in Timing constraints, section Equivalence. The routed
+netlists were not checked. The figures below are those of the release 1.0 tree, where the synthesized and the routed
+netlists of all three builds were proved. The synthesized ones (``make equiv-BUILD``) took 5, 4 and 3 minutes for the
+regenerative, transparent and command receiver builds.
 
 .. list-table::
    :header-rows: 1
@@ -2017,8 +2020,8 @@ The two-channel tests also run on the RTL, in the simulator in ``make test-long`
 (``dv/gate/top_regen2_rtl_files.f`` and ``dv/gate/top_cmdrx2_rtl_files.f``) put ``rbx_top`` itself under the testbench
 and define ``RBX_GATE_RTL``, which leaves out the netlist comparison. Both passed there in 542,000 and 549,000 clocks.
 
-Every row below ran on this tree, on the netlists that ``make layout-synth-BUILD`` synthesized for the layouts of
-``make pnr-BUILD`` (the ``regen2`` netlist of its second layout attempt), with ``make gate-sim-BUILD``.
+Every row below ran with ``make gate-sim-BUILD`` on the netlists that ``make layout-synth-BUILD`` synthesized from the
+RTL of commit adf0790 for the layouts of ``make pnr-BUILD``, at a load average of 8 to 13.
 
 .. list-table::
    :header-rows: 1
@@ -2030,32 +2033,32 @@ Every row below ran on this tree, on the netlists that ``make layout-synth-BUILD
      - Result (``make gate-sim-BUILD``)
    * - regenerative
      - ``gate_lock``
-     - ``build/layout/regen/synth/rbx_top.v`` (239,013 cells)
+     - ``build/layout/regen/synth/rbx_top.v`` (236,117 cells)
      - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
        1 minute
    * - transparent
      - ``gate_lock``
-     - ``build/layout/transp/synth/rbx_top.v`` (223,644 cells)
+     - ``build/layout/transp/synth/rbx_top.v`` (223,385 cells)
      - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
        1 minute
    * - command receiver
      - ``gate_tc``
-     - ``build/layout/cmdrx/synth/rbx_top.v`` (159,158 cells)
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (160,086 cells)
      - passed: carrier lock after 262,155 clocks, 64 bits checked with no error on either interface, 545,199
-       clocks compared with no mismatch; 2 minutes
+       clocks compared with no mismatch; 1 minute
    * - regenerative, two channels (``regen2``)
      - ``gate_dual_switch``
-     - ``build/layout/regen2/synth/rbx_top.v`` (397,510 cells)
+     - ``build/layout/regen2/synth/rbx_top.v`` (398,460 cells)
      - passed: lock after 262,265 clocks on channel 0 and 262,268 on channel 1, switch to channel 1 228,930 clocks
        after the block, EXACT back 102 clocks after the switch clock, DAC phase step 0.00047 cycle at the switch
        (0.00046 before), 0.00065 cycle peak-to-peak against the reference, turnaround checked in 541,593 of 541,818
-       clocks, 541,803 clocks compared with no mismatch; 8 minutes
+       clocks, 541,803 clocks compared with no mismatch; 2 minutes
    * - command receiver, two channels (``cmdrx2``)
      - ``gate_dual_tc``
-     - ``build/layout/cmdrx2/synth/rbx_top.v`` (317,487 cells)
+     - ``build/layout/cmdrx2/synth/rbx_top.v`` (318,967 cells)
      - passed: carrier lock after 262,265 and 262,268 clocks, 66 and 82 bits checked with no error on either
-       interface of either channel, 549,183 clocks compared with no mismatch; 3 minutes
+       interface of either channel, 549,183 clocks compared with no mismatch; 1 minute
 
-The gate-level tests run the netlist that was synthesized for the layout, not the routed one, which the equivalence
-proof ties to it. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see
+The gate-level tests run the netlist that was synthesized for the layout, not the routed one, and no equivalence check
+of this tree ties the two. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see
 the RTL copy.
