@@ -219,7 +219,12 @@ Failing tests
        in the first clock of a core reset, from the core reset flop through channel 0's reset flop and reset tree
        into the active settings of its carrier loop and telecommand unit and on through the read multiplexer to
        ``prdata``, misses setup at the slow corner by 0.259 ns on 5 ends (``prdata[2]`` and ``prdata[8]`` to
-       ``prdata[11]``), and every other check is met. ``regen2`` missed the same path through channel 1 in its
+       ``prdata[11]``), and every other check is met. A second attempt on the denser floorplan of ``regen2``
+       (CORE_UTILIZATION 55, PLACE_DENSITY 0.65, 66.6% of the core used, 3.22 mm square) met that path (+0.131 ns
+       on the reset arcs, worst setup +0.086 ns at the slow corner) but missed hold at the slow corner by 0.056 ns
+       on 2 ends, from the input ``tc1_tready`` into channel 1's telecommand output stage (+0.038 ns at the fast
+       corner), so neither attempt met every check. The tree keeps the first attempt's settings, whose miss is
+       the status read only. ``regen2`` missed the same path through channel 1 in its
        two earlier attempts (by 0.800 ns at 45% utilization and by 0.207 ns on the denser floorplan that it
        keeps), and ``cmdrx2`` met it on the tree before the serial stage's floors, so both builds are close to
        the limit on it. Such a read can return unsettled bits of the carrier and telecommand status. Closing it

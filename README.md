@@ -187,7 +187,7 @@ other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.8% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.536 ns (slow corner), hold +0.127 ns (fast corner), recovery +6.90 ns and removal +0.164 ns routed, no DRC or antenna violation (309,195 cells, die 3.02 mm square); transparent: +0.494 ns, +0.117 ns, +6.96 ns, +0.200 ns, none (292,349 cells, 2.92 mm); command receiver: +0.651 ns, +0.101 ns, +7.98 ns, +0.184 ns, none (205,824 cells, 2.53 mm); two-channel regenerative: +0.034 ns, +0.107 ns, +7.67 ns, +0.197 ns, none (524,177 cells, 3.56 mm, on the denser floorplan of its second attempt); two-channel command receiver: missed, a status read in the first clock of a core reset from channel 0's carrier loop and telecommand unit to `prdata` at -0.259 ns on 5 ends at the slow corner, every other figure met (+0.111 ns hold, +6.18 ns and +0.159 ns, none, 416,862 cells, 3.56 mm); new layouts of the RTL of commit adf0790, on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.536 ns (slow corner), hold +0.127 ns (fast corner), recovery +6.90 ns and removal +0.164 ns routed, no DRC or antenna violation (309,195 cells, die 3.02 mm square); transparent: +0.494 ns, +0.117 ns, +6.96 ns, +0.200 ns, none (292,349 cells, 2.92 mm); command receiver: +0.651 ns, +0.101 ns, +7.98 ns, +0.184 ns, none (205,824 cells, 2.53 mm); two-channel regenerative: +0.034 ns, +0.107 ns, +7.67 ns, +0.197 ns, none (524,177 cells, 3.56 mm, on the denser floorplan of its second attempt); two-channel command receiver: missed after two attempts, a status read in the first clock of a core reset from channel 0's carrier loop and telecommand unit to `prdata` at -0.259 ns on 5 ends at the slow corner, every other figure met (+0.111 ns hold, +6.18 ns and +0.159 ns, none, 416,862 cells, 3.56 mm), and on the denser floorplan of `regen2` that read met (+0.086 ns setup) but hold at the slow corner missed by 0.056 ns on 2 ends from `tc1_tready`; new layouts of the RTL of commit adf0790, on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
 | synthesized and routed netlists equal to the RTL | proved | not proved on this tree: the checks of the synthesized netlists of all five builds, from the RTL of commit adf0790, ended after 23 to 38 minutes of their 40-minute budget with no answer (`cmdrx` with the resets held, twice), with the open points at the output register of the telecommand serial stage; the routed netlists not checked; equivalent in all three one-channel builds, both netlists, on the release 1.0 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the netlists of this tree's layouts of all five builds | `make gate-sim` |
 
