@@ -492,7 +492,7 @@ every build (``dv/tests/runtime_cache.sh``). The top-level groups of one RTL bui
 the five regenerative groups built together took 501 CPU seconds, where the design and testbench alone take
 about 140 in each separate build.
 
-The CPU times below were measured on this tree with the runner's own records (``make test``, ``make formal``,
+The CPU times below were measured on an earlier state of this tree with the runner's own records (``make test``, ``make formal``,
 ``make model-check`` and ``make mutants``), on the eight-core machine under a load average of 30 to 75, so they are
 somewhat high. Half the sum is the least wall time on two cores.
 
@@ -513,13 +513,19 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of this tree (a688c7a, every RTL and test change; the later commits change documents only), from
+A full ``.ci/run`` of this tree (6731bce, every RTL and test change; the later commits change documents only), from
+a fresh clone with an empty home folder, took 45.7 minutes (2,740 s) on two cores (``taskset -c 0,1``) while three
+equivalence checks of two threads each ran on the other cores, and passed with 427 checks, three of them the known
+mutants M10, M16 and M19. Its ``make test`` recorded 28.0 CPU minutes in 60 builds and 52.1 in 424 runs. Coverage:
+99.5% of lines, 98.8% of branches, 28 of 28 cover points. The table above is that of an earlier run.
+
+A full ``.ci/run`` of the tree before that (a688c7a, every RTL and test change; the later commits change documents only), from
 a fresh clone with an empty home folder, took 69.3 minutes (4,159 s) on two cores (``taskset -c 0,1``) with the rest
 of the machine idle, and passed with 406 checks, three of them the known mutants M10, M16 and M19. Its ``make test``
 recorded 35.5 CPU minutes in 59 builds and 94.3 in 414 runs. Coverage: 99.5% of lines, 98.8% of branches, 28 of 28
 cover points. The runs of the top-level tests in Verilator take about 1.6 times as long as before the port-level
 serial checker followed the symbol word in use, and the Verilator runs of eight slow top-level tests moved to
-``make test-long`` for that (see the known issues). The table above is that of the run below.
+``make test-long`` for that (see the known issues).
 
 A full ``.ci/run`` of the tree before that (811162f, every RTL and test change; the later commits change documents only), from
 a fresh clone with an empty home folder, took 37.7 minutes (2,261 s) on two cores (``taskset -c 0,1``) with the rest of the

@@ -147,7 +147,8 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   outputs, through flops that change on the reset's own edge. The layouts time paths through preset and clear
   arcs from placement on, with two exceptions whose reasons are in `syn/rbx_reset.sdc`, and sign-off reports and
   judges setup and hold at both corners for every path group and every port.
-- The serial-output checker follows the symbol word in use and accepts the cuts that the specification allows.
+- The serial-output checker bounds each phase by the floors of the committed rate and accepts the cuts that the
+  specification allows.
 - The suppressed-carrier telecommand mode is specified (interface specification, Suppressed-carrier telecommand)
   and modelled (`make sctc-model`), and most of `rbx_sctc` is written as separate modules with bit-exact unit
   benches: derotation, halfband cascade, low-pass FIR, Farrow interpolator, matched filter, Gardner detector,
@@ -157,8 +158,8 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
 The figures below name the tree they were measured on: "release 1.0 tree" and "release 1.1 tree" for those not
 repeated since, and "this tree" for the rest. All five builds were laid out again from the RTL of commit adf0790
 (`syn/README.rst`), with setup and hold judged at both corners and the paths through preset and clear pins timed. Four
-meet 64 MHz, and the two-channel command receiver misses it by 0.259 ns on one status read path in the first clock of
-a core reset. Their netlists pass their gate-level tests, but no equivalence check of this tree gave an answer. Every
+meet 64 MHz, and the two-channel command receiver misses it after two attempts, by 0.259 ns on one status read path
+in the first clock of a core reset (the layout kept), or by 0.056 ns of hold on one input on a denser floorplan. Their netlists pass their gate-level tests, but no equivalence check of this tree gave an answer. Every
 other target is met. Paths that fail before repair by their logic depth remain in the carrier loop, the code
 acquisition and the telecommand lock detector, and no layout misses timing on them. Every mutant is killed by a test
 or proved equivalent, and none is waived, except M179 and M184 in the suppressed-carrier derotator and halfband
