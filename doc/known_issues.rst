@@ -439,10 +439,11 @@ Weaknesses
        been synthesized with the limits by ``make synth``.
    * - CI time on two cores
      - The port-level serial checker, bound in every top-level test, follows the symbol word in use every clock,
-       and the Verilator runs of the top-level tests take about 1.6 times as long as before it did. A full
-       ``.ci/run`` took 69.3 minutes on two cores after the Verilator runs of eight slow top-level tests moved to
-       ``make test-long`` (see the verification plan), which leaves about 20 minutes of the 90-minute limit. A
-       cheaper checker, one that works only at the edges of ``tc_clk`` and ``tc_bit``, was not written.
+       and the Verilator runs of the top-level tests took about 1.6 times as long as before it did, so the
+       Verilator runs of eight slow top-level tests moved to ``make test-long`` (see the verification plan). The
+       last full ``.ci/run`` took 45.7 minutes on two cores while other cores ran equivalence checks, and the one
+       before it 69.3 minutes with the machine idle, so the time varies widely between runs. A cheaper checker, one
+       that works only at the edges of ``tc_clk`` and ``tc_bit``, was not written.
    * - top-level tests
      - ``phase_err_short`` is too short to resolve the 10% target on its own; the carrier bench carries the measurement.
        ``coh_switch`` cannot see a phase jump below 0.01 cycle, and ``agc_step`` cannot see a one-sample error in the

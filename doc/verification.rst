@@ -17,9 +17,10 @@ Each test has a cycle watchdog. Assertions sit in bound checkers in ``dv/chk/`` 
 no regenerated chip gained or lost in code lock (``rbx_rgen_chk``, bound in the regeneration unit test and at the
 top level, where every test adds its failures to the verdict), and the telecommand outputs of each channel at the
 top-level ports (``rbx_tc_serial_chk``). That checker follows the symbol word in use, status words 35 and 36 of the
-channel's demodulator, through a tap bound in ``rbx_tcd`` (``rbx_tc_word_tap``). Every high and low phase of ``tc_clk``
-must last at least the shortest half period of the words that the serial stage has followed, less one clock for the
-status word's lag, and this holds under holds too. Outside holds, restarts and cuts each phase must be exactly a
+channel's demodulator, through a tap bound in ``rbx_tcd`` (``rbx_tc_word_tap``). Every low phase of ``tc_clk``, from
+the last change of ``tc_bit`` to the rise, must last at least ceil(115 x 2^32 / F0) clocks and every high phase at
+least ceil(123 x 2^32 / F0), with F0 the faster of the last two committed SYM_FREQ words, and this holds under holds
+too. Outside holds, restarts, cuts and phases that a floor held, each phase must be exactly a
 half of the symbol clock, that is the words added over it must come to half a turn within two words (beyond whole
 turns for a low phase). Only a commit that clears EN and the reload after ``presetn`` may cut a high phase, and both
 must leave ``tc_clk`` and ``tc_bit`` low. The checker also asserts that ``tc_bit`` changes only while ``tc_clk`` is
