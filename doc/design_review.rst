@@ -680,8 +680,9 @@ specification in the same way. Each fix is built, and each design fault has a te
        acquisition DTTL passes, and exempted only cuts by a commit, not by the reload after ``presetn``. It stopped
        legal runs.
      - medium
-     - The checker follows the symbol word in use and bounds each phase by the shortest half period it followed, and
-       it accepts a cut by EN or by the reload after ``presetn`` that leaves both pins low.
+     - The checker bounds each phase by the floors of the committed rate (section Serial output), checks the exact
+       half periods against the symbol word in use, and accepts a cut by EN or by the reload after ``presetn`` that
+       leaves both pins low.
      - ``tc_serial_rule``, ``tc_serial_presetn``
    * - 75
      - A COMMIT in the access clock before ``presetn`` takes the register file: the unit's acknowledge reads
