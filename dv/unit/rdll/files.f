@@ -9,4 +9,5 @@ rtl/units/rbx_rdll_corr.v
 rtl/units/rbx_rdll_loop.v
 rtl/units/rbx_rdll.v
 dv/unit/rdll/tb_rdll_track.sv
+dv/unit/rdll/tb_rdll_status_words.sv
 dv/chk/rbx_rdll_chk.sv
