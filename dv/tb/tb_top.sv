@@ -771,12 +771,14 @@ module tb_top;
   `include "rng_jitter.svh"
   `include "rng_arrival.svh"
   `include "rng_fold_bins.svh"
+  `include "rng_status.svh"
   `RBX_TEST_IF(rng_delay_point(test_name), test_rng_delay(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_delay_sub_point(test_name), test_rng_delay_sub(rng_point_doppler_hz, rng_point_rate))
   `RBX_TEST_IF(rng_arrival_point(test_name), test_rng_arrival(rng_arrival_rate, rng_arrival_carrier_deg, rng_arrival_first, rng_arrival_count))
   `RBX_TEST("sfdr_ranging", test_sfdr_ranging())
   `RBX_TEST("rng_phase_sweep", test_rng_phase_sweep())
   `RBX_TEST("rng_code_acq", test_rng_code_acq())
+  `RBX_TEST("rng_status_freq", test_rng_status_freq())
   `RBX_TEST("rng_noise", test_rng_noise())
   `RBX_TEST("rng_wrap", test_rng_wrap())
   `RBX_TEST("rng_loss", test_rng_loss())

@@ -40,6 +40,8 @@ real rng_wn = 6000.0;
 bit rng_quarter = 1'b1;
 int rng_window = 2048;
 real rng_lock_thr_frac = 0.25;
+// CTRL.AID_EN of the DLL at the start
+bit rng_aid = 1'b1;
 // nominal turnaround delay of the interface specification
 real rng_nominal_clocks = 158.5;
 
@@ -133,6 +135,25 @@ function automatic logic [31:0] rng_gain_word(input real value);
   return (32'(shift) << RBX_RDLL_K_SHIFT_LSB) | 32'(mant);
 endfunction
 
+// DLL loop gains of the per-rate settings, for K_d 2.0 and damping 0.707
+function automatic logic [31:0] rng_k1_word();
+  real kd;
+  real word_per_chip;
+  kd = 2.0;
+  word_per_chip = (2.0 ** RBX_NCO_W) / FS_HZ;
+  return rng_gain_word(2.0 * 0.707 * rng_wn * word_per_chip / (kd * 65536.0));
+endfunction
+
+function automatic logic [31:0] rng_k2_word();
+  real kd;
+  real word_per_chip;
+  real dump_s;
+  kd = 2.0;
+  word_per_chip = (2.0 ** RBX_NCO_W) / FS_HZ;
+  dump_s = (2.0 ** rng_dump_log2) / 8.0e6;
+  return rng_gain_word(rng_wn * rng_wn * dump_s * word_per_chip / (kd * 65536.0));
+endfunction
+
 // samples per chip times the Q ranging amplitude, brought to about 2^11 per chip
 function automatic int rng_fold_shift(input real q_amp);
   real integral;
@@ -145,18 +166,14 @@ endfunction
 
 // DLL, code acquisition and regeneration shadow words (enable set)
 task automatic rng_write_units(input bit aid, input real lock_thr_frac);
-  real kd;
   real word_per_chip;
-  real dump_s;
   real q_amp;
   real prompt;
   longint freq;
   logic [31:0] ctrl;
   int shift;
   real fold_clock;
-  kd = 2.0;
   word_per_chip = (2.0 ** RBX_NCO_W) / FS_HZ;
-  dump_s = (2.0 ** rng_dump_log2) / 8.0e6;
   q_amp = RNG_WIPE_AMP * $sin(RNG_UP_INDEX);
   prompt = 4.0 * q_amp * 0.6;
   freq = longint'(rng_chip_rate * word_per_chip);
@@ -167,10 +184,8 @@ task automatic rng_write_units(input bit aid, input real lock_thr_frac);
       (32'd16 << RBX_RDLL_CTRL_LOCK_CNT_LSB) | (32'd64 << RBX_RDLL_CTRL_LOSS_CNT_LSB);
   cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_FREQ_LO, freq[31:0]);
   cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_FREQ_HI, 32'(freq[39:32]));
-  cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_K1, rng_gain_word(
-            2.0 * 0.707 * rng_wn * word_per_chip / (kd * 65536.0)));
-  cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_K2, rng_gain_word(
-            rng_wn * rng_wn * dump_s * word_per_chip / (kd * 65536.0)));
+  cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_K1, rng_k1_word());
+  cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_K2, rng_k2_word());
   cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_AID, 32'($rtoi(
             $floor(rng_chip_rate / RNG_RF_HZ * (2.0 ** 32) + 0.5))) & 32'hFF_FFFF);
   cfg_write(RBX_BLK_RDLL, RBX_RDLL_W_AMP_FLOOR, 32'($rtoi(prompt / 4.0)));
@@ -239,7 +254,7 @@ task automatic rng_start_now(input real doppler_hz, input real cn0_dbhz, input b
   cpll_write(setup);
   xnco_write(1'b1, 1'b1, RNG_M, RNG_N, 0.0);
   dlmod_write(1'b1, 0.9, 0.0, 1'b0, 0.0, 0.0, RNG_DOWN_INDEX);
-  rng_write_units(1'b1, rng_lock_thr_frac);
+  rng_write_units(rng_aid, rng_lock_thr_frac);
   commit(
       (1 << RBX_GRP_DDC) | (1 << RBX_GRP_CPLL) | (1 << RBX_GRP_XNCO) |
              (1 << RBX_GRP_DLMOD) | (1 << RBX_GRP_RDLL) | (1 << RBX_GRP_RACQ) |
