@@ -278,9 +278,10 @@ Test plan
    * - code acquisition at the top level, noise alone, composite wrap, loss of code lock, coherent switch while
        ranging, fold bins of unused components from a fold RAM preset at its limits
      - ``rng_code_acq``, ``rng_noise``, ``rng_wrap``, ``rng_loss``, ``rng_coh_switch``, ``rng_fold_bins``
-   * - DLL frequency and integrator status words at 2 Mchip/s and -40 kHz with the carrier aid off: the
-       40-bit word against the uplink code rate, the integrator against the code Doppler, and the word
-       exactly equal to FREQ + (I + K1 e) 2^-24 in coherent samples
+   * - DLL frequency and integrator status words, read at their register-page offsets, at 2 Mchip/s and
+       -80 kHz with the carrier aid off: the 40-bit word against the uplink code rate, the integrator against
+       the code Doppler, the word exactly equal to FREQ + (I + K1 e) 2^-24 in coherent samples, and the mean
+       loop frequency over one sweep of the code across an 8 Msps sample
      - ``rng_status_freq``
    * - register file: errors, value limits, commit, collisions, flags, random traffic, each build's map
      - ``regs_errors``, ``regs_limits``, ``regs_commit``, ``regs_collide``, ``regs_flags``, ``regs_random``,
