@@ -251,7 +251,9 @@ Test plan
      - ``rdll_track``, ``racq``, ``racq_bins``, ``rgen``
    * - DLL status words at their register-page positions, tracking 2 Mchip/s with a 250 chip/s rate offset: FREQ
        against the loop's sum of INT and ERROR and against the replica's rate, INT against the offset and its step
-       of K2 times ERROR, RECIP against AMPLITUDE, COUNT and the generator phases against the uplink's chips
+       of K2 times ERROR, RECIP against AMPLITUDE, COUNT and the generator phases against the uplink's chips,
+       and with the uplink then taken away the weak run in STATE rising by one each update until the
+       LOSS_CNT-th returns the DLL to clock tracking
      - ``rdll_status_words``
    * - DLL code jitter at 50 dBHz
      - ``rdll_jitter_q``, ``rdll_jitter_h``, ``rng_jitter_top``, and ``make -C dv/bench/rdll full``

@@ -94,6 +94,8 @@
   bit composite = 1'b0;
   longint start_tick = 0;
   bit signal_on = 1'b0;
+  // With the uplink off the strobe goes on with Q at zero, so the dumps keep coming.
+  bit uplink_off = 1'b0;
 
   function automatic real theta_at(input longint t);
     theta_at = theta0 + rc * (t - start_tick) / SIG_CLOCK;
@@ -140,7 +142,8 @@
     if (signal_on && ((tick + 1 - start_tick) % 8 == 0)) begin
       wo_valid <= 1'b1;
       sample_theta = theta_at(tick + 1);
-      wo_q <= 16'($rtoi($floor(AMPLITUDE * sig_value(sample_theta, rc, composite) + 0.5)));
+      wo_q <= uplink_off ? 16'd0 :
+          16'($rtoi($floor(AMPLITUDE * sig_value(sample_theta, rc, composite) + 0.5)));
     end else begin
       wo_valid <= 1'b0;
     end

@@ -1,4 +1,5 @@
-// rbx_rdll: every status word at its register-page position, tracking 2 Mchip/s less 250 chip/s (0.17 M clocks)
+// rbx_rdll: every status word at its register-page position, tracking 2 Mchip/s less 250 chip/s,
+// then the uplink lost (0.18 M clocks)
 module tb_rdll_status_words;
 
   // verilator lint_off UNUSEDPARAM
@@ -86,6 +87,8 @@ module tb_rdll_status_words;
   wire [19:0] amp_floor = cfg_committed[32*RBX_RDLL_W_AMP_FLOOR+:20];
   wire [19:0] lock_thr = cfg_committed[32*RBX_RDLL_W_LOCK_THR+:20];
   wire [7:0] lock_cnt = cfg_committed[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_LOCK_CNT_LSB+:8];
+  wire [7:0] loss_cnt = cfg_committed[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_LOSS_CNT_LSB+:8];
+  wire [3:0] amp_shift = cfg_committed[32*RBX_RDLL_W_CTRL+RBX_RDLL_CTRL_AMP_SHIFT_LSB+:4];
 
   // reciprocal of the clamped amplitude, 2^29 / max(abs(A), floor), the floor at least 64
   function automatic [23:0] recip_of(input logic signed [31:0] amp);
@@ -137,11 +140,20 @@ module tb_rdll_status_words;
   bit pending_seen = 1'b0;
   bit handover_seen = 1'b0;
 
+  // uplink loss in code tracking
+  bit fading = 1'b0;
+  integer weak_steps = 0;
+  longint weak_tick = -1;
+  longint return_tick = -1;
+  integer loss_events = 0;
+  longint loss_tick = -1;
+
   // previous clock
   logic [1:0] seq_prev = SEQ_CLOCK;
   logic signed [31:0] amp_prev = '0;
   logic [23:0] recip_prev = '0;
   logic [7:0] strong_prev = '0;
+  logic [7:0] weak_prev = '0;
   longint strong_tick = -1;
   logic [39:0] port_freq_prev = '0;
   real count_offset;
@@ -218,8 +230,16 @@ module tb_rdll_status_words;
       // clock tracking, acquisition, code tracking and nothing else
       if (seq_field != seq_prev) begin
         if (!(seq_prev == SEQ_CLOCK && seq_field == SEQ_ACQ) &&
-            !(seq_prev == SEQ_ACQ && seq_field == SEQ_TRACK))
+            !(seq_prev == SEQ_ACQ && seq_field == SEQ_TRACK) &&
+            !(fading && seq_prev == SEQ_TRACK && seq_field == SEQ_CLOCK))
           note("sequence", $sformatf("sequencer state %0d after %0d", seq_field, seq_prev));
+        if (fading && seq_prev == SEQ_TRACK && seq_field == SEQ_CLOCK) begin
+          return_tick = tick;
+          if (weak_prev != loss_cnt - 8'd1 || tick - weak_tick != DUMP_CLOCKS || lock_field)
+            note("loss return", $sformatf(
+                 "STATE %h after a weak run of %0d, %0d clocks later", state_word, weak_prev,
+                 tick - weak_tick));
+        end
         if (seq_field == SEQ_ACQ) begin
           handover_seen = 1'b1;
           if (strong_prev != lock_cnt - 8'd1 || tick - strong_tick != DUMP_CLOCKS)
@@ -242,12 +262,37 @@ module tb_rdll_status_words;
           note("strong prompt", $sformatf("step with AMPLITUDE %0d below LOCK_THR", amp_word));
         strong_tick = tick;
       end
+
+      // weak run in code tracking: one step an update, each with a weak prompt
+      if (fading && seq_field == SEQ_TRACK) begin
+        if (weak_field != weak_prev) begin
+          weak_steps++;
+          if (weak_field != weak_prev + 8'd1 ||
+              (weak_prev != 8'd0 && tick - weak_tick != DUMP_CLOCKS))
+            note("weak run", $sformatf("weak run %0d after %0d, %0d clocks later", weak_field,
+                                       weak_prev, tick - weak_tick));
+          if (amp_word >= $signed({12'd0, lock_thr}) || -amp_word >= $signed({12'd0, lock_thr}))
+            note("weak prompt", $sformatf("step with AMPLITUDE %0d at LOCK_THR or above",
+                                          amp_word));
+          weak_tick = tick;
+        end
+        if (weak_field != 8'd0 && strong_field != 8'd0)
+          note("strong run", $sformatf("strong run %0d during a weak run of %0d", strong_field,
+                                       weak_field));
+        if (!lock_field) note("loss return", $sformatf("STATE %h in code tracking", state_word));
+      end
+      if (fading && evt_loss) begin
+        loss_events++;
+        loss_tick = tick;
+      end
+      if (fading && evt_sat) note("events", "saturation with the uplink off");
     end
 
     seq_prev = seq_field;
     amp_prev = amp_word;
     recip_prev = recip_word;
     strong_prev = strong_field;
+    weak_prev = weak_field;
   end
 
   // Once an update, between F (dump + 14) and the next error (dump + 68)
@@ -316,6 +361,7 @@ module tb_rdll_status_words;
     real int_limit;
     real track_target;
     real bias_ns;
+    integer fade_updates;
 
     sig_init();
     setup_code();
@@ -418,6 +464,30 @@ module tb_rdll_status_words;
     if (bias_ns > TRACK_TARGET_NS || bias_ns < -TRACK_TARGET_NS)
       note("bias", $sformatf("tracking bias %0.4f ns beyond %0.1f ns", bias_ns, TRACK_TARGET_NS));
 
+    // The weak run starts once the amplitude filter, which moves 2^-AMP_SHIFT of the way to zero
+    // each dump, has brought AMPLITUDE below LOCK_THR. Two more updates cover the dump that was
+    // under way and the rounding of the filter.
+    locked = 1'b0;
+    fading = 1'b1;
+    uplink_off = 1'b1;
+    fade_updates = $rtoi($ceil($ln($itor(amp_word) / $itor(lock_thr)) /
+                               -$ln(1.0 - 2.0 ** (-$itor(amp_shift))))) + 2 + loss_cnt;
+    waited = 0;
+    while (return_tick < 0 && waited < fade_updates * DUMP_CLOCKS) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (DUMP_CLOCKS) @(posedge clk);
+    fading = 1'b0;
+    if (return_tick < 0)
+      note("loss return", $sformatf("still in state %0d with a weak run of %0d after %0d updates",
+                                    seq_field, weak_field, fade_updates));
+    if (weak_steps != loss_cnt - 1 || loss_events != 1 || loss_tick < weak_tick ||
+        loss_tick > return_tick + DUMP_CLOCKS)
+      note("loss checks run", $sformatf(
+           "%0d weak steps, %0d evt_loss, return %0d and evt_loss %0d clocks after the last step",
+           weak_steps, loss_events, return_tick - weak_tick, loss_tick - weak_tick));
+
     $display("FREQ %h, mean %0.2f words against %0.2f (%0.1f chip/s, error %0.6f to %0.6f chip)",
              freq_word, freq_mean, freq_expected, rc, error_start, error_end);
     $display("INT_HI %h, mean INT %0.0f words against the offset %0.0f, limit %0.0f",
@@ -426,6 +496,8 @@ module tb_rdll_status_words;
              recip_word, bias_ns, samples);
     $display("checks: %0d RECIP, %0d COUNT, %0d phase, %0d strong-run steps", recip_checks,
              midchip_checks, phase_checks, strong_steps);
+    $display("uplink off: %0d weak steps, return and evt_loss %0d and %0d clocks on, %0d updates",
+             weak_steps, return_tick - weak_tick, loss_tick - weak_tick, waited / DUMP_CLOCKS);
 
     if (failures == 0) begin
       $display("TEST PASSED: %s", TEST_NAME);
