@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 171 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 188 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -31,7 +31,8 @@ Features not built yet
        the suppressed-carrier modules, which are in no build, gave M174 to M185: nine killed, M185 equivalent,
        and M179 and M184 survive their unit tests without being equivalent (listed under Failing tests). M186 to
        M195, picked by hand on the phase floors of the serial stage, gave nine killed rows and M188, which survives.
-       That makes 144 killed, 24 equivalent and three survivors, and none is waived. The first 114 rows have not run through
+       M196 to M212, picked by hand on the status-word numbers and STATE fields of the DLL's include, are all
+       killed. That makes 161 killed, 24 equivalent and three survivors, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and
@@ -427,6 +428,19 @@ Weaknesses
        so that check depends on the loop's latency (it reads 1.6% against a 2% limit, 1.1% before). The dump scale takes
        d from one clock earlier, which differs only when a reload changes d while the DLL stays enabled one clock before a
        dump; no test covers that case.
+   * - rbx_rdll status words
+     - The register page does not say that AMPLITUDE holds A without its 8 fraction bits, that the strong run
+       counts only in clock tracking and reads zero from the hand-over on, or when RECIP follows a new AMPLITUDE
+       (50 clocks later at d = 3, so a live read sees a pair that does not match in 50 of every 64 clocks).
+       ``rdll_status_words`` checks these words as the unit gives them.
+   * - register map in the testbenches
+     - The testbenches include the RTL's register includes and name most status words through their constants,
+       so a word number changed in an include changes in the testbench too and is caught only where a test checks
+       the value it then reads. Only ``rng_status_freq`` and ``rdll_status_words`` name words (the DLL's) by the
+       register page's numbers, and the top-level code-acquisition tests take the phase fields' positions from it. No test or make target
+       compares ``sw/include/rbx_regs.h`` or the register pages with the includes, and two status words given one
+       offset build without a warning. The top-level phase check reads PHASE_A, PHASE_B and PHASE_A again up to
+       eight times and goes on with the last reads if they never agree.
    * - rbx_regs
      - About 22,600 cells, most of them the shadow and committed copies. The request decode is registered in every clock
        without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer. The

@@ -879,9 +879,10 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 171 rows. The first 114, at least five for every unit and shared module, were drawn before the second
-uplink channel, M125 to M157 cover that channel, M158 to M163 the shaped chip edge of regeneration and M186 to
-M195, picked by hand, the phase floors of the serial stage (see below). M35 to M78 were drawn for the measurement
+The table has 188 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+uplink channel, M125 to M157 cover that channel, M158 to M163 the shaped chip edge of regeneration, M186 to
+M195, picked by hand, the phase floors of the serial stage, and M196 to M212, also picked by hand, the status-word
+numbers of the ranging DLL (both below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
@@ -1008,6 +1009,11 @@ second uplink channel, the rows now split as in this table.
      - 6
      - 0
      - 0
+   * - chan_rst
+     - 4
+     - 4
+     - 0
+     - 0
    * - cordic
      - 2
      - 2
@@ -1054,8 +1060,8 @@ second uplink channel, the rows now split as in this table.
      - 1
      - 0
    * - rdll
-     - 6
-     - 4
+     - 23
+     - 21
      - 2
      - 0
    * - refsel
@@ -1074,10 +1080,15 @@ second uplink channel, the rows now split as in this table.
      - 3
      - 0
    * - rx
+     - 6
+     - 6
      - 0
      - 0
-     - 0
-     - 0
+   * - sctc (in no build)
+     - 12
+     - 9
+     - 1
+     - 2
    * - sincos
      - 6
      - 3
@@ -1099,8 +1110,8 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 171
-     - 144
+     - 188
+     - 161
      - 24
      - 3
 
@@ -1466,6 +1477,47 @@ alone a symbol clock that stalls that long shows it, so no miter of the unit can
 ``rbx_tcd`` the DTTL holds the symbol word within 26 percent of the nominal word, and a phase that reads the span
 starts at a take or a rise and ends within two halves of the symbol clock, about 2.7 nominal half symbols at most.
 No test of the specified stage can therefore reach the wrap, and the row stands in the known issues.
+
+Status-word numbers of the ranging DLL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Most testbenches include the RTL's register includes and name status words through their constants, so a word
+number changed in ``rbx_rdll_regs.vh`` changes in the testbench as well. ``rng_status_freq`` (top level) and
+``rdll_status_words`` (unit) name the DLL's words by their numbers on the register page. M196 moves FREQ_HI from
+offset 2 to offset 3, where INT_LO overwrites it, so FREQ_HI reads zero at the top's ports. M196 to M212 were picked
+by hand: each moves one status-word number or one field of STATE by one (COUNT_HI, the last word, downwards).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Change
+     - Result
+   * - M196
+     - FREQ_HI 2 to 3
+     - killed by ``rng_status_freq`` (FREQ_HI reads 0, every sample off by 2^35) and by ``rdll_status_words``
+   * - M197
+     - STATE 0 to 1
+     - killed by ``rdll_status_words``
+   * - M198, M199
+     - FREQ_LO 1 to 2, INT_LO 3 to 4
+     - killed by ``rdll_status_words``, and by ``rng_status_freq`` (INT_LO only through its exact loop sum)
+   * - M200 to M207
+     - INT_HI, AMPLITUDE, ERROR, RECIP, PHASE_A, PHASE_B, COUNT_LO up by one, COUNT_HI 11 to 10
+     - killed by ``rdll_status_words``
+   * - M208 to M211
+     - STATE fields: state, LOCK, LOAD_PENDING, strong run up by one bit
+     - killed by ``rdll_status_words``
+   * - M212
+     - STATE weak run 16 to 17
+     - killed by ``rdll_status_words`` (weak run read after the uplink is taken away in code tracking)
+
+Against the other tests the same 17 changes fare worse. Run against the 24 top-level tests of
+``top_rng_files.f``, ``regs_top`` and ``rdll_track`` in the simulator (17.5 minutes on three jobs), only the moves of
+STATE, INT_HI, PHASE_A, PHASE_B and the LOCK bit are killed, and M196 is among the 12 survivors. ``make mutants``
+over M196 to M212 took 12 s of wall time on two jobs (``taskset -c 0,1``), and the 17 rows joined
+``dv/mutants/ci.list``, which now has 144 rows.
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^

@@ -162,8 +162,9 @@ meet 64 MHz, and the two-channel command receiver misses it after two attempts, 
 in the first clock of a core reset (the layout kept), or by 0.056 ns of hold on one input on a denser floorplan. Their netlists pass their gate-level tests, but no equivalence check of this tree gave an answer. Every
 other target is met. Paths that fail before repair by their logic depth remain in the carrier loop, the code
 acquisition and the telecommand lock detector, and no layout misses timing on them. Every mutant is killed by a test
-or proved equivalent, and none is waived, except M179 and M184 in the suppressed-carrier derotator and halfband
-cascade, which survive their unit tests while their miters show them not equivalent (open survivors). These and every
+or proved equivalent, and none is waived, except three open survivors: M179 and M184 in the suppressed-carrier
+derotator and halfband cascade, which survive their unit tests while their miters show them not equivalent, and M188
+in the serial stage, whose change no test of the specified demodulator can reach. These and every
 other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
