@@ -525,7 +525,13 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of this tree (6731bce, every RTL and test change; the later commits change documents only), from
+A full ``.ci/run`` of this tree (adaa29e, every test change; the later commits change documents only), from a fresh
+clone with an empty home folder, took 48.8 minutes (2,927 s) on two cores (``taskset -c 0,1``) with the rest of the
+machine idle, and passed with 446 checks, three of them the known mutants M10, M16 and M19. Its ``make test``
+recorded 27.9 CPU minutes in 61 builds and 56.7 in 428 runs. Coverage: 99.5% of lines, 98.8% of branches, 28 of 28
+cover points.
+
+A full ``.ci/run`` of the tree before that (6731bce, every RTL and test change; the later commits change documents only), from
 a fresh clone with an empty home folder, took 45.7 minutes (2,740 s) on two cores (``taskset -c 0,1``) while three
 equivalence checks of two threads each ran on the other cores, and passed with 427 checks, three of them the known
 mutants M10, M16 and M19. Its ``make test`` recorded 28.0 CPU minutes in 60 builds and 52.1 in 424 runs. Coverage:
