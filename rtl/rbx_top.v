@@ -70,16 +70,20 @@ module rbx_top #(
   wire apb_rst_n;
   wire core_live;
   wire apb_live;
+  wire [1:0] chan_live;
+  wire [1:0] chan_reset;
   wire cfg_reload;
 
   rbx_rst_ctrl u_rst (
       .clk       (clk),
       .rst_n     (rst_n),
       .presetn   (presetn),
+      .chan_hold (chan_reset),
       .core_rst_n(core_rst_n),
       .apb_rst_n (apb_rst_n),
       .core_live (core_live),
       .apb_live  (apb_live),
+      .chan_live (chan_live),
       .cfg_reload(cfg_reload)
   );
 
@@ -201,8 +205,6 @@ module rbx_top #(
   wire ref_cfg_ack;
   wire [32*RBX_REF_NSTAT-1:0] ref_stat_data;
 
-  wire [1:0] chan_reset;
-
   // events
   wire ddc_evt_sat;
   wire agc_evt_fullscale;
@@ -267,6 +269,7 @@ module rbx_top #(
       .apb_rst_n          (apb_rst_n),
       .apb_live           (apb_live),
       .core_live          (core_live),
+      .chan_live          (chan_live),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),

@@ -135,3 +135,13 @@ bind rbx_top rbx_tc_serial_chk #(
     .tc_clk   (tc1_clk),
     .tc_lock  (tc1_lock)
 );
+
+bind rbx_regs_group rbx_stat_reset_chk #(
+    .NSTAT     (NSTAT),
+    .STAT_RESET(STAT_RESET),
+    .PRESENT   (PRESENT)
+) u_stat_reset_chk (
+    .clk      (clk),
+    .stat_live(stat_live),
+    .stat_data(stat_data)
+);

@@ -4,15 +4,18 @@
 // domain on a clock edge and the domain that keeps running never sees the other change between
 // edges. Both pins low together clear every flop here at once, which gives a reset without a
 // clock at power-up. cfg_reload pulses for one clock as either domain leaves reset, and the live
-// outputs carry each domain's reset state as data for logic outside that domain.
+// outputs carry each domain's reset state as data for logic outside that domain. chan_live does
+// the same for each channel's reset flop, which is low in a core reset and while chan_hold is set.
 module rbx_rst_ctrl (
     input  wire clk,
     input  wire rst_n,
     input  wire presetn,
+    input  wire [1:0] chan_hold,
     output wire core_rst_n,
     output wire apb_rst_n,
     output wire core_live,
     output wire apb_live,
+    output wire [1:0] chan_live,
     output wire cfg_reload
 );
 
@@ -23,6 +26,7 @@ module rbx_rst_ctrl (
   reg  core_live_q;
   reg  apb_live_q;
   reg  reload_q;
+  reg  [1:0] chan_live_q;
 
   // Low only while both pins are low. Releasing it while one pin is still low is safe because
   // that pin's chain then samples a zero and stays in reset.
@@ -66,10 +70,23 @@ module rbx_rst_ctrl (
     end
   end
 
+  // Each channel's reset flop takes ~chan_hold on every edge and is cleared while the core reset
+  // is on, so it goes high one clock after the core domain. This copy does the same from the core
+  // live flop and falls on the same edges, so the register file can mask the channel's status
+  // words without a path through the channel's clear pins.
+  always @(posedge clk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      chan_live_q <= 2'b00;
+    end else begin
+      chan_live_q <= {2{core_live_q}} & ~chan_hold;
+    end
+  end
+
   assign core_rst_n = core_sync_q;
   assign apb_rst_n  = apb_sync_q;
   assign core_live  = core_live_q;
   assign apb_live   = apb_live_q;
+  assign chan_live  = chan_live_q & {2{core_live_q}};
   assign cfg_reload = reload_q;
 
 endmodule

@@ -53,3 +53,6 @@ localparam integer RBX_ACQ_SEARCH_BIN = 410;
 localparam integer RBX_ACQ_EDGE_BIN = 412;
 localparam integer RBX_ACQ_NOISE_BINS = 820;
 localparam integer RBX_ACQ_MIN_SPACING = 32;
+
+// status words in reset
+localparam [32*RBX_ACQ_NSTAT-1:0] RBX_ACQ_STAT_RESET = {32 * RBX_ACQ_NSTAT{1'b0}};

@@ -61,3 +61,7 @@ localparam integer RBX_AGC_LOG_FRAC = 10;
 
 // shortest compensation delay the digital gain path can meet, in clocks
 localparam integer RBX_AGC_DELAY_MIN = 3;
+
+// status words in reset
+localparam [32*RBX_AGC_NSTAT-1:0] RBX_AGC_STAT_RESET =
+    {32 * RBX_AGC_NSTAT{1'b0}} | (1 << (32 * RBX_AGC_S_STATE + RBX_AGC_STATE_WORD_LIMIT));

@@ -153,3 +153,7 @@ localparam integer RBX_CPLL_STATE_STEP_LSB = 20;
 // lock window power: mean of (I^2 + Q^2) / 2^8 per sample
 localparam integer RBX_CPLL_POWER_W = 24;
 localparam integer RBX_CPLL_POWER_DROP = 8;
+
+// status words in reset
+localparam [32*RBX_CPLL_NSTAT-1:0] RBX_CPLL_STAT_RESET =
+    {32 * RBX_CPLL_NSTAT{1'b0}} | (3 << (32 * RBX_CPLL_S_STATE + RBX_CPLL_STATE_D_LSB));

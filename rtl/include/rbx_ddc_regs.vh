@@ -22,3 +22,6 @@ localparam integer RBX_DDC_S_FULLSCALE = 3;
 
 // DC estimate fraction bits (status word 0 is the estimate in ADC LSB times 2^16)
 localparam integer RBX_DDC_DC_FRAC = 16;
+
+// status words in reset
+localparam [32*RBX_DDC_NSTAT-1:0] RBX_DDC_STAT_RESET = {32 * RBX_DDC_NSTAT{1'b0}};

@@ -34,3 +34,6 @@ localparam integer RBX_DLMOD_STATE_TM_CLK = 2;
 // clocks from xnco_phase and rng_data to dac_data, and from the applied telemetry bit
 localparam integer RBX_DLMOD_LAT = 13;
 localparam integer RBX_DLMOD_TM_LAT = 13;
+
+// status words in reset
+localparam [32*RBX_DLMOD_NSTAT-1:0] RBX_DLMOD_STAT_RESET = {32 * RBX_DLMOD_NSTAT{1'b0}};

@@ -56,3 +56,6 @@ localparam integer RBX_MEAS_CYCLES_W = 32;
 localparam integer RBX_MEAS_TAG_W = 48;
 localparam integer RBX_MEAS_CHIP_FRAC_LSB = 8;
 localparam integer RBX_MEAS_PPS_DELAY = 2;
+
+// status words in reset
+localparam [32*RBX_MEAS_NSTAT-1:0] RBX_MEAS_STAT_RESET = {32 * RBX_MEAS_NSTAT{1'b0}};

@@ -53,3 +53,6 @@ localparam [2:0] RBX_RACQ_ST_SKIP = 3'd1;
 localparam [2:0] RBX_RACQ_ST_FOLD = 3'd2;
 localparam [2:0] RBX_RACQ_ST_EVAL = 3'd3;
 localparam [2:0] RBX_RACQ_ST_REPORT = 3'd4;
+
+// status words in reset
+localparam [32*RBX_RACQ_NSTAT-1:0] RBX_RACQ_STAT_RESET = {32 * RBX_RACQ_NSTAT{1'b0}};

@@ -100,3 +100,6 @@ localparam integer RBX_RDLL_STATE_LOCK = 2;
 localparam integer RBX_RDLL_STATE_LOAD_PENDING = 3;
 localparam integer RBX_RDLL_STATE_LOCK_RUN_LSB = 8;
 localparam integer RBX_RDLL_STATE_LOSS_RUN_LSB = 16;
+
+// status words in reset
+localparam [32*RBX_RDLL_NSTAT-1:0] RBX_RDLL_STAT_RESET = {32 * RBX_RDLL_NSTAT{1'b0}};

@@ -23,3 +23,6 @@ localparam integer RBX_REF_STATE_MODE_LSB = 4;
 localparam integer RBX_REF_STATE_PREF = 6;
 // status word 1: changes of the active reference since the core reset, wrapping 32 bits
 localparam integer RBX_REF_S_CHANGES = 1;
+
+// status words in reset
+localparam [32*RBX_REF_NSTAT-1:0] RBX_REF_STAT_RESET = {32 * RBX_REF_NSTAT{1'b0}};

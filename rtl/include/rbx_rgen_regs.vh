@@ -69,3 +69,6 @@ localparam integer RBX_RGEN_T_CIC_RATE_LOG2 = 3;
 localparam integer RBX_RGEN_T_FRONT_LAT = 72;
 localparam integer RBX_RGEN_T_LAT = 101;
 localparam integer RBX_RGEN_T_DELAY = 448;
+
+// status words in reset
+localparam [32*RBX_RGEN_NSTAT-1:0] RBX_RGEN_STAT_RESET = {32 * RBX_RGEN_NSTAT{1'b0}};

@@ -109,3 +109,7 @@ localparam integer RBX_TCD_DROP_W = 16;
 
 // soft bits and stream
 localparam integer RBX_TCD_FIFO_DEPTH = 16;
+
+// status words in reset
+localparam [32*RBX_TCD_NSTAT-1:0] RBX_TCD_STAT_RESET =
+    {32 * RBX_TCD_NSTAT{1'b0}} | (1 << (32 * RBX_TCD_S_STATE + RBX_TCD_STATE_RANGE));

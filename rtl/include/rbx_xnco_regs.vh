@@ -43,3 +43,6 @@ localparam integer RBX_XNCO_STATE_READY = 4;
 // remainder word: accumulator R and per-clock remainder r, 12 bits each
 localparam integer RBX_XNCO_REM_ACC_LSB = 0;
 localparam integer RBX_XNCO_REM_STEP_LSB = 16;
+
+// status words in reset
+localparam [32*RBX_XNCO_NSTAT-1:0] RBX_XNCO_STAT_RESET = {32 * RBX_XNCO_NSTAT{1'b0}};

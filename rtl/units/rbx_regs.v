@@ -12,6 +12,7 @@ module rbx_regs (
     apb_rst_n,
     apb_live,
     core_live,
+    chan_live,
     paddr,
     psel,
     penable,
@@ -140,6 +141,8 @@ module rbx_regs (
   input wire apb_rst_n;
   input wire apb_live;
   input wire core_live;
+  // status words of each channel's groups are live
+  input wire [1:0] chan_live;
 
   input wire [RBX_APB_AW-1:0] paddr;
   input wire psel;
@@ -276,6 +279,14 @@ module rbx_regs (
   localparam [RBX_APB_DW/8-1:0] STRB_ALL = {RBX_APB_DW / 8{1'b1}};
   localparam DUAL = (CHANNELS == 2);
 
+  // MEAS and RGEN STATE carry the build number in reset too
+  localparam [32*RBX_MEAS_NSTAT-1:0] MEAS_STAT_RESET = RBX_MEAS_STAT_RESET |
+      ({{32 * RBX_MEAS_NSTAT - 2{1'b0}}, BUILD[1:0]} <<
+      (32 * RBX_MEAS_S_STATE + RBX_MEAS_STATE_BUILD_LSB));
+  localparam [32*RBX_RGEN_NSTAT-1:0] RGEN_STAT_RESET = RBX_RGEN_STAT_RESET |
+      ({{32 * RBX_RGEN_NSTAT - 2{1'b0}}, BUILD[1:0]} <<
+      (32 * RBX_RGEN_S_STATE + RBX_RGEN_STATE_BUILD_LSB));
+
   // system word offsets
   localparam [5:0] SYS_W_ID = RBX_SYS_ID[7:2];
   localparam [5:0] SYS_W_COMMIT = RBX_SYS_COMMIT[7:2];
@@ -355,12 +366,14 @@ module rbx_regs (
       .NCFG(RBX_DDC_NCFG),
       .NSTAT(RBX_DDC_NSTAT),
       .CFG_RESET(RBX_DDC_CFG_RESET),
+      .STAT_RESET(RBX_DDC_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_DDC])
   ) u_group_ddc (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[0]),
       .wr_en(grp_wr_en[RBX_GRP_DDC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -381,12 +394,14 @@ module rbx_regs (
       .NCFG(RBX_AGC_NCFG),
       .NSTAT(RBX_AGC_NSTAT),
       .CFG_RESET(RBX_AGC_CFG_RESET),
+      .STAT_RESET(RBX_AGC_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_AGC])
   ) u_group_agc (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[0]),
       .wr_en(grp_wr_en[RBX_GRP_AGC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -407,12 +422,14 @@ module rbx_regs (
       .NCFG(RBX_ACQ_NCFG),
       .NSTAT(RBX_ACQ_NSTAT),
       .CFG_RESET(RBX_ACQ_CFG_RESET),
+      .STAT_RESET(RBX_ACQ_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_ACQ])
   ) u_group_acq (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[0]),
       .wr_en(grp_wr_en[RBX_GRP_ACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -433,12 +450,14 @@ module rbx_regs (
       .NCFG(RBX_CPLL_NCFG),
       .NSTAT(RBX_CPLL_NSTAT),
       .CFG_RESET(RBX_CPLL_CFG_RESET),
+      .STAT_RESET(RBX_CPLL_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_CPLL])
   ) u_group_cpll (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[0]),
       .wr_en(grp_wr_en[RBX_GRP_CPLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -459,12 +478,14 @@ module rbx_regs (
       .NCFG(RBX_XNCO_NCFG),
       .NSTAT(RBX_XNCO_NSTAT),
       .CFG_RESET(RBX_XNCO_CFG_RESET),
+      .STAT_RESET(RBX_XNCO_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_XNCO])
   ) u_group_xnco (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_XNCO]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -485,12 +506,14 @@ module rbx_regs (
       .NCFG(RBX_RACQ_NCFG),
       .NSTAT(RBX_RACQ_NSTAT),
       .CFG_RESET(RBX_RACQ_CFG_RESET),
+      .STAT_RESET(RBX_RACQ_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_RACQ])
   ) u_group_racq (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_RACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -511,12 +534,14 @@ module rbx_regs (
       .NCFG(RBX_RDLL_NCFG),
       .NSTAT(RBX_RDLL_NSTAT),
       .CFG_RESET(RBX_RDLL_CFG_RESET),
+      .STAT_RESET(RBX_RDLL_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_RDLL])
   ) u_group_rdll (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_RDLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -537,12 +562,14 @@ module rbx_regs (
       .NCFG(RBX_RGEN_NCFG),
       .NSTAT(RBX_RGEN_NSTAT),
       .CFG_RESET(RBX_RGEN_CFG_RESET),
+      .STAT_RESET(RGEN_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_RGEN])
   ) u_group_rgen (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_RGEN]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -563,12 +590,14 @@ module rbx_regs (
       .NCFG(RBX_TCD_NCFG),
       .NSTAT(RBX_TCD_NSTAT),
       .CFG_RESET(RBX_TCD_CFG_RESET),
+      .STAT_RESET(RBX_TCD_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_TCD])
   ) u_group_tcd (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[0]),
       .wr_en(grp_wr_en[RBX_GRP_TCD]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -589,12 +618,14 @@ module rbx_regs (
       .NCFG(RBX_DLMOD_NCFG),
       .NSTAT(RBX_DLMOD_NSTAT),
       .CFG_RESET(RBX_DLMOD_CFG_RESET),
+      .STAT_RESET(RBX_DLMOD_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_DLMOD])
   ) u_group_dlmod (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_DLMOD]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -615,12 +646,14 @@ module rbx_regs (
       .NCFG(RBX_MEAS_NCFG),
       .NSTAT(RBX_MEAS_NSTAT),
       .CFG_RESET(RBX_MEAS_CFG_RESET),
+      .STAT_RESET(MEAS_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_MEAS])
   ) u_group_meas (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_MEAS]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -642,12 +675,14 @@ module rbx_regs (
       .NCFG(RBX_REF_NCFG),
       .NSTAT(RBX_REF_NSTAT),
       .CFG_RESET(RBX_REF_CFG_RESET),
+      .STAT_RESET(RBX_REF_STAT_RESET),
       .PRESENT(GRP_PRESENT[RBX_GRP_REF])
   ) u_group_ref (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(core_live),
       .wr_en(grp_wr_en[RBX_GRP_REF]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -669,12 +704,14 @@ module rbx_regs (
       .NCFG(RBX_DDC_NCFG),
       .NSTAT(RBX_DDC_NSTAT),
       .CFG_RESET(RBX_DDC_CFG_RESET),
+      .STAT_RESET(RBX_DDC_STAT_RESET),
       .PRESENT(CH1_PRESENT[RBX_GRP_DDC])
   ) u_group_ddc1 (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[1]),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_DDC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -695,12 +732,14 @@ module rbx_regs (
       .NCFG(RBX_AGC_NCFG),
       .NSTAT(RBX_AGC_NSTAT),
       .CFG_RESET(RBX_AGC_CFG_RESET),
+      .STAT_RESET(RBX_AGC_STAT_RESET),
       .PRESENT(CH1_PRESENT[RBX_GRP_AGC])
   ) u_group_agc1 (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[1]),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_AGC]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -721,12 +760,14 @@ module rbx_regs (
       .NCFG(RBX_ACQ_NCFG),
       .NSTAT(RBX_ACQ_NSTAT),
       .CFG_RESET(RBX_ACQ_CFG_RESET),
+      .STAT_RESET(RBX_ACQ_STAT_RESET),
       .PRESENT(CH1_PRESENT[RBX_GRP_ACQ])
   ) u_group_acq1 (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[1]),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_ACQ]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -747,12 +788,14 @@ module rbx_regs (
       .NCFG(RBX_CPLL_NCFG),
       .NSTAT(RBX_CPLL_NSTAT),
       .CFG_RESET(RBX_CPLL_CFG_RESET),
+      .STAT_RESET(RBX_CPLL_STAT_RESET),
       .PRESENT(CH1_PRESENT[RBX_GRP_CPLL])
   ) u_group_cpll1 (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[1]),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_CPLL]),
       .wr_index(addr_index),
       .wr_data(pwdata),
@@ -773,12 +816,14 @@ module rbx_regs (
       .NCFG(RBX_TCD_NCFG),
       .NSTAT(RBX_TCD_NSTAT),
       .CFG_RESET(RBX_TCD_CFG_RESET),
+      .STAT_RESET(RBX_TCD_STAT_RESET),
       .PRESENT(CH1_PRESENT[RBX_GRP_TCD])
   ) u_group_tcd1 (
       .clk(clk),
       .rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .stat_live(chan_live[1]),
       .wr_en(grp_wr_en[GRP_N + RBX_GRP_TCD]),
       .wr_index(addr_index),
       .wr_data(pwdata),

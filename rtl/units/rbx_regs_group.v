@@ -4,17 +4,19 @@
 // the shadow into the committed copy and drops pending on the same edge. A core reset cancels
 // pending but leaves both copies alone. With PRESENT = 0 the group is tied to its reset values.
 // The unit reads pending through both domains' live flops, so that a reset of either domain
-// reaches it only at a clock edge.
+// reaches it only at a clock edge. While stat_live is low the status words read STAT_RESET.
 module rbx_regs_group #(
     parameter integer               NCFG      = 1,
     parameter integer               NSTAT     = 1,
     parameter         [32*NCFG-1:0] CFG_RESET = {32 * NCFG{1'b0}},
+    parameter         [32*NSTAT-1:0] STAT_RESET = {32 * NSTAT{1'b0}},
     parameter                       PRESENT   = 1'b1
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire                core_live,
     input  wire                apb_live,
+    input  wire                stat_live,
     input  wire                wr_en,
     input  wire [         4:0] wr_index,
     input  wire [        31:0] wr_data,
@@ -38,6 +40,10 @@ module rbx_regs_group #(
   assign cfg_index_valid  = PRESENT && ({27'd0, wr_index} < NCFG);
   assign stat_index_valid = PRESENT && ({27'd0, wr_index} < NSTAT);
 
+  // The unit's registers change through its reset's clear pins, so the first clock of a reset
+  // reads the reset values from constants, selected by a live flop that falls on the same edge.
+  wire [32*NSTAT-1:0] stat_word = stat_live ? stat_data : STAT_RESET;
+
   // read muxes, as AND-OR trees of one-hot selects
   always @(*) begin
     rd_cfg_data  = {WORD_W{1'b0}};
@@ -46,7 +52,7 @@ module rbx_regs_group #(
       rd_cfg_data = rd_cfg_data | ({WORD_W{rd_index == k[4:0]}} & cfg_shadow[WORD_W*k+:WORD_W]);
     end
     for (k = 0; k < NSTAT; k = k + 1) begin
-      rd_stat_data = rd_stat_data | ({WORD_W{rd_index == k[4:0]}} & stat_data[WORD_W*k+:WORD_W]);
+      rd_stat_data = rd_stat_data | ({WORD_W{rd_index == k[4:0]}} & stat_word[WORD_W*k+:WORD_W]);
     end
   end
 
