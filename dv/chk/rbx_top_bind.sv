@@ -145,3 +145,11 @@ bind rbx_regs_group rbx_stat_reset_chk #(
     .stat_live(stat_live),
     .stat_data(stat_data)
 );
+
+bind rbx_top rbx_live_chk u_live_chk (
+    .clk       (clk),
+    .core_rst_n(core_rst_n),
+    .core_live (core_live),
+    .chan_reset(chan_reset),
+    .chan_live (chan_live)
+);

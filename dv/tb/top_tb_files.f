@@ -5,6 +5,7 @@ dv/chk/rbx_meas_chk.sv
 dv/chk/rbx_tc_word_tap.sv
 dv/chk/rbx_tc_serial_chk.sv
 dv/chk/rbx_stat_reset_chk.sv
+dv/chk/rbx_live_chk.sv
 dv/chk/rbx_top_bind.sv
 +define+RBX_TC_SERIAL_CHK
 dv/chk/rbx_ref_chk.sv
