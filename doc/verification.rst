@@ -295,6 +295,14 @@ Test plan
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
+   * - status words around a core reset (one channel, regenerative and transparent builds): every status word of
+       every unit read with its access phase in the last clock before the reset, in its first clock, in the reload
+       clock, in the channel's reload clock and in the two clocks after that, one word and offset per reset. The
+       register pages' reset values from the first clock of the reset up to the channel's load, the committed
+       carrier dump exponent, telecommand EN and RANGE and the EN fields of the other units after it,
+       STATUS.CORE_RESET 0 in the last clock before the reset and 1 from its first clock to its last, the gain
+       word 0 from the first clock, and every read with no wait state and PSLVERR low
+     - ``reset_status_first``, ``reset_status_first_transp``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
    * - carrier loop limits: a write of SETTLE below 16 refused with the old word kept, and a carrier COMMIT refused,
@@ -466,6 +474,13 @@ Test plan
        relocks with no commit while channel 0 keeps bit lock and delivers. Both interfaces of both channels
        are compared with the sent bits (no drop, no error, 2 and 3 locks)
      - ``dual_reset_relock``
+   * - status words around a core reset and a channel hold (two channels, command receiver and regenerative): the
+       reads of ``reset_status_first`` on both channels, then every word of a receiver unit around a CHAN_RESET
+       hold of its channel written in clock w and released in clock v. The word must read its reset value in
+       w + 2, the first held clock, and in v + 2 and v + 3, the last held clock and the channel's reload clock,
+       and the committed fields in v + 4 and v + 5, while the other channel's copy reads live in w + 2. The held
+       channel's gain word must read INIT in w + 1 and 0 from w + 2
+     - ``reset_status_dual``, ``reset_status_dual_regen``
    * - reference switch in the transparent build, two channels: channel 0's antenna blocked under the automatic
        policy, the switch checked as in ``dual_fade_switch``, and the delay after it the nominal plus the 3 ns path
        difference within 2 ns

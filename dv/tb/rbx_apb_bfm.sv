@@ -169,6 +169,25 @@ module rbx_apb_bfm #(
     read_err = rsp_chain_err;
   endtask
 
+  // two reads, the second access phase two clocks after the first
+  task automatic read_pair(input logic [ADDR_W-1:0] addr, input logic [ADDR_W-1:0] next_addr,
+                           output logic [DATA_W-1:0] data, output bit err,
+                           output logic [DATA_W-1:0] next_data, output bit next_err);
+    wait (!req_pending);
+    req_chain = 1'b1;
+    req_write = 1'b0;
+    req_addr = addr;
+    req_chain_addr = next_addr;
+    req_wdata = '0;
+    req_strb = '0;
+    req_pending = 1'b1;
+    wait (!req_pending);
+    data = rsp_rdata;
+    err = rsp_err;
+    next_data = rsp_chain_rdata;
+    next_err = rsp_chain_err;
+  endtask
+
   // Writes back to back, with idle[k] clocks before write k. err is set if any was refused.
   task automatic write_burst(input logic [ADDR_W-1:0] addr[$], input logic [DATA_W-1:0] data[$],
                              input int idle[$], output bit err);

@@ -1067,5 +1067,16 @@ module tb_top;
   `include "tc_noise_lock.svh"
   `RBX_TEST_IF(tc_noise_point(test_name), test_tc_noise_lock(tc_noise_channel))
 `endif
+`ifdef RBX_DUAL_TESTS
+  `define RBX_RESET_STATUS_TESTS
+`endif
+`ifdef RBX_TRANSP_TESTS
+  `define RBX_RESET_STATUS_TESTS
+`endif
+`ifdef RBX_RESET_STATUS_TESTS
+  // status words around the edges of a core reset and of a channel hold
+  `include "reset_status.svh"
+  `RBX_TEST_IF(test_name == "reset_status_dual" || test_name == "reset_status_dual_regen" || test_name == "reset_status_first" || test_name == "reset_status_first_transp", test_reset_status())
+`endif
 
 endmodule
