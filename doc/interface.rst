@@ -450,7 +450,7 @@ by a flop of their own, which the core reset clears at once and which otherwise 
 every clock. We never gate the core reset with the bit, because such a gate can glitch when both
 change on one edge. A bit written 1 is set at the end of the write, and the flop holds that
 channel's receiver units in reset from the second clock after the write. A bit written 0 in access
-clock w releases them from clock w + 3, the channel's reload clock. The first clock after the
+clock w releases them from clock w + 2, the channel's reload clock. The first clock after the
 channel's reset ends is the channel's reload clock, and on the edge that ends it the units load
 their committed copies together, as after ``rst_n``. The register file, the other channel and the
 downlink keep running. ``presetn`` clears both bits, and ``rst_n`` resets both channels whatever the

@@ -477,8 +477,8 @@ Test plan
    * - status words around a core reset and a channel hold (two channels, command receiver and regenerative): the
        reads of ``reset_status_first`` on both channels, then every word of a receiver unit around a CHAN_RESET
        hold of its channel written in clock w and released in clock v. The word must read its reset value in
-       w + 2, the first held clock, and in v + 2 and v + 3, the last held clock and the channel's reload clock,
-       and the committed fields in v + 4 and v + 5, while the other channel's copy reads live in w + 2. The held
+       w + 2, the first held clock, and in v + 2, the channel's reload clock, and the committed fields in v + 3
+       to v + 5, while the other channel's copy reads live in w + 2. The held
        channel's gain word must read INIT in w + 1 and 0 from w + 2
      - ``reset_status_dual``, ``reset_status_dual_regen``
    * - reference switch in the transparent build, two channels: channel 0's antenna blocked under the automatic

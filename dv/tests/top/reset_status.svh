@@ -426,8 +426,8 @@ endtask
 
 // Three holds of the word's channel through CHAN_RESET, written in clock w and released in clock
 // v: the word before the write, in clock w + 2 (the first held clock) and in clocks v + 2 to v + 5,
-// which the specification makes the last held clock, the channel's reload clock and the two clocks
-// after it, and the other channel's copy of the word in clock w + 2.
+// which the specification makes the channel's reload clock and the three clocks after it, and the
+// other channel's copy of the word in clock w + 2.
 task automatic stat_hold_words(input stat_word_t words[$]);
   logic [31:0] data;
   logic [31:0] pair_data;
@@ -460,12 +460,12 @@ task automatic stat_hold_words(input stat_word_t words[$]);
     stat_judge(w, live_clock, STAT_LIVE, $sformatf("%0d clocks before its channel's hold write",
                                                   hold_clock - live_clock));
     stat_judge(w, hold_clock + 2, STAT_RESET, "in the first clock of its channel's hold");
-    stat_judge(w, release_clock + 2, STAT_RESET, "in the last clock of its channel's hold");
-    stat_judge(w, release_clock + 5, STAT_LOADED, "two clocks after its channel's reload clock");
+    stat_judge(w, release_clock + 2, STAT_RESET, "in its channel's reload clock after a hold");
+    stat_judge(w, release_clock + 5, STAT_LOADED, "three clocks after its channel's reload clock");
     stat_gain_check(w.channel, hold_clock + 1, 1'b1, "the last clock before its hold");
     stat_gain_check(w.channel, hold_clock + 2, 1'b0, "the first clock of its hold");
-    stat_gain_check(w.channel, release_clock + 2, 1'b0, "the last clock of its hold");
-    stat_gain_check(w.channel, release_clock + 3, 1'b0, "its reload clock after a hold");
+    stat_gain_check(w.channel, release_clock + 1, 1'b0, "the last clock of its hold");
+    stat_gain_check(w.channel, release_clock + 2, 1'b0, "its reload clock after a hold");
     stat_gain_check(other.channel, hold_clock + 2, 1'b1,
                     "the first clock of the other channel's hold");
     stat_settle(1'b0);
@@ -481,7 +481,7 @@ task automatic stat_hold_words(input stat_word_t words[$]);
     u_apb.read(w.addr, data, err);
     stat_hold_writes(w.channel, hold_clock, release_clock);
     stat_judge(other, hold_clock + 2, STAT_LIVE, "in the first clock of the other channel's hold");
-    stat_judge(w, release_clock + 4, STAT_LOADED, "in the clock after its channel's reload clock");
+    stat_judge(w, release_clock + 4, STAT_LOADED, "two clocks after its channel's reload clock");
     stat_settle(1'b0);
 
     stat_accesses.delete();
@@ -492,8 +492,8 @@ task automatic stat_hold_words(input stat_word_t words[$]);
     release_clock = stat_accesses[$].clock;
     u_apb.read_pair(w.addr, w.addr, data, err, pair_data, pair_err);
     stat_hold_writes(w.channel, hold_clock, release_clock);
-    stat_judge(w, release_clock + 3, STAT_RESET, "in its channel's reload clock after a hold");
-    stat_judge(w, release_clock + 5, STAT_LOADED, "two clocks after its channel's reload clock");
+    stat_judge(w, release_clock + 3, STAT_LOADED, "in the clock after its channel's reload clock");
+    stat_judge(w, release_clock + 5, STAT_LOADED, "three clocks after its channel's reload clock");
     stat_settle(1'b0);
   end
 endtask
