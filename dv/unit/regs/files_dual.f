@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit/regs
 rtl/common/rbx_rst_ctrl.v
+rtl/common/rbx_chan_rst.v
 rtl/units/rbx_regs_group.v
 rtl/units/rbx_regs.v
 dv/chk/rbx_apb_chk.sv

@@ -8,6 +8,7 @@ module rbx_regs_stub #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
+    input  logic                stat_rst_n,
     input  logic [ 32*NCFG-1:0] cfg_shadow,
     input  logic [ 32*NCFG-1:0] cfg_committed,
     input  logic                cfg_reload,
@@ -43,10 +44,14 @@ module rbx_regs_stub #(
     if (cfg_ack) acks <= acks + 1;
   end
 
-  // status words read as zero in reset
+  // Status words carry TAG in their top byte, where no reset value has a bit set, so a read that
+  // gives a held unit's words, or reset values while the unit runs, is seen. In reset (stat_rst_n
+  // is the unit's own reset net) they hold a pattern rather than the reset values, so that only
+  // the register file's read path can give those.
   always_comb begin
     for (int k = 0; k < NSTAT; k++) begin
-      stat_data[32*k+:32] = rst_n ? {TAG, k[7:0], ticks_q} ^ active_q[31:0] : 32'd0;
+      stat_data[32*k+:32] = stat_rst_n ? {TAG, k[7:0] ^ active_q[23:16], ticks_q ^ active_q[15:0]} :
+          {TAG, k[7:0], 16'hA5A5};
     end
   end
 

@@ -437,7 +437,7 @@ task automatic test_rst_core();
   read_expect(RBX_SYS_COMMIT, 32'd0, 1'b0);
   read_expect(RBX_SYS_STATUS, 32'd1, 1'b0);
   write_expect(RBX_SYS_COMMIT, 32'd1 << RBX_GRP_DDC, 1'b1);
-  read_expect(stat_addr(RBX_GRP_CPLL, 0), 32'd0, 1'b0);
+  read_expect(stat_addr(RBX_GRP_CPLL, 0), stat_reset[RBX_GRP_CPLL][0], 1'b0);
   read_expect(cfg_addr(RBX_GRP_CPLL, 1), half[0], 1'b0);
   write_expect(cfg_addr(RBX_GRP_DDC, 1), 32'h0000_5555, 1'b0);
   random_traffic(30);

@@ -47,18 +47,41 @@ module tb_rbx_regs #(
   logic apb_rst_n;
   logic core_live;
   logic apb_live;
+  logic [1:0] chan_live;
   logic cfg_reload;
+  logic [1:0] chan_reset;
+
+  // A read cannot have its access phase in the clock after a CHAN_RESET write, which is the last
+  // clock before the hold, so tests can also hold a channel here.
+  logic [1:0] hold_force = 2'b00;
+  wire [1:0] chan_hold = chan_reset | hold_force;
 
   rbx_rst_ctrl u_rst (
       .clk(clk),
       .rst_n(rst_n_pin),
       .presetn(presetn_pin),
+      .chan_hold(chan_hold),
       .core_rst_n(core_rst_n),
       .apb_rst_n(apb_rst_n),
       .core_live(core_live),
       .apb_live(apb_live),
+      .chan_live(chan_live),
       .cfg_reload(cfg_reload)
   );
+
+  // each channel's reset flop, as the receiver channels have it
+  logic [1:0] chan_rst_n;
+
+  for (genvar c = 0; c < 2; c++) begin : g_chan_rst
+    rbx_chan_rst u_chan_rst (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .hold(chan_hold[c]),
+        .chan_rst_n(chan_rst_n[c]),
+        .chan_held(),
+        .chan_reload()
+    );
+  end
 
   // APB
   logic [12:0] paddr = '0;
@@ -126,7 +149,6 @@ module tb_rbx_regs #(
   logic [32*RBX_CPLL_NSTAT-1:0] cpll1_stat;
   logic [32*RBX_TCD_NSTAT-1:0] tcd1_stat;
   logic [32*RBX_REF_NSTAT-1:0] ref_stat;
-  logic [1:0] chan_reset;
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] ack;
 
@@ -138,6 +160,7 @@ module tb_rbx_regs #(
       .apb_rst_n(apb_rst_n),
       .apb_live(apb_live),
       .core_live(core_live),
+      .chan_live(chan_live),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -259,6 +282,7 @@ module tb_rbx_regs #(
   ) u_ref (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(ref_shadow),
       .cfg_committed(ref_committed),
       .cfg_reload(cfg_reload),
@@ -276,6 +300,7 @@ module tb_rbx_regs #(
   ) u_ddc1 (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[1]),
       .cfg_shadow(ddc1_shadow),
       .cfg_committed(ddc1_committed),
       .cfg_reload(cfg_reload),
@@ -293,6 +318,7 @@ module tb_rbx_regs #(
   ) u_agc1 (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[1]),
       .cfg_shadow(agc1_shadow),
       .cfg_committed(agc1_committed),
       .cfg_reload(cfg_reload),
@@ -310,6 +336,7 @@ module tb_rbx_regs #(
   ) u_acq1 (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[1]),
       .cfg_shadow(acq1_shadow),
       .cfg_committed(acq1_committed),
       .cfg_reload(cfg_reload),
@@ -327,6 +354,7 @@ module tb_rbx_regs #(
   ) u_cpll1 (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[1]),
       .cfg_shadow(cpll1_shadow),
       .cfg_committed(cpll1_committed),
       .cfg_reload(cfg_reload),
@@ -344,6 +372,7 @@ module tb_rbx_regs #(
   ) u_tcd1 (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[1]),
       .cfg_shadow(tcd1_shadow),
       .cfg_committed(tcd1_committed),
       .cfg_reload(cfg_reload),
@@ -362,6 +391,7 @@ module tb_rbx_regs #(
   ) u_meas (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(meas_shadow),
       .cfg_committed(meas_committed),
       .cfg_reload(cfg_reload),
@@ -393,6 +423,7 @@ module tb_rbx_regs #(
   ) u_ddc (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[0]),
       .cfg_shadow(ddc_shadow),
       .cfg_committed(ddc_committed),
       .cfg_reload(cfg_reload),
@@ -410,6 +441,7 @@ module tb_rbx_regs #(
   ) u_agc (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[0]),
       .cfg_shadow(agc_shadow),
       .cfg_committed(agc_committed),
       .cfg_reload(cfg_reload),
@@ -427,6 +459,7 @@ module tb_rbx_regs #(
   ) u_rgen (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(rgen_shadow),
       .cfg_committed(rgen_committed),
       .cfg_reload(cfg_reload),
@@ -444,6 +477,7 @@ module tb_rbx_regs #(
   ) u_rdll (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(rdll_shadow),
       .cfg_committed(rdll_committed),
       .cfg_reload(cfg_reload),
@@ -461,6 +495,7 @@ module tb_rbx_regs #(
   ) u_racq (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(racq_shadow),
       .cfg_committed(racq_committed),
       .cfg_reload(cfg_reload),
@@ -478,6 +513,7 @@ module tb_rbx_regs #(
   ) u_acq (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[0]),
       .cfg_shadow(acq_shadow),
       .cfg_committed(acq_committed),
       .cfg_reload(cfg_reload),
@@ -495,6 +531,7 @@ module tb_rbx_regs #(
   ) u_cpll (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[0]),
       .cfg_shadow(cpll_shadow),
       .cfg_committed(cpll_committed),
       .cfg_reload(cfg_reload),
@@ -512,6 +549,7 @@ module tb_rbx_regs #(
   ) u_xnco (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(xnco_shadow),
       .cfg_committed(xnco_committed),
       .cfg_reload(cfg_reload),
@@ -529,6 +567,7 @@ module tb_rbx_regs #(
   ) u_dlmod (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(core_rst_n),
       .cfg_shadow(dlmod_shadow),
       .cfg_committed(dlmod_committed),
       .cfg_reload(cfg_reload),
@@ -546,6 +585,7 @@ module tb_rbx_regs #(
   ) u_tcd (
       .clk(clk),
       .rst_n(core_rst_n),
+      .stat_rst_n(chan_rst_n[0]),
       .cfg_shadow(tcd_shadow),
       .cfg_committed(tcd_committed),
       .cfg_reload(cfg_reload),
@@ -561,6 +601,7 @@ module tb_rbx_regs #(
   bit present[SLOTS];
   logic [3:0] block_of[SLOTS];
   logic [31:0] reset_word[SLOTS][WORDS];
+  logic [31:0] stat_reset[SLOTS][WORDS];
   logic [31:0] dut_shadow[SLOTS][WORDS];
   logic [31:0] dut_committed[SLOTS][WORDS];
   logic [31:0] unit_stat[SLOTS][WORDS];
@@ -572,7 +613,10 @@ module tb_rbx_regs #(
       nstat[g] = 0;
       present[g] = 1'b0;
       block_of[g] = 4'hF;
-      for (int k = 0; k < WORDS; k++) reset_word[g][k] = '0;
+      for (int k = 0; k < WORDS; k++) begin
+        reset_word[g][k] = '0;
+        stat_reset[g][k] = '0;
+      end
     end
     ncfg[RBX_GRP_DDC] = RBX_DDC_NCFG;
     ncfg[RBX_GRP_AGC] = RBX_AGC_NCFG;
@@ -641,13 +685,26 @@ module tb_rbx_regs #(
     block_of[RBX_GRP_REF] = RBX_BLK_REF;
     present[RBX_GRP_REF] = DUAL;
     for (int k = 0; k < RBX_REF_NCFG; k++) reset_word[RBX_GRP_REF][k] = RBX_REF_CFG_RESET[32*k+:32];
+
+    // Status words in reset, as the register pages give them, and zero where they give none. The
+    // AGC word on agc_gain is INIT (0) in reset, so AGC STATE has WORD_LIMIT set.
+    stat_reset[RBX_GRP_AGC][0] = 32'h0000_2000;
+    stat_reset[RBX_GRP_CPLL][0] = 32'h0000_0300;
+    stat_reset[RBX_GRP_TCD][0] = 32'h0000_0004;
+    // BUILD field of RGEN STATE and MEAS STATE (word 47)
+    stat_reset[RBX_GRP_RGEN][0] = 32'(BUILD) << 4;
+    stat_reset[RBX_GRP_MEAS][15] = 32'(BUILD) << 4;
+
     for (int g = 0; g < GRPS; g++) begin
       if (!(g inside {RBX_GRP_DDC, RBX_GRP_AGC, RBX_GRP_ACQ, RBX_GRP_CPLL, RBX_GRP_TCD})) continue;
       ncfg[GRPS+g] = ncfg[g];
       nstat[GRPS+g] = nstat[g];
       block_of[GRPS+g] = block_of[g];
       present[GRPS+g] = DUAL;
-      for (int k = 0; k < WORDS; k++) reset_word[GRPS+g][k] = reset_word[g][k];
+      for (int k = 0; k < WORDS; k++) begin
+        reset_word[GRPS+g][k] = reset_word[g][k];
+        stat_reset[GRPS+g][k] = stat_reset[g][k];
+      end
     end
   end
 
@@ -811,6 +868,21 @@ module tb_rbx_regs #(
     return (w <= 65536.0 * t) && (t <= 4.0 * w);
   endfunction
 
+  // Domain of a slot's status words: 0 the core, 1 channel 0, 2 channel 1
+  function automatic int stat_domain(input int s);
+    if (!((s % GRPS) inside {RBX_GRP_DDC, RBX_GRP_AGC, RBX_GRP_ACQ, RBX_GRP_CPLL, RBX_GRP_TCD}))
+      return 0;
+    return (s >= GRPS) ? 2 : 1;
+  endfunction
+
+  // While the core is in reset, or a channel is held, that domain's status words read their
+  // reset values.
+  function automatic bit stat_held(input int s);
+    int domain = stat_domain(s);
+    if (!core_rst_n) return 1'b1;
+    return domain > 0 && !chan_rst_n[domain-1];
+  endfunction
+
   function automatic logic [31:0] pending_word(input int base = 0);
     logic [31:0] w = '0;
     for (int g = 0; g < GRPS; g++) w[g] = m_pending[base+g] & core_rst_n;
@@ -873,6 +945,7 @@ module tb_rbx_regs #(
       end else if (offset >= 8'h80) begin
         k = int'(offset - 8'h80) / 4;
         if (k >= nstat[s] || write) err = 1'b1;
+        else if (stat_held(s)) rdata = stat_reset[s][k];
         else rdata = unit_stat[s][k];
       end else begin
         k = int'(offset) / 4;
