@@ -295,6 +295,13 @@ Test plan
    * - each reset alone in mid-traffic, both resets, access in the first clock after each reset, reset in the clock of a commit
      - ``regs_rst_core``, ``regs_rst_apb``, ``regs_rst_both``, ``reset_core``, ``reset_apb``, ``reset_commit_race``,
        ``review_reset_assert``
+   * - status reads of every group in each build and channel count, with the access phase in the last clock before, the
+       first and last clocks of, and the first two clocks after a core reset and a hold of each channel. A core group
+       reads its reset values in the core reset alone, a channel's group in the core reset, in the clock after it and
+       while the channel is held. A read right after a CHAN_RESET write falls in the first held clock, and one right
+       after the write that clears it in the first clock after the hold. The stand-in units drive words that match no
+       reset value, in reset too, so only the read path can give the reset values
+     - ``regs_stat_live``, ``regs_stat_live_dual``, ``regs_stat_live_transp``, ``regs_stat_live_cmdrx``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
    * - carrier loop limits: a write of SETTLE below 16 refused with the old word kept, and a carrier COMMIT refused,

@@ -881,6 +881,140 @@ task automatic test_channel1();
   test_random(2500);
 endtask
 
+// Status reads around resets and holds. Each read's data, the unit's word and the reset nets
+// are taken in the middle of its access phase, so the check is free of races with the edges.
+localparam int STAT_HELD = 4;
+
+task automatic stat_read_mid(input int s, input int k, output logic [31:0] rdata,
+                             output logic [31:0] live, output bit held);
+  #1;
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = stat_addr(s, k);
+  pwdata = $urandom;
+  pstrb = 4'h0;
+  @(posedge clk);
+  #1;
+  penable = 1'b1;
+  @(negedge clk);
+  if (pready !== 1'b1 || pslverr !== 1'b0)
+    fail($sformatf("status read %h: pready %b pslverr %b in its access phase", paddr, pready,
+                   pslverr));
+  rdata = prdata;
+  live = unit_stat[s][k];
+  held = stat_held(s);
+  @(posedge clk);
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic stat_check(input string where, input int s, input int k, input bit exp_held,
+                          input logic [31:0] rdata, input logic [31:0] live, input bit held);
+  logic [31:0] expected = exp_held ? stat_reset[s][k] : live;
+  if (live === stat_reset[s][k])
+    fail($sformatf("%s: slot %0d status word %0d is driven at its reset value %h", where, s, k,
+                   live));
+  if (held !== exp_held)
+    fail($sformatf("%s: the bench's reset nets have slot %0d %s, against the test's timing", where,
+                   s, held ? "held" : "live"));
+  if (rdata !== expected)
+    fail($sformatf("%s: slot %0d status word %0d reads %h, expected the %s %h", where, s, k, rdata,
+                   exp_held ? "reset value" : "live word", expected));
+endtask
+
+// A core reset (domain 0) or a hold of channel domain - 1 covers clocks 2 to STAT_HELD + 1,
+// counted from the clock that starts at the call's first edge, and a read of slot s has its
+// access phase in clock `at`.
+task automatic stat_read_around(input int domain, input int s, input int k, input int at);
+  logic [31:0] rdata;
+  logic [31:0] live;
+  bit held;
+  bit exp_held;
+  int owner = stat_domain(s);
+  string where;
+  @(posedge clk);
+  fork
+    begin
+      repeat (at - 1) @(posedge clk);
+      stat_read_mid(s, k, rdata, live, held);
+    end
+    if (domain == 0) begin
+      @(negedge clk);
+      rst_n_pin = 1'b0;
+      repeat (STAT_HELD) @(negedge clk);
+      rst_n_pin = 1'b1;
+    end else begin
+      repeat (2) @(negedge clk);
+      hold_force[domain-1] = 1'b1;
+      repeat (STAT_HELD) @(negedge clk);
+      hold_force[domain-1] = 1'b0;
+    end
+  join
+
+  // the channels leave a core reset one clock after the core
+  if (domain == 0)
+    exp_held = (at >= 2 && at <= STAT_HELD + 1) || (owner > 0 && at == STAT_HELD + 2);
+  else exp_held = owner == domain && at >= 2 && at <= STAT_HELD + 1;
+  where = $sformatf("%s, clock %0d", domain == 0 ? "core reset" :
+                    $sformatf("hold of channel %0d", domain - 1), at);
+  stat_check(where, s, k, exp_held, rdata, live, held);
+  idle(3);
+endtask
+
+// A hold through CHAN_RESET, as the top has it: a read right after the write that sets the bit
+// falls in the first held clock, and one right after the write that clears it in the first clock
+// after the hold.
+task automatic stat_read_chan_reset(input int c, input int s, input int k);
+  logic [31:0] rdata;
+  logic [31:0] live;
+  bit held;
+  write_expect(RBX_SYS_CHAN_RESET, 32'd1 << c, 1'b0);
+  stat_read_mid(s, k, rdata, live, held);
+  stat_check($sformatf("first clock of a CHAN_RESET hold of channel %0d", c), s, k,
+             stat_domain(s) == c + 1, rdata, live, held);
+  write_expect(RBX_SYS_CHAN_RESET, 32'd0, 1'b0);
+  stat_read_mid(s, k, rdata, live, held);
+  stat_check($sformatf("first clock after a CHAN_RESET hold of channel %0d", c), s, k, 1'b0,
+             rdata, live, held);
+  idle(2);
+endtask
+
+// the word with a non-zero reset value, if the group has one
+function automatic int stat_reset_index(input int s);
+  for (int k = 0; k < nstat[s]; k++) if (stat_reset[s][k] != '0) return k;
+  return 0;
+endfunction
+
+// every group's status words around a core reset and each channel's hold
+task automatic test_stat_live();
+  int positions[5] = '{1, 2, STAT_HELD + 1, STAT_HELD + 2, STAT_HELD + 3};
+  int k;
+  int reads = 0;
+  bnd_period = 4;
+  for (int domain = 0; domain <= CHANNELS; domain++) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!present[s]) continue;
+      for (int n = 0; n < 2; n++) begin
+        k = (n == 0) ? stat_reset_index(s) : $urandom_range(nstat[s] - 1);
+        foreach (positions[p]) begin
+          stat_read_around(domain, s, k, positions[p]);
+          reads++;
+        end
+      end
+    end
+  end
+  for (int c = 0; c < CHANNELS; c++) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!present[s]) continue;
+      stat_read_chan_reset(c, s, stat_reset_index(s));
+      stat_read_chan_reset(c, s, $urandom_range(nstat[s] - 1));
+      reads += 4;
+    end
+  end
+  $display("%0d status reads around resets and holds", reads);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs_errors": begin
@@ -949,6 +1083,27 @@ task automatic run_test(input string name);
       traffic_page1 = 1'b1;
       evt1_rate = 40;
       test_random(8000);
+    end
+    "regs_stat_live": begin
+      watchdog = 40000;
+      if (BUILD != RBX_BUILD_REGEN || CHANNELS != 1)
+        fail("regs_stat_live needs the regenerative build with one channel");
+      test_stat_live();
+    end
+    "regs_stat_live_dual": begin
+      watchdog = 40000;
+      if (CHANNELS != 2) fail("regs_stat_live_dual needs two channels");
+      test_stat_live();
+    end
+    "regs_stat_live_transp": begin
+      watchdog = 40000;
+      if (BUILD != RBX_BUILD_TRANSP) fail("regs_stat_live_transp needs the transparent build");
+      test_stat_live();
+    end
+    "regs_stat_live_cmdrx": begin
+      watchdog = 40000;
+      if (BUILD != RBX_BUILD_CMDRX) fail("regs_stat_live_cmdrx needs the command-receiver build");
+      test_stat_live();
     end
     default: fail("unknown test");
   endcase
