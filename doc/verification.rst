@@ -1796,8 +1796,10 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        both resets and outside the reload clock the unit runs with exactly the committed words, each copy changes only on
        its own strobe, pending rises only on a commit request and falls on the edge of the acknowledge, an idle unit
        takes a pending commit in the next clock unless it defers it, and a reload finds either the core just out of
-       reset or the reset configuration committed.
-     - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
+       reset or the reset configuration committed. With a free hold bit per channel and a channel reset flop for each
+       beside the reset control, the live outputs equal their reset nets in every clock: ``core_live`` the core
+       reset, ``apb_live`` the register-file reset and each ``chan_live`` bit its channel's reset flop.
+     - complete proof by induction. ``commit_props`` runs the same checkers under random resets, holds and commits.
    * - ``refsel``
      - ``rbx_refsel`` with free locks, policy words, commits, reloads and reset. A take is a reload or a commit
        acknowledge. At a take a fixed policy names its channel, and the automatic policy the one channel in lock or the

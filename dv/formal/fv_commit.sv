@@ -1,4 +1,4 @@
-// Proof harness of one commit group: reset control, register-file group and active copy
+// Proof harness of one commit group and the reset control, with both channels' reset flops
 module fv_commit (
     input logic        clk,
     input logic        rst_n,
@@ -9,7 +9,8 @@ module fv_commit (
     input logic        commit_set,
     input logic        boundary,
     input logic        idle,
-    input logic        defer
+    input logic        defer,
+    input logic [ 1:0] chan_hold
 );
 
   localparam integer NCFG = 2;
@@ -18,6 +19,8 @@ module fv_commit (
   logic apb_rst_n;
   logic core_live;
   logic apb_live;
+  logic [1:0] chan_live;
+  logic [1:0] chan_rst_n;
   logic cfg_reload;
   logic [32*NCFG-1:0] cfg_shadow;
   logic [32*NCFG-1:0] cfg_committed;
@@ -34,12 +37,26 @@ module fv_commit (
       .clk       (clk),
       .rst_n     (rst_n),
       .presetn   (presetn),
+      .chan_hold (chan_hold),
       .core_rst_n(core_rst_n),
       .apb_rst_n (apb_rst_n),
       .core_live (core_live),
       .apb_live  (apb_live),
+      .chan_live (chan_live),
       .cfg_reload(cfg_reload)
   );
+
+  // each channel's reset flop, as the receiver channels have it
+  for (genvar c = 0; c < 2; c++) begin : g_chan_rst
+    rbx_chan_rst u_chan_rst (
+        .clk        (clk),
+        .rst_n      (core_rst_n),
+        .hold       (chan_hold[c]),
+        .chan_rst_n (chan_rst_n[c]),
+        .chan_held  (),
+        .chan_reload()
+    );
+  end
 
   rbx_regs_group #(
       .NCFG (NCFG),
@@ -49,6 +66,7 @@ module fv_commit (
       .rst_n           (apb_rst_n),
       .core_live       (core_live),
       .apb_live        (apb_live),
+      .stat_live       (core_live),
       .wr_en           (wr_en),
       .wr_index        (wr_index),
       .wr_data         (wr_data),
@@ -99,6 +117,16 @@ module fv_commit (
       .cfg_pending  (cfg_pending),
       .cfg_ack      (cfg_ack),
       .cfg_active   (cfg_active)
+  );
+
+  rbx_live_props u_live_props (
+      .clk       (clk),
+      .core_rst_n(core_rst_n),
+      .apb_rst_n (apb_rst_n),
+      .core_live (core_live),
+      .apb_live  (apb_live),
+      .chan_rst_n(chan_rst_n),
+      .chan_live (chan_live)
   );
 
 endmodule

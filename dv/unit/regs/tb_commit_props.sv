@@ -1,4 +1,4 @@
-// Commit path properties in simulation: random resets, writes, commits and unit boundaries
+// Commit path and live-output properties in simulation: random resets, holds, writes and commits
 `timescale 1ns / 100fs
 
 module tb_commit_props;
@@ -15,6 +15,7 @@ module tb_commit_props;
   logic boundary = 1'b0;
   logic idle = 1'b0;
   logic defer = 1'b0;
+  logic [1:0] chan_hold = 2'b00;
 
   always #7.8125 clk = ~clk;
 
@@ -29,7 +30,8 @@ module tb_commit_props;
       .commit_set(commit_set),
       .boundary  (boundary),
       .idle      (idle),
-      .defer     (defer)
+      .defer     (defer),
+      .chan_hold (chan_hold)
   );
 
   wire cfg_pending = u_fv.cfg_pending;
@@ -54,6 +56,7 @@ module tb_commit_props;
       boundary = ($urandom_range(0, 15) == 0);
       idle = ($urandom_range(0, 31) == 0);
       defer = ($urandom_range(0, 7) == 0);
+      if ($urandom_range(0, 31) == 0) chan_hold = 2'($urandom);
       if ($urandom_range(0, 2999) == 0) begin
         rst_n = 1'b0;
         core_resets++;
