@@ -302,6 +302,10 @@ Test plan
        after the write that clears it in the first clock after the hold. The stand-in units drive words that match no
        reset value, in reset too, so only the read path can give the reset values
      - ``regs_stat_live``, ``regs_stat_live_dual``, ``regs_stat_live_transp``, ``regs_stat_live_cmdrx``
+   * - the live outputs of the reset control against the core and register-file reset nets and each channel's reset
+       flop on every edge, under random pins and holds, with both pins low together, pins that change between edges
+       and holds that change on the edge where a core reset starts or ends, or on the edge after it
+     - ``rst_live``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
    * - carrier loop limits: a write of SETTLE below 16 refused with the old word kept, and a carrier COMMIT refused,
