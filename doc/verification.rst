@@ -303,6 +303,17 @@ Test plan
        STATUS.CORE_RESET 0 in the last clock before the reset and 1 from its first clock to its last, the gain
        word 0 from the first clock, and every read with no wait state and PSLVERR low
      - ``reset_status_first``, ``reset_status_first_transp``
+   * - status reads of every group in each build and channel count, with the access phase in the last clock before, the
+       first and last clocks of, and the first two clocks after a core reset and a hold of each channel. A core group
+       reads its reset values in the core reset alone, a channel's group in the core reset, in the clock after it and
+       while the channel is held. A read right after a CHAN_RESET write falls in the first held clock, and one right
+       after the write that clears it in the first clock after the hold. The stand-in units drive words that match no
+       reset value, in reset too, so only the read path can give the reset values
+     - ``regs_stat_live``, ``regs_stat_live_dual``, ``regs_stat_live_transp``, ``regs_stat_live_cmdrx``
+   * - the live outputs of the reset control against the core and register-file reset nets and each channel's reset
+       flop on every edge, under random pins and holds, with both pins low together, pins that change between edges
+       and holds that change on the edge where a core reset starts or ends, or on the edge after it
+     - ``rst_live``
    * - commits that disable a unit or meet an idle unit
      - ``review_commit_disable``, ``regs_commit``
    * - carrier loop limits: a write of SETTLE below 16 refused with the old word kept, and a carrier COMMIT refused,
@@ -1804,8 +1815,10 @@ immediate assertion for the proof and as a concurrent assertion for simulation, 
        both resets and outside the reload clock the unit runs with exactly the committed words, each copy changes only on
        its own strobe, pending rises only on a commit request and falls on the edge of the acknowledge, an idle unit
        takes a pending commit in the next clock unless it defers it, and a reload finds either the core just out of
-       reset or the reset configuration committed.
-     - complete proof by induction. ``commit_props`` runs the same checker under random resets and commits.
+       reset or the reset configuration committed. With a free hold bit per channel and a channel reset flop for each
+       beside the reset control, the live outputs equal their reset nets in every clock: ``core_live`` the core
+       reset, ``apb_live`` the register-file reset and each ``chan_live`` bit its channel's reset flop.
+     - complete proof by induction. ``commit_props`` runs the same checkers under random resets, holds and commits.
    * - ``refsel``
      - ``rbx_refsel`` with free locks, policy words, commits, reloads and reset. A take is a reload or a commit
        acknowledge. At a take a fixed policy names its channel, and the automatic policy the one channel in lock or the
