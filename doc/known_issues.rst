@@ -15,7 +15,7 @@ Features not built yet
    * - Item
      - Reason
    * - Mutants of every unit
-     - ``dv/mutants/mutants.tsv`` has 188 rows. The first 114 (at least five a unit) have run against their named
+     - ``dv/mutants/mutants.tsv`` has 202 rows. The first 114 (at least five a unit) have run against their named
        test on the release 1.0 tree's RTL (``make mutants`` with every row named), and the survivors of M81 to M121
        against all the unit tests of their files on the RTL before the last pipelining. Since then stronger tests
        killed M40, M43, M84 and M91, and sequential proofs from reset showed more rows equivalent. The full campaign
@@ -32,7 +32,8 @@ Features not built yet
        and M179 and M184 survive their unit tests without being equivalent (listed under Failing tests). M186 to
        M195, picked by hand on the phase floors of the serial stage, gave nine killed rows and M188, which survives.
        M196 to M212, picked by hand on the status-word numbers and STATE fields of the DLL's include, are all
-       killed. That makes 161 killed, 24 equivalent and three survivors, and none is waived. The first 114 rows have not run through
+       killed, and so are M213 to M226, picked by hand on the status reads in reset. That makes 175 killed,
+       24 equivalent and three survivors, and none is waived. The first 114 rows have not run through
        ``make mutants-full`` again on this tree (see the verification plan).
    * - Runs outside CI
      - The Verilator runs of ``regs_transp``, ``regs_cmdrx``, ``regs_channel1_dual``, ``regs_random_dual`` and

@@ -911,10 +911,10 @@ only the second channel instances (``rbx_refsel``) skips the one-channel builds,
 wall-clock time-out is no kill, and a testbench's cycle watchdog is. A survivor either gets a stronger test or is proved equivalent, by eqy or by a
 sequential miter from reset (``make mutants-equiv``), and at most two rows are waived in ``dv/mutants/waivers.tsv``.
 
-The table has 188 rows. The first 114, at least five for every unit and shared module, were drawn before the second
+The table has 202 rows. The first 114, at least five for every unit and shared module, were drawn before the second
 uplink channel, M125 to M157 cover that channel, M158 to M163 the shaped chip edge of regeneration, M186 to
-M195, picked by hand, the phase floors of the serial stage, and M196 to M212, also picked by hand, the status-word
-numbers of the ranging DLL (both below). M35 to M78 were drawn for the measurement
+M195, picked by hand, the phase floors of the serial stage, M196 to M212, also picked by hand, the status-word
+numbers of the ranging DLL, and M213 to M226, picked by hand, the status reads in reset (all three below). M35 to M78 were drawn for the measurement
 latch, the downlink modulator, acquisition, the DLL and the shared modules, and M81 to M121 for the units that
 other work was still changing then (telecommand demodulator, carrier loop, turnaround unit, regeneration, CORDIC,
 down-converter, gain control, register file and code acquisition). M66 left the table because its replication
@@ -1102,14 +1102,19 @@ second uplink channel, the rows now split as in this table.
      - 0
      - 0
    * - regs
-     - 8
-     - 8
+     - 19
+     - 19
      - 0
      - 0
    * - rgen
      - 10
      - 7
      - 3
+     - 0
+   * - rst_ctrl
+     - 3
+     - 3
+     - 0
      - 0
    * - rx
      - 6
@@ -1132,8 +1137,8 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 1
    * - top (``rtl/rbx_top.v``)
-     - 8
-     - 8
+     - 9
+     - 9
      - 0
      - 0
    * - xnco
@@ -1142,8 +1147,8 @@ second uplink channel, the rows now split as in this table.
      - 2
      - 0
    * - total
-     - 188
-     - 161
+     - 202
+     - 175
      - 24
      - 3
 
@@ -1550,6 +1555,46 @@ Against the other tests the same 17 changes fare worse. Run against the 24 top-l
 STATE, INT_HI, PHASE_A, PHASE_B and the LOCK bit are killed, and M196 is among the 12 survivors. ``make mutants``
 over M196 to M212 took 12 s of wall time on two jobs (``taskset -c 0,1``), and the 17 rows joined
 ``dv/mutants/ci.list``, which now has 144 rows.
+
+Status reads in reset
+^^^^^^^^^^^^^^^^^^^^^
+
+The register file returns each group's status reset values from constants while the group's live flop is low.
+In a zero-delay simulation the units' registers are cleared in the same time step, so a read path without the mask
+gives the same words at the top's ports, and only a bench that drives other words in reset can tell. The
+register-file benches do: their stand-in units drive words that match no reset value, in reset too. M213 to M226
+were picked by hand on the new lines, and ``make mutants`` killed all 14 with the tests below (3 minutes on two jobs
+at a load average near 12). They joined ``dv/mutants/ci.list``, which now has 158 rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Change
+     - Result
+   * - M213
+     - the mask removed, status words read from the units in reset
+     - killed by ``regs_stat_live``
+   * - M214
+     - the mask inverted
+     - killed by ``reset_status_first``
+   * - M215 to M217
+     - the channel live flop without the core live flop, the output without it, the two channels' holds swapped
+     - killed by ``rst_live``
+   * - M218 to M220
+     - a channel 0 group on ``core_live``, channel 0's telecommand group on channel 1's flop, channel 1's
+       down-converter group on channel 0's flop
+     - killed by ``regs_stat_live`` (M218) and ``regs_stat_live_dual``
+   * - M221
+     - the reset controller's hold inputs tied low at the top
+     - killed by ``reset_status_dual``
+   * - M222 to M224
+     - the AGC, carrier loop and telecommand STATE reset constants changed
+     - killed by ``reset_status_first``
+   * - M225, M226
+     - the build field left out of the MEAS and RGEN STATE reset constants
+     - killed by ``reset_status_first_transp``
 
 Equivalent mutants
 ^^^^^^^^^^^^^^^^^^
