@@ -47,6 +47,19 @@ proc rbx_output_pin {cells} {
   return [get_pins -of_objects $cells -filter "direction == output"]
 }
 
+# set and clear pins of registers
+proc rbx_clear_pins {registers} {
+  set pins {}
+  foreach cell $registers {
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      if {[get_property $pin lib_pin_name] in {RESET_B SET_B}} {
+        lappend pins $pin
+      }
+    }
+  }
+  return $pins
+}
+
 # Both pins low reset both domains at once without a clock, which only happens at power-up, when
 # nothing downstream holds state that matters. The gate that joins the pins drives the clear pins
 # of the reset controller's flops alone, so these paths run through their outputs.
@@ -76,11 +89,27 @@ proc rbx_cut_held {reset held} {
   }
 }
 
+# A status read in the first clock of a core or channel reset, from the reset flop through the
+# clear pins of the registers it holds to prdata. The read path selects the reset values of those
+# registers' status words by live flops that fall on the same edges as the reset flops, so prdata
+# never waits for a clear. The register-file reset stays timed.
+proc rbx_cut_status {reset held ports} {
+  set pins [rbx_clear_pins $held]
+  if {[llength $reset] && [llength $pins] && [llength $ports]} {
+    set_false_path -from $reset -through $pins -to $ports
+  }
+}
+
+set rbx_status_ports [get_ports -quiet {prdata[*]}]
+
 set rbx_chan_held {}
 foreach chan_reset $rbx_chan_resets {
   set held [rbx_reset_registers [rbx_output_pin $chan_reset]]
   rbx_cut_held $chan_reset $held
+  rbx_cut_status $chan_reset $held $rbx_status_ports
   set rbx_chan_held [concat $rbx_chan_held $held]
 }
-rbx_cut_held $rbx_core_reset [concat [rbx_reset_registers [rbx_output_pin $rbx_core_reset]] $rbx_chan_held]
+set rbx_core_held [concat [rbx_reset_registers [rbx_output_pin $rbx_core_reset]] $rbx_chan_held]
+rbx_cut_held $rbx_core_reset $rbx_core_held
+rbx_cut_status $rbx_core_reset $rbx_core_held $rbx_status_ports
 rbx_cut_held $rbx_apb_reset [rbx_reset_registers [rbx_output_pin $rbx_apb_reset]]
