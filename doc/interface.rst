@@ -1590,7 +1590,9 @@ and its status words at offsets 0x80 + 4k for k below its NSTAT. NCFG and NSTAT 
 unit's register section. Every other offset of a unit block is reserved. A configuration word
 reads back its shadow copy with all 32 bits as written, so reserved bits inside a configuration
 word read as written and software should write them as zero. Status words are read-only and read
-live, that is, the value the unit drives in the access-phase clock.
+live, that is, the value the unit drives in the access-phase clock. While the unit is in reset
+(the core reset, or a hold of its channel) they read its reset values from the first clock of the
+reset on (section Reset).
 
 A block of a unit that is absent from the build is reserved as a whole.
 

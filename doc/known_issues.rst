@@ -60,8 +60,8 @@ Features not built yet
        and ``make formal-long`` were not run on this tree.
    * - Second uplink channel
      - Built and tested in simulation. The regenerative and command-receiver builds with two channels (``regen2``,
-       ``cmdrx2``) are synthesized and laid out (``make pnr-regen2``, ``make pnr-cmdrx2``), ``regen2`` meets 64 MHz
-       and ``cmdrx2`` misses it on one status read path (under Targets), both pass their gate-level tests
+       ``cmdrx2``) are synthesized and laid out (``make pnr-regen2``, ``make pnr-cmdrx2``), both meet 64 MHz, both
+       pass their gate-level tests
        (``make gate-sim-regen2``, ``make gate-sim-cmdrx2``), and their netlists are not proved equal to the RTL
        (under Targets). The transparent build with two channels has not been synthesized or laid
        out. The carrier and telecommand targets were measured once each on channel 1 at the top level. The
@@ -213,32 +213,23 @@ Failing tests
        were pipelined and no longer fail before repair (``make synth-transp``, rbx_rgen (transparent) under
        Weaknesses).
    * - No setup, hold, recovery or removal violation at 64 MHz after routing, no DRC
-     - Met in ``regen``, ``transp``, ``cmdrx`` and ``regen2`` (``make pnr-BUILD``, new layouts of the RTL of
-       commit adf0790), with setup and hold judged at both corners for every path group, every port and every
-       path through a preset or clear pin: worst setup +0.536, +0.494, +0.651 and +0.034 ns at the slow corner,
-       worst hold +0.127, +0.117, +0.101 and +0.107 ns at the fast corner (+0.510 ns and more at the slow one),
-       no DRC or antenna violation left by the router. Missed in ``cmdrx2`` (``make pnr-cmdrx2``): a status read
-       in the first clock of a core reset, from the core reset flop through channel 0's reset flop and reset tree
-       into the active settings of its carrier loop and telecommand unit and on through the read multiplexer to
-       ``prdata``, misses setup at the slow corner by 0.259 ns on 5 ends (``prdata[2]`` and ``prdata[8]`` to
-       ``prdata[11]``), and every other check is met. A second attempt on the denser floorplan of ``regen2``
-       (CORE_UTILIZATION 55, PLACE_DENSITY 0.65, 66.6% of the core used, 3.22 mm square) met that path (+0.131 ns
-       on the reset arcs, worst setup +0.086 ns at the slow corner) but missed hold at the slow corner by 0.056 ns
-       on 2 ends, from the input ``tc1_tready`` into channel 1's telecommand output stage (+0.038 ns at the fast
-       corner), so neither attempt met every check. The tree keeps the first attempt's settings, whose miss is
-       the status read only. ``regen2`` missed the same path through channel 1 in its
-       two earlier attempts (by 0.800 ns at 45% utilization and by 0.207 ns on the denser floorplan that it
-       keeps), and ``cmdrx2`` met it on the tree before the serial stage's floors, so both builds are close to
-       the limit on it. Such a read can return unsettled bits of the carrier and telecommand status. Closing it
-       needs the status words masked to their reset values in the read path, or each channel's reset taken from
-       the core reset without the flop's clear arc, neither of which is built. The DRC count is the router's
-       own. The sign-off DRC deck and LVS of the kit have not been run on the GDS.
+     - Met in all five builds (``make pnr-BUILD``, new layouts of the RTL of commit b27331a), with setup and hold
+       judged at both corners for every path group, every port and every path through a preset or clear pin:
+       worst setup +0.567, +0.319, +1.444, +0.493 and +0.777 ns at the slow corner in ``regen``, ``transp``,
+       ``cmdrx``, ``regen2`` and ``cmdrx2``, worst hold +0.127, +0.127, +0.136, +0.128 and +0.091 ns at the fast
+       corner (+0.204 ns and more at the slow one), no DRC or antenna violation left by the router. The constraints
+       take the paths from the core and channel reset flops through the clear pins of their registers to
+       ``prdata`` as false, because the register file reads the reset values from constants while those resets
+       are on. The timer does not check that premise: a netlist without the mask would pass the same sign-off.
+       The RTL's side is checked by ``regs_stat_live`` (M213) and by the live proof and ``rst_live``, not in the
+       layout. The DRC count is the router's own. The sign-off DRC deck and LVS of the kit have not been run on
+       the GDS.
    * - Synthesized and routed netlists equal to the RTL
-     - Not met on this tree. The synthesized netlists of all five builds, from the RTL of commit adf0790, were
-       checked with a 40-minute budget (``make equiv-BUILD``, ``cmdrx`` with ``EQUIV_RESET='rst_n presetn'`` and once
-       more with ``EQUIV_UNSET=chosen_after_reset`` as well), and none gave an answer. The checker related no
-       registers in any build, named six open compare points at the output register of the telecommand serial stage
-       in each one-channel build and twelve in ``cmdrx2``, and left 2,619 to 5,757 registers without a partner. The
+     - Not met on this tree. The synthesized netlists of all five builds, from the RTL of commit b27331a, were
+       checked with a 40-minute budget (``make equiv-BUILD``, ``cmdrx`` with ``EQUIV_RESET='rst_n presetn'``), and
+       none gave an answer. The checker related no registers in any build, named six open compare points at the
+       output register of the telecommand serial stage in ``regen`` and ``transp`` and none in the others, and left
+       2,620 to 5,757 registers without a partner. The
        routed netlists were not checked. The builds with two channels have not been proved on any tree (three runs of
        each synthesized netlist on the release 1.1 tree, the best with 12 compare points of ``cmdrx2`` open). The
        release 1.0 tree's one-channel netlists were all proved, so the cause lies in what changed since in the
@@ -490,7 +481,7 @@ Weaknesses
    * - rbx_refsel, rbx_xnco (switch)
      - The decision is combinational from both channels' lock flags, and it reaches the turnaround NCO's switch
        input and, through the reference multiplexer, the lock that the ranging units see in the same clock.
-       In the routed dual builds these paths have at least +7.406 ns of setup slack in ``regen2`` and +10.259 ns
+       In the routed dual builds these paths have at least +7.304 ns of setup slack in ``regen2`` and +6.269 ns
        in ``cmdrx2`` (``make pnr-regen2``, ``make pnr-cmdrx2``), so they cost no margin yet. A switch to a channel that is held or whose carrier PLL is
        disabled (T14) divides that channel's word in use, which is zero for a held channel, so the downlink moves
        to its centre frequency (phase continuous) until that channel's loop runs again. After a core reset with a
@@ -578,8 +569,8 @@ Weaknesses
    * - layout
      - The floorplan is a square sized for 45% core utilization (54 to 55% after repair), chosen so that a first run
        routes, so the die (9.2 mm2 in the regenerative build) is larger than the cells need. ``cmdrx2`` keeps the
-       same settings (12.7 mm2), and ``regen2`` is laid out at 55% (67% after repair, 12.7 mm2).
-       The two reset exceptions of ``syn/rbx_reset.sdc`` find their registers by following each reset net in the
+       same settings (12.7 mm2), and ``regen2`` is laid out at 55% (66% after repair, 12.7 mm2).
+       The reset exceptions of ``syn/rbx_reset.sdc`` find their registers by following each reset net in the
        netlist, so a reset net that passed through a cell other than a buffer or an inverter would leave timed
        registers that could be cut. Hold repair at the 0.2 ns margin inserts 36,000 to 52,000 buffers in the one-channel builds
        and 72,000 and 87,000 in ``cmdrx2`` and ``regen2``. The power figures are the flow's vectorless estimate. The

@@ -13,7 +13,10 @@ Every test runs in the simulator with the design under test in a random two-stat
 register initialization, both with assertions on, and passes only when it prints ``TEST PASSED`` and the run exits cleanly.
 Each test has a cycle watchdog. Assertions sit in bound checkers in ``dv/chk/`` and in the unit folders: the exact M/N relation
 (``rbx_turnaround_chk``), no saturation event while the carrier is locked (``rbx_sat_chk``), the APB protocol
-(``rbx_apb_chk``), the commit handshake (``rbx_regs_chk``), the carrier loop's apply timing and reset quiet (``rbx_cpll_chk``),
+(``rbx_apb_chk``), the commit handshake (``rbx_regs_chk``), the status words of every register group equal to
+the read path's reset constants whenever the group's live flop is low (``rbx_stat_reset_chk``, top level), the
+reset controller's live flops equal to a model of the core and channel reset nets on every edge
+(``rbx_live_chk``, top level), the carrier loop's apply timing and reset quiet (``rbx_cpll_chk``),
 no regenerated chip gained or lost in code lock (``rbx_rgen_chk``, bound in the regeneration unit test and at the
 top level, where every test adds its failures to the verdict), and the telecommand outputs of each channel at the
 top-level ports (``rbx_tc_serial_chk``). That checker follows the symbol word in use, status words 35 and 36 of the
@@ -2234,13 +2237,13 @@ every start state of the netlist behaves as some start state of the RTL (registe
 clock, so glitches and clock-domain crossings are not covered. Only a proof passes; an undecided or unmatched point, a
 time-out of the budget (one hour unless ``EQUIV_BUDGET`` sets another) or any other end fails.
 
-On this tree no check gave an answer. The synthesized netlists of all five builds, from the RTL of commit adf0790,
-were checked with a 40-minute budget at a load average of 6 to 9. ``make equiv-regen`` ended after 23 minutes, and
-``make equiv-transp``, ``make equiv-regen2`` and ``make equiv-cmdrx2`` after 34 to 38 minutes, each with no relation
-found between the registers. ``make equiv-cmdrx`` with ``EQUIV_RESET='rst_n presetn'``, which holds both resets low
-for three clocks before the compare, used its budget, and so did a second run with ``EQUIV_UNSET=chosen_after_reset``
-as well. The open compare points lie at the output register of the telecommand serial stage (six in each one-channel
-build, twelve in ``cmdrx2``), and the figures of each run are in Timing constraints, section Equivalence. The routed
+On this tree no check gave an answer. The synthesized netlists of all five builds, from the RTL of commit b27331a,
+were checked with a 40-minute budget, all five at once at a load average of 10 to 16. ``make equiv-regen``,
+``make equiv-transp``, ``make equiv-regen2`` and ``make equiv-cmdrx2`` ended after 31 to 39 minutes, each with no
+relation found between the registers. ``make equiv-cmdrx`` with ``EQUIV_RESET='rst_n presetn'``, which holds both
+resets low for three clocks before the compare, used its budget. Six compare points at the output register of the
+telecommand serial stage stay open in ``regen`` and ``transp``, and the figures of each run are in Timing
+constraints, section Equivalence. The routed
 netlists were not checked. The figures below are those of the release 1.0 tree, where the synthesized and the routed
 netlists of all three builds were proved. The synthesized ones (``make equiv-BUILD``) took 5, 4 and 3 minutes for the
 regenerative, transparent and command receiver builds.
@@ -2296,7 +2299,7 @@ The two-channel tests also run on the RTL, in the simulator in ``make test-long`
 and define ``RBX_GATE_RTL``, which leaves out the netlist comparison. Both passed there in 542,000 and 549,000 clocks.
 
 Every row below ran with ``make gate-sim-BUILD`` on the netlists that ``make layout-synth-BUILD`` synthesized from the
-RTL of commit adf0790 for the layouts of ``make pnr-BUILD``, at a load average of 8 to 13.
+RTL of commit b27331a for the layouts of ``make pnr-BUILD``, at a load average of 10 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -2308,31 +2311,31 @@ RTL of commit adf0790 for the layouts of ``make pnr-BUILD``, at a load average o
      - Result (``make gate-sim-BUILD``)
    * - regenerative
      - ``gate_lock``
-     - ``build/layout/regen/synth/rbx_top.v`` (236,117 cells)
+     - ``build/layout/regen/synth/rbx_top.v`` (239,709 cells)
      - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
-       1 minute
+       3 minutes
    * - transparent
      - ``gate_lock``
-     - ``build/layout/transp/synth/rbx_top.v`` (223,385 cells)
+     - ``build/layout/transp/synth/rbx_top.v`` (223,818 cells)
      - passed: lock after 262,158 clocks, 0.0033 cycle peak-to-peak, 390,241 clocks compared with no mismatch;
        1 minute
    * - command receiver
      - ``gate_tc``
-     - ``build/layout/cmdrx/synth/rbx_top.v`` (160,086 cells)
+     - ``build/layout/cmdrx/synth/rbx_top.v`` (159,969 cells)
      - passed: carrier lock after 262,155 clocks, 64 bits checked with no error on either interface, 545,199
        clocks compared with no mismatch; 1 minute
    * - regenerative, two channels (``regen2``)
      - ``gate_dual_switch``
-     - ``build/layout/regen2/synth/rbx_top.v`` (398,460 cells)
+     - ``build/layout/regen2/synth/rbx_top.v`` (397,826 cells)
      - passed: lock after 262,265 clocks on channel 0 and 262,268 on channel 1, switch to channel 1 228,930 clocks
        after the block, EXACT back 102 clocks after the switch clock, DAC phase step 0.00047 cycle at the switch
        (0.00046 before), 0.00065 cycle peak-to-peak against the reference, turnaround checked in 541,593 of 541,818
        clocks, 541,803 clocks compared with no mismatch; 2 minutes
    * - command receiver, two channels (``cmdrx2``)
      - ``gate_dual_tc``
-     - ``build/layout/cmdrx2/synth/rbx_top.v`` (318,967 cells)
+     - ``build/layout/cmdrx2/synth/rbx_top.v`` (318,432 cells)
      - passed: carrier lock after 262,265 and 262,268 clocks, 66 and 82 bits checked with no error on either
-       interface of either channel, 549,183 clocks compared with no mismatch; 1 minute
+       interface of either channel, 549,183 clocks compared with no mismatch; 4 minutes
 
 The gate-level tests run the netlist that was synthesized for the layout, not the routed one, and no equivalence check
 of this tree ties the two. The netlist's internal nets are not observed: the checkers and the internal readings of the tests see

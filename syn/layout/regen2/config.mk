@@ -5,9 +5,7 @@ export DESIGN_NICKNAME = rbx_regen2
 # acquisition banks and power of each channel (six 1024 x 32), ranging folds (one 512 x 32)
 LAYOUT_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist
 
-# Denser than the one-channel builds: at 45% the die was 3.9 mm square, and a status read in the
-# first clock of a core reset, from channel 1's carrier loop through two reset trees to prdata,
-# missed setup by 0.8 ns across it.
+# denser than the one-channel builds, for a 3.6 mm die instead of 3.9 mm
 export CORE_UTILIZATION = 55
 export PLACE_DENSITY = 0.65
 

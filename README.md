@@ -156,11 +156,11 @@ This tree is release 1.1 with the changes below. Its ID register still reads ver
   the shared output stage are not built, none of it is in a build yet, and its registers are reserved.
 
 The figures below name the tree they were measured on: "release 1.0 tree" and "release 1.1 tree" for those not
-repeated since, and "this tree" for the rest. All five builds were laid out again from the RTL of commit adf0790
-(`syn/README.rst`), with setup and hold judged at both corners and the paths through preset and clear pins timed. Four
-meet 64 MHz, and the two-channel command receiver misses it after two attempts, by 0.259 ns on one status read path
-in the first clock of a core reset (the layout kept), or by 0.056 ns of hold on one input on a denser floorplan. Their netlists pass their gate-level tests, but no equivalence check of this tree gave an answer. Every
-other target is met. Paths that fail before repair by their logic depth remain in the carrier loop, the code
+repeated since, and "this tree" for the rest. All five builds were laid out again from the RTL of commit b27331a
+(`syn/README.rst`), with setup and hold judged at both corners and the paths through preset and clear pins timed, and
+all five meet 64 MHz. A status read in the first clock of a core reset or a channel hold now reads the reset values
+from constants selected by live flops, so it no longer runs through the reset trees. The netlists pass their
+gate-level tests, but no equivalence check of this tree gave an answer. Every other target is met. Paths that fail before repair by their logic depth remain in the carrier loop, the code
 acquisition and the telecommand lock detector, and no layout misses timing on them. Every mutant is killed by a test
 or proved equivalent, and none is waived, except three open survivors: M179 and M184 in the suppressed-carrier
 derotator and halfband cascade, which survive their unit tests while their miters show them not equivalent, and M188
@@ -189,8 +189,8 @@ other open point are in [doc/known_issues.rst](doc/known_issues.rst).
 | the same at the top level through the ADC, DDC and AGC | at most 0.5 dB | BER 5.4e-4 by the paired estimate (loss 0.01 dB, one-sided 95% bound 0.12 dB) over 100,000 bits, on the release 1.0 tree | `make bench-top-tcd` |
 | the same on channel 1 of the two-channel regenerative build, channel 0's antenna with the same uplink and noise of its own, its receiver off | at most 0.5 dB | BER 5.7e-4 by the paired estimate (loss 0.06 dB, one-sided 95% bound 0.20 dB) over 100,000 bits; measured once, on the release 1.1 tree | `make bench-top-tcd CHANNEL=1` |
 | line and branch coverage of the RTL by the tests | at least 90% | 99.5% of lines, 98.8% of branches, 28 of 28 cover points, on this tree (99.1%, 98.6% and 25 of 25 on the release 1.1 tree) | `make coverage` |
-| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.536 ns (slow corner), hold +0.127 ns (fast corner), recovery +6.90 ns and removal +0.164 ns routed, no DRC or antenna violation (309,195 cells, die 3.02 mm square); transparent: +0.494 ns, +0.117 ns, +6.96 ns, +0.200 ns, none (292,349 cells, 2.92 mm); command receiver: +0.651 ns, +0.101 ns, +7.98 ns, +0.184 ns, none (205,824 cells, 2.53 mm); two-channel regenerative: +0.034 ns, +0.107 ns, +7.67 ns, +0.197 ns, none (524,177 cells, 3.56 mm, on the denser floorplan of its second attempt); two-channel command receiver: missed after two attempts, a status read in the first clock of a core reset from channel 0's carrier loop and telecommand unit to `prdata` at -0.259 ns on 5 ends at the slow corner, every other figure met (+0.111 ns hold, +6.18 ns and +0.159 ns, none, 416,862 cells, 3.56 mm), and on the denser floorplan of `regen2` that read met (+0.086 ns setup) but hold at the slow corner missed by 0.056 ns on 2 ends from `tc1_tready`; new layouts of the RTL of commit adf0790, on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
-| synthesized and routed netlists equal to the RTL | proved | not proved on this tree: the checks of the synthesized netlists of all five builds, from the RTL of commit adf0790, ended after 23 to 38 minutes of their 40-minute budget with no answer (`cmdrx` with the resets held, twice), with the open points at the output register of the telecommand serial stage; the routed netlists not checked; equivalent in all three one-channel builds, both netlists, on the release 1.0 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
+| no setup, hold, recovery or removal violation at 64 MHz after routing, no DRC, setup and hold at the slow and fast corners for every path group, port and reset arc | met | regenerative: setup +0.567 ns (slow corner), hold +0.127 ns (fast corner), recovery +7.12 ns and removal +0.198 ns routed, no DRC or antenna violation (309,173 cells, die 3.04 mm square); transparent: +0.319 ns, +0.127 ns, +7.94 ns, +0.220 ns, none (287,369 cells, 2.92 mm); command receiver: +1.444 ns, +0.136 ns, +7.04 ns, +0.173 ns, none (205,887 cells, 2.53 mm); two-channel regenerative: +0.493 ns, +0.128 ns, +7.61 ns, +0.144 ns, none (512,890 cells, 3.56 mm); two-channel command receiver: +0.777 ns, +0.091 ns, +7.53 ns, +0.180 ns, none (415,000 cells, 3.56 mm); every reset arc met (+0.455 ns or more at the slow corner); new layouts of the RTL of commit b27331a, on this tree | `make pnr-regen`, `make pnr-transp`, `make pnr-cmdrx`, `make pnr-regen2`, `make pnr-cmdrx2` |
+| synthesized and routed netlists equal to the RTL | proved | not proved on this tree: the checks of the synthesized netlists of all five builds, from the RTL of commit b27331a, ended after 31 to 40 minutes of their 40-minute budget with no answer (`cmdrx` with the resets held), with the open points, where named, at the output register of the telecommand serial stage; the routed netlists not checked; equivalent in all three one-channel builds, both netlists, on the release 1.0 tree (see the known issues) | `make equiv`, and `make equiv-BUILD EQUIV_NETLIST=routed` for each build |
 | gate-level top-level test | passes | carrier lock and exact turnaround in the transponder builds, 64 error-free commands in the command receiver, both channels locked and a reference switch with EXACT back in the two-channel regenerative build, commands on both channels in the two-channel command receiver, every control output known after reset and every output bit equal to the RTL's, on the netlists of this tree's layouts of all five builds | `make gate-sim` |
 
 The carrier phase error, the DLL jitter and the telecommand loss are measured on benches of the units at 8 Msps and repeated
