@@ -89,14 +89,16 @@ proc rbx_cut_held {reset held} {
   }
 }
 
-# A status read in the first clock of a core or channel reset, from the reset flop through the
-# clear pins of the registers it holds to prdata. The read path selects the reset values of those
-# registers' status words by live flops that fall on the same edges as the reset flops, so prdata
-# never waits for a clear. The register-file reset stays timed.
+# Setup of a status read in the first clock of a core or channel reset, from the reset flop
+# through the clear pins of the registers it holds to prdata. While a live flop of the domain is
+# low the read path gives the reset values of the status words instead of the registers, and the
+# live flops fall on the same edges as the reset flops. Hold stays timed, because the live flops
+# cannot stop a fast clear from changing prdata within the hold time of the read that ends on
+# that edge. The register-file reset stays timed.
 proc rbx_cut_status {reset held ports} {
   set pins [rbx_clear_pins $held]
   if {[llength $reset] && [llength $pins] && [llength $ports]} {
-    set_false_path -from $reset -through $pins -to $ports
+    set_false_path -setup -from $reset -through $pins -to $ports
   }
 }
 
