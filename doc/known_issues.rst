@@ -218,8 +218,8 @@ Failing tests
        worst setup +0.567, +0.319, +1.444, +0.493 and +0.777 ns at the slow corner in ``regen``, ``transp``,
        ``cmdrx``, ``regen2`` and ``cmdrx2``, worst hold +0.127, +0.127, +0.136, +0.128 and +0.091 ns at the fast
        corner (+0.204 ns and more at the slow one), no DRC or antenna violation left by the router. The constraints
-       take the paths from the core and channel reset flops through the clear pins of their registers to
-       ``prdata`` as false, because the register file reads the reset values from constants while those resets
+       take the setup of the paths from the core and channel reset flops through the clear pins of their
+       registers to ``prdata`` as false (their hold stays timed), because the register file reads the reset values from constants while those resets
        are on. The timer does not check that premise: a netlist without the mask would pass the same sign-off.
        The RTL's side is checked by ``regs_stat_live`` (M213) and by the live proof and ``rst_live``, not in the
        layout. The DRC count is the router's own. The sign-off DRC deck and LVS of the kit have not been run on
