@@ -1567,7 +1567,9 @@ In a zero-delay simulation the units' registers are cleared in the same time ste
 gives the same words at the top's ports, and only a bench that drives other words in reset can tell. The
 register-file benches do: their stand-in units drive words that match no reset value, in reset too. M213 to M226
 were picked by hand on the new lines, and ``make mutants`` killed all 14 with the tests below (3 minutes on two jobs
-at a load average near 12). They joined ``dv/mutants/ci.list``, which now has 158 rows.
+at a load average near 12). They joined ``dv/mutants/ci.list``, which now has 158 rows. The new lines moved 16 older rows of the register file
+and the top (M31, M32, M114 to M117, M137 to M142, M149, M150, M156 and M157), which ``dv/mutants/relocate.py``
+followed to their new lines, and ``make mutants`` killed all 16 again with their named tests.
 
 .. list-table::
    :header-rows: 1
