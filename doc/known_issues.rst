@@ -433,6 +433,15 @@ Weaknesses
        compares ``sw/include/rbx_regs.h`` or the register pages with the includes, and two status words given one
        offset build without a warning. The top-level phase check reads PHASE_A, PHASE_B and PHASE_A again up to
        eight times and goes on with the last reads if they never agree.
+   * - status words in reset
+     - The register file returns each group's status reset values from constants in the includes
+       (``RBX_*_STAT_RESET``), checked against the units in every top-level test (``rbx_stat_reset_chk``) and
+       against the register pages by the ``reset_status_*`` tests. The pages do not state a reset value for AGC
+       STATE bit 13 (WORD_LIMIT, 1 in reset), AGC TOTAL_GAIN and POWER, the low 16 bits of the telecommand EBN0
+       or the DLL's RECIP (0 in reset), so for those bits the tests compare with the value read deep in a reset
+       and a change of them would pass. Between the core resets of those tests only 9 to 20 of the carrier loop's
+       and telecommand unit's words differ from their reset values, because the lock windows and bit counts do
+       not fill in 400 clocks.
    * - rbx_regs
      - About 22,600 cells, most of them the shadow and committed copies. The request decode is registered in every clock
        without a reset, so it relies on APB holding the request from the setup phase to the end of the transfer. The
