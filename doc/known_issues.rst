@@ -456,8 +456,8 @@ Weaknesses
      - The port-level serial checker, bound in every top-level test, follows the symbol word in use every clock,
        and the Verilator runs of the top-level tests took about 1.6 times as long as before it did, so the
        Verilator runs of eight slow top-level tests moved to ``make test-long`` (see the verification plan). The
-       last full ``.ci/run`` took 48.8 minutes on two cores with the machine otherwise idle, the one before it 45.7
-       minutes while other cores ran equivalence checks, and an earlier one 69.3 minutes idle, so the time varies
+       last full ``.ci/run`` took 45.7 minutes on two cores with the machine otherwise idle, the one before it 48.8
+       minutes idle as well, and an earlier one 69.3 minutes idle, so the time varies
        widely between runs. A cheaper checker, one
        that works only at the edges of ``tc_clk`` and ``tc_bit``, was not written.
    * - top-level tests

@@ -554,11 +554,15 @@ somewhat high. Half the sum is the least wall time on two cores.
    * - formal proofs, model check, 91 CI mutants
      - 1.6, 0.1, 3.3
 
-A full ``.ci/run`` of this tree (adaa29e, every test change; the later commits change documents only), from a fresh
-clone with an empty home folder, took 48.8 minutes (2,927 s) on two cores (``taskset -c 0,1``) with the rest of the
-machine idle, and passed with 446 checks, three of them the known mutants M10, M16 and M19. Its ``make test``
-recorded 27.9 CPU minutes in 61 builds and 56.7 in 428 runs. Coverage: 99.5% of lines, 98.8% of branches, 28 of 28
-cover points.
+A full ``.ci/run`` of this tree (1aa07ca, every RTL, test and mutant change; the later commits change documents
+only), from a fresh clone with an empty home folder, took 45.7 minutes (2,744 s) on two cores (``taskset -c 0,1``)
+with the rest of the machine idle, and passed with 469 checks, three of them the known mutants M10, M16 and M19.
+Its ``make test`` recorded 26.6 CPU minutes in 62 builds and 53.4 in 442 runs. Coverage: 99.5% of lines, 98.8% of
+branches, 28 of 28 cover points.
+
+A full ``.ci/run`` of the tree before that (adaa29e) took 48.8 minutes (2,927 s) on two cores with the rest of the
+machine idle, and passed with 446 checks. Its ``make test`` recorded 27.9 CPU minutes in 61 builds and 56.7 in 428
+runs.
 
 A full ``.ci/run`` of the tree before that (6731bce, every RTL and test change; the later commits change documents only), from
 a fresh clone with an empty home folder, took 45.7 minutes (2,740 s) on two cores (``taskset -c 0,1``) while three

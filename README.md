@@ -229,7 +229,7 @@ their multiplier).
 channels), elaboration of the same six combinations by the synthesis lint with the chip rules, every self-checking test
 in `dv/tests/tests.list` in the simulator and in Verilator from a random start state, line, branch and cover-point coverage of the Verilator runs, the formal proofs in `dv/formal`, the
 mutants of `dv/mutants/ci.list`, and the model cross-check, and ends with a line `N passed, M failed`. `.ci/run` installs
-what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 48.8 minutes (2,927 s) on two cores (`taskset -c 0,1`, 446 checks passed, none failed) with the rest of the machine idle. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
+what CI needs and calls it. A full `.ci/run` of this tree from a fresh clone with an empty home folder took 45.7 minutes (2,744 s) on two cores (`taskset -c 0,1`, 469 checks passed, none failed) with the rest of the machine idle. The runs that do not fit CI's time on two cores carry `long=` in `dv/tests/tests.list` or stand in
 `dv/tests/long.list`, and run with `make test-long`. `make help` lists the other targets, among them `make synth`,
 `make pnr`, `make equiv`, `make gate-sim`, `make mutants-full`, `make formal-long` and the full-length benches. The
 two-channel builds go by `regen2` and `cmdrx2` in the synthesis, layout, equivalence and gate-level targets (for
